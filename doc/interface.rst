@@ -1,0 +1,544 @@
+Tadcaster-NPU interface specification
+=====================================
+
+The engine is driven through a ring of 128-byte descriptors in DRAM. Software
+writes descriptors, then writes the new ring tail to the doorbell register;
+the engine fetches each descriptor in order, runs the job it describes
+through its own DMA, scratchpad and array, and reports completion through the
+ring head, a status register and an interrupt. This document covers what is
+visible at the ports and in the registers. The unit structure is in
+``architecture.rst``.
+
+Top-level ports
+---------------
+
+================  =====  ======  ============================================
+port              dir    width   description
+================  =====  ======  ============================================
+``clk``           in     1       clock, 400 MHz target
+``rst_n``         in     1       asynchronous reset, active low
+``s_axil_aw*``    in/out         AXI4-Lite write address: ``awaddr[11:0]``, ``awprot[2:0]``, ``awvalid``, ``awready``
+``s_axil_w*``     in/out         write data: ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``, ``wready``
+``s_axil_b*``     in/out         write response: ``bresp[1:0]``, ``bvalid``, ``bready``
+``s_axil_ar*``    in/out         read address: ``araddr[11:0]``, ``arprot[2:0]``, ``arvalid``, ``arready``
+``s_axil_r*``     in/out         read data: ``rdata[31:0]``, ``rresp[1:0]``, ``rvalid``, ``rready``
+``m_axi_aw*``     out/in         AXI4 write address: ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``, ``awprot[2:0]``, ``awqos[3:0]``, ``awvalid``, ``awready``
+``m_axi_w*``      out/in         write data: ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``, ``wvalid``, ``wready``
+``m_axi_b*``      in/out         write response: ``bid[3:0]``, ``bresp[1:0]``, ``bvalid``, ``bready``
+``m_axi_ar*``     out/in         read address, as for write
+``m_axi_r*``      in/out         read data: ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``, ``rvalid``, ``rready``
+``irq``           out    1       level interrupt, OR of the enabled pending causes
+``alarm_ce``      out    1       correctable safety alarm, held until cleared
+``alarm_ue``      out    1       uncorrectable safety alarm, held until cleared
+================  =====  ======  ============================================
+
+The master issues INCR bursts of 16-byte beats (``awsize`` = ``arsize`` = 4),
+at most 32 beats long, never crossing a 4 KiB boundary, with every strobe
+set. ``awcache`` and ``arcache`` are 0011 (normal, non-cacheable, bufferable),
+``awprot`` and ``arprot`` are 000, lock and QoS are zero. Data reads use ARID
+0 and descriptor reads ARID 1; writes use AWID 0. Up to 16 read bursts and 8
+write bursts are outstanding.
+
+The CSR slave ignores ``awprot`` and ``arprot``, answers every access with
+OKAY, ignores writes to read-only and unmapped offsets, and reads unmapped
+offsets as zero. Byte strobes apply to writes of RW fields. A write and a read
+can be in flight at once; each side handles one access at a time.
+
+Reset
+-----
+
+The engine has one clock and one reset domain. ``rst_n`` is asserted
+asynchronously and its release is synchronized inside the engine by two
+flops. While the synchronized reset is asserted, every ready of ``s_axil``
+and every valid of ``m_axi`` is low.
+
+``rst_n`` is the reset of both AXI interfaces, as in AXI. It must be asserted
+together with the interconnect and memory behind ``m_axi`` and with the host
+behind ``s_axil``, because a burst cut short by reset can be completed by
+neither side (a write burst with 12 of 32 beats sent would otherwise be
+finished by the next job's data). A reset of the engine alone is allowed only
+when the engine is idle, which software ensures with an abort or by waiting
+for the ring to drain.
+
+Reset clears every register to the value in the CSR tables below, empties
+every queue, clears the alarms and the fatal state, and disarms error
+injection. Neither RAM is cleared by reset itself: after reset the scratchpad
+writes zero with valid check bits into every word (2,048 cycles on the large
+build, 512 on the small), and jobs are held until that zero-fill has finished
+(``STATUS.FILLED``). The accumulator buffer is never read before it is
+written within a job.
+
+The CSR slave accepts a transfer from the first cycle in which the
+synchronized reset is released, two rising edges after ``rst_n`` rises; a
+request presented earlier waits with its valid high. The master starts no
+burst before a job runs.
+
+Descriptor ring and doorbell
+----------------------------
+
+The ring is ``RING_SIZE`` descriptors of 128 bytes at ``RING_BASE``
+(128-byte aligned). ``RING_HEAD`` (read-only) is the index of the next
+descriptor the engine will run and ``RING_TAIL`` is one past the last
+descriptor software has written. Both wrap to zero at ``RING_SIZE``. The ring
+is empty when head equals tail, so software keeps at most ``RING_SIZE`` - 1
+descriptors pending. Writing ``RING_TAIL`` is the doorbell. Software changes
+``RING_BASE`` and ``RING_SIZE`` only while ``CTRL.ENABLE`` is clear and the
+engine is idle; setting ``ENABLE`` then resets the head to zero.
+
+With ``CTRL.ENABLE`` set, the zero-fill done and the engine neither halted
+nor fatal, the engine fetches the descriptor at the head whenever head and
+tail differ. A job's descriptor is fetched only after the previous job has
+ended, so jobs never overlap. When a job ends successfully, the head advances
+by one, ``LAST_JOB`` and ``LAST_CAUSE`` are updated, and ``IRQ_STATUS.DONE``
+is set if the descriptor asked for an interrupt.
+
+When a job fails (a descriptor check, an AXI error response, an uncorrectable
+error, a residue or transport mismatch, or a software abort), the job ends
+with error status: ``LAST_CAUSE`` holds the cause, ``IRQ_STATUS.ERROR`` is
+set, the first-error log records the event if it is empty, and the ring
+halts with the head left at the failed descriptor (``STATUS.HALTED``).
+Writing ``CTRL.RESUME`` runs the descriptor at the head again; writing
+``CTRL.SKIP`` advances the head by one, past the failed descriptor, and
+leaves the ring halted until ``RESUME``. A failed descriptor is therefore
+never skipped silently, and a driver can always get past a descriptor with
+an illegal field.
+
+Job end waits for the safety checks of the job. A job ends only after its
+last write response has returned (or, with resident output, its last
+write-back has been committed) and a further 16 cycles have passed; the
+longest latency from a datapath fault or a lockstep mismatch to its
+abort request is shorter than that. An alarm in that window fails the job,
+so the log and the interrupt name the job that was running.
+
+Descriptor format
+-----------------
+
+A descriptor is 32 little-endian 32-bit words. Fields not used by a job type
+are ignored; words 29 to 31 are reserved and should be zero.
+
+=====  =========  ==========================================================
+word   bits       field
+=====  =========  ==========================================================
+0      7:0        opcode: 1 GEMM, 2 CONV, 3 DWCONV, 4 ELTWISE, 5 COPY
+0      8          interrupt on completion
+0      31:16      tag, reported in ``LAST_JOB``
+1      3:0        A format
+1      7:4        B format
+1      11:8       output format
+1      12         A signed (integer formats)
+1      13         B signed
+1      14         output signed
+1      15         saturate float conversion (else overflow gives infinity)
+1      17:16      activation: 0 none, 1 ReLU, 2 clamp
+1      22:20      element-wise operation: 0 add, 1 subtract, 2 multiply, 3 max, 4 min
+2-3    39:0       A address (word 3 bits 7:0 are address bits 39:32)
+3      8          A resident in the scratchpad (address is a scratchpad byte address)
+4-5               B address and resident bit, as for A
+6-7               C (output) address and resident bit, as for A
+8      15:0       input height (GEMM: M)
+8      31:16      input width (GEMM: ignored, taken as 1)
+9      15:0       input channels (GEMM: K)
+9      31:16      output channels N
+10     15:0       output height (GEMM: ignored, taken as M)
+10     31:16      output width (GEMM: ignored, taken as 1)
+11     3:0/7:4    kernel height, kernel width
+11     11:8/15:12 stride height, stride width
+11     19:16/23:20 dilation height, dilation width
+11     27:24      padding top
+11     31:28      padding left
+12     3:0        padding bottom
+12     7:4        padding right
+12     15:8       pad value (input zero point; zero for float formats)
+12     24:16      tile height in output rows (GEMM: pixels per tile)
+13     31:0       A pixel stride in bytes (GEMM: A row stride; COPY: source line stride)
+14     31:0       A line stride in bytes (COPY: source plane stride)
+15     31:0       C pixel stride in bytes (COPY: destination line stride)
+16     31:0       C line stride in bytes (COPY: destination plane stride)
+17     19:0       A staging region, scratchpad byte address of slot 0
+18     19:0       A slot size in bytes (slot 1 follows slot 0)
+19-20  19:0       B staging region and slot size
+21-22  19:0       C staging region and slot size
+23     7:0        output zero point
+23     23:16      clamp minimum
+23     31:24      clamp maximum
+24     15:0       element-wise scale of A (unsigned 16 bits)
+24     31:16      element-wise scale of B
+25     7:0        element-wise zero point of A
+25     15:8       element-wise zero point of B
+25     23:16      element-wise shift
+26     23:0       COPY bytes per line
+27     15:0       COPY lines
+27     31:16      COPY planes
+28     15:0       K passes per B run (0: a whole channel group per run)
+=====  =========  ==========================================================
+
+The bit positions are given once more as localparams in
+``rtl/include/tad_desc.vh`` and as macros in ``sw/tad_regs.h``.
+
+Data formats
+------------
+
+========  ====  =========================================================
+code      name  element
+========  ====  =========================================================
+0         INT4  4-bit integer, two per byte, element 2i in bits 3:0
+1         INT8  8-bit integer
+2         E4M3  FP8, 4 exponent bits (bias 7), 3 mantissa bits, no infinity
+3         E5M2  FP8, 5 exponent bits (bias 15), 2 mantissa bits
+4         BF16  bfloat16
+5         FP16  IEEE binary16
+6         INT32 32-bit integer (output and bias only)
+7         FP32  IEEE binary32 (output and bias only)
+========  ====  =========================================================
+
+A and B must pair as INT4 with INT4, INT8 with INT8 (each signed or unsigned),
+or the same float format (E4M3, E5M2, BF16 or FP16). Integer inputs give
+INT4, INT8 or INT32 outputs; float inputs give BF16, FP16, E4M3, E5M2 or FP32
+outputs.
+
+Tensor layout and alignment
+---------------------------
+
+Activations are NHWC. A pixel holds its channels contiguously, padded to a
+multiple of 32 bytes (one A row), so a pixel of C INT8 channels takes
+``32 x ceil(C / 32)`` bytes and each 32-byte piece is a channel chunk. The
+pixel stride and line stride are given by the descriptor and are at least the
+padded pixel size and ``width x pixel stride``.
+
+Weights are stored per channel group of ``TAD_CHANNELS`` output channels (32
+on the large build, 16 on the small). Group ``g`` holds, for each of its
+channels in order, ``Kb`` bytes of weights in kernel-row, kernel-column,
+channel order (OHWI with K contiguous, where
+``Kb = kh x kw x 32 x ceil(C / 32)`` for INT8), followed by the group's
+parameter block of ``TAD_CHANNELS`` x 8 bytes. Groups follow each other
+without gaps. Output channels beyond N in the last group must be present,
+and their outputs are written as zero. For GEMM, K plays the role of C with
+a 1x1 kernel.
+
+A channel's parameters are 8 little-endian bytes: bias (INT32, or FP32 for
+float jobs) in bytes 0-3, requantization scale (unsigned 16 bits) in bytes
+4-5, shift (bits 5:0, values above 47 act as 47) in byte 6, and byte 7
+reserved.
+
+The output of channel group ``g`` occupies bytes ``g x TAD_CHANNELS x size``
+onward of each output pixel, where size is the output element size (half a
+byte for INT4). Output pixels are written whole in 64-bit words, so the
+output pixel stride and every output address are multiples of 32 bytes, and
+the padding bytes of the output pixel are written as zero.
+
+Scratchpad addresses, strides and sizes are multiples of 32 bytes. DRAM
+addresses, strides and COPY line lengths are multiples of 16 bytes. A region
+lies wholly inside the scratchpad.
+
+Job types
+---------
+
+GEMM computes ``C[m][n] = post(bias[n] + sum over k of A[m][k] x B[n][k])``
+for ``m`` below M and ``n`` below N, with ``post`` the requantization or
+conversion below. It runs as a 1x1 convolution of an M x 1 image.
+
+CONV is a 2-D convolution. Output pixel ``(oh, ow)`` of channel ``n`` is the
+sum over kernel taps ``(kr, kc)`` and input channels ``c`` of
+``A[ih][iw][c] x B[n][kr][kc][c]``, with ``ih = oh x sh - pt + kr x dh`` and
+``iw = ow x sw - pl + kc x dw``. A tap outside the input reads the pad value
+in every channel. The descriptor gives the output size; the bottom and right
+padding only bound it (``(out_h - 1) x sh + (kh - 1) x dh + 1`` must not exceed
+``in_h + pt + pb``, and likewise for the width).
+
+DWCONV is a depthwise convolution: output channel ``n`` uses only input
+channel ``n``, with the same geometry as CONV, INT8 inputs and INT32
+accumulation. Its weights are ``kh x kw`` bytes per channel padded to 32
+bytes, and each group's parameter block follows the group as for CONV.
+
+ELTWISE combines two INT8 tensors A and B of the same shape, element by
+element: ``r = op(sa x (a - za), sb x (b - zb))`` in INT32, then
+``y = sat((r + 2^(h-1)) >> h + zp)`` with ``h`` the element-wise shift (no
+rounding term when ``h`` is 0), and the activation.
+
+COPY moves ``planes x lines x bytes-per-line`` between DRAM and the
+scratchpad with the four strides of words 13 to 16. The source is the A
+address and the destination the C address; exactly one of them is resident.
+
+Tiling
+------
+
+The engine splits a layer into tiles of whole output rows (GEMM: pixels) of
+at most 256 pixels, from the descriptor's tile height; the last tile is the
+remainder. Each tile runs every channel group in turn, each group as runs of
+K passes. A pass is one kernel tap and one 32-byte channel chunk.
+
+A resident tensor is used in place. A tensor in DRAM moves through its
+staging region of two slots. The A slot must hold the input band of one tile,
+which is every input row its output rows reach, for every pixel of those rows
+at the padded pixel size. The B slot must hold one run: ``TAD_CHANNELS x 32``
+bytes per pass of the run plus the parameter block. When one slot holds
+every group of the layer, B is loaded once per job; otherwise groups (or
+runs of a group) stream through the two slots and are reloaded for every
+tile. A K run lets layers with very long K (a 3x3 convolution of 512 INT8
+channels on the small build, for example) run with slots far smaller than a
+group. The C slot must hold one tile at the padded output pixel size. A C
+tile in DRAM is written as lines of whole output rows, so its DRAM pixel
+stride must equal the padded output pixel size.
+
+Post-processing
+---------------
+
+Integer jobs requantize each INT32 sum ``x`` with the channel's scale ``S``
+and shift ``h`` and the output zero point ``zp``:
+``y = sat((x x S + 2^(h-1)) >> h + zp)``, with an arithmetic shift and no
+rounding term when ``h`` is 0. ``sat`` saturates to the output format and
+signedness. ReLU then gives ``max(y, zp)`` and clamp gives
+``min(max(y, cmin), cmax)``, where ``zp``, ``cmin`` and ``cmax`` are read as
+signed for signed output. INT32 output passes ``x`` unchanged, ReLU gives
+``max(x, 0)`` and clamp does not apply.
+
+Float jobs convert the FP32 sum to the output format with rounding to nearest
+even. With the saturate bit set, a value beyond the format's largest finite
+number becomes that number; otherwise it becomes infinity (E4M3, which has no
+infinity, always saturates). NaN stays NaN.
+
+Descriptor checks
+-----------------
+
+A job is checked before any transfer starts. The first failing check, in the
+order below, ends the job with its cause and the ring halts.
+
+=====  ============  =====================================================
+cause  name          condition
+=====  ============  =====================================================
+1      OPCODE        opcode not one of the five job types
+2      FORMAT        A and B formats do not pair, or the output format does not match them
+3      ALIGN         a scratchpad address, stride or size is not a multiple of 32 bytes, or a DRAM address, stride or COPY line length is not a multiple of 16 bytes
+4      RANGE         a resident tensor or staging region reaches past the scratchpad
+5      SHAPE         a size is zero, a kernel, stride or dilation is zero, the tile is over 256 pixels or over the accumulator, the output does not fit the input and padding, a slot is too small, or a DRAM output pixel stride differs from the padded pixel size
+6      UNSUPPORTED   a job type or format not built in this release, or a COPY with both sides resident or both in DRAM
+=====  ============  =====================================================
+
+Errors during a job use the remaining causes:
+
+=====  ============  =====================================================
+cause  name          event
+=====  ============  =====================================================
+7      RD_SLVERR     SLVERR on a data read
+8      RD_DECERR     DECERR on a data read
+9      WR_SLVERR     SLVERR on a write
+10     WR_DECERR     DECERR on a write
+11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator
+12     RESIDUE       arithmetic residue mismatch
+13     TRANSPORT     transport residue mismatch
+14     LOCKSTEP      lockstep comparator mismatch
+15     ABORT         software abort
+16     DESC_RD       error response on a descriptor fetch
+17     WATCHDOG      abort drain past its watchdog (the engine is then fatal)
+=====  ============  =====================================================
+
+Control and status registers
+----------------------------
+
+All registers are 32 bits wide. Access types are RO (read only), RW, W1C
+(write one to clear) and W1P (write one to pulse, reads as zero).
+
+=======  ==============  ======  ==========================================
+offset   name            access  reset value
+=======  ==============  ======  ==========================================
+0x000    ID              RO      0x54414430
+0x004    BUILD           RO      build dependent
+0x008    CTRL            RW/W1P  0
+0x00C    STATUS          RO      0x00000001 after zero-fill
+0x010    RING_BASE_LO    RW      0
+0x014    RING_BASE_HI    RW      0
+0x018    RING_SIZE       RW      0
+0x01C    RING_HEAD       RO      0
+0x020    RING_TAIL       RW      0
+0x024    IRQ_STATUS      W1C     0
+0x028    IRQ_ENABLE      RW      0
+0x02C    LAST_JOB        RO      0
+0x030    ERR_INFO        RO/W1C  0
+0x034    ERR_ADDR_LO     RO      0
+0x038    ERR_ADDR_HI     RO      0
+0x03C    ERR_DETAIL      RO      0
+0x040    ALARM           W1C     0
+0x044    LAST_CAUSE      RO      0
+0x050    INJ_CTRL        RW      0
+0x054    INJ_ADDR        RW      0
+0x100    counters        RO      0, 16 counters of 64 bits
+=======  ==============  ======  ==========================================
+
+BUILD: bits 7:0 the channel count, bits 23:8 the scratchpad size in KiB,
+bits 27:24 the stage latency.
+
+CTRL:
+
+====  ========  ======  ====================================================
+bit   name      access  function
+====  ========  ======  ====================================================
+0     ENABLE    RW      run jobs from the ring; a rising write resets the head to zero
+1     ABORT     W1P     abort the running job (no effect when none runs)
+2     RESUME    W1P     leave the halted state and run the descriptor at the head
+3     SKIP      W1P     while halted, advance the head by one
+4     SELFTEST  W1P     start the self-test (not built in this release; ignored)
+5     CNTCLR    W1P     clear every counter
+====  ========  ======  ====================================================
+
+STATUS (RO): bit 0 IDLE (no job and nothing outstanding), bit 1 BUSY (a job
+is being fetched or run), bit 2 HALTED, bit 3 FATAL, bit 4 FILLED (zero-fill
+done), bit 5 STDONE and bit 6 STPASS (self-test, zero in this release), bit
+7 ABORTING.
+
+RING_BASE_LO holds address bits 31:7 in bits 31:7 (bits 6:0 read as zero) and
+RING_BASE_HI holds bits 39:32 in bits 7:0. RING_SIZE, RING_HEAD and RING_TAIL
+use bits 15:0. A tail write of a value not below RING_SIZE is ignored.
+
+IRQ_STATUS and IRQ_ENABLE share their bits: 0 DONE, 1 ERROR, 2 ALARM_CE,
+3 ALARM_UE, 4 FATAL, 5 STDONE. ``irq`` is high while any bit is set in both.
+
+LAST_JOB: bits 15:0 the ring index of the last job that ended, bits 31:16 its
+tag. LAST_CAUSE: bits 4:0 its cause, zero for success.
+
+Error log
+---------
+
+The log keeps the first error since it was last cleared. ERR_INFO bits 4:0
+hold the cause, bit 8 VALID, bit 9 OVERFLOW (a later error arrived while
+VALID was set) and bits 31:16 the ring index of the job that was running.
+ERR_ADDR holds the failing address: the AXI address of the failing burst, the
+scratchpad byte address of the word for a scratchpad ECC error, row and
+channel (bits 7:0 and 15:8) for an accumulator ECC error, or the descriptor
+address for a descriptor check. ERR_DETAIL holds the ECC syndrome or the AXI
+response in bits 7:0. Writing one to ERR_INFO.VALID clears VALID and
+OVERFLOW. When two errors arrive in the same cycle, a safety event is logged
+ahead of a job error.
+
+Alarms
+------
+
+``alarm_ce`` rises on a corrected ECC error. ``alarm_ue`` rises on an
+uncorrectable ECC error, a residue or transport mismatch, a lockstep
+mismatch, a self-test failure or an abort watchdog expiry, and the running
+job is aborted. Each output is held until software clears it in ALARM:
+
+====  ==========  ============================================
+bit   name        meaning
+====  ==========  ============================================
+0     CE          ``alarm_ce`` (W1C clears the output)
+1     UE          ``alarm_ue`` (W1C clears the output)
+8     ECC_CE      a corrected ECC error occurred
+9     ECC_UE      an uncorrectable ECC error occurred
+10    RESIDUE     arithmetic residue mismatch
+11    TRANSPORT   transport residue mismatch
+12    LOCKSTEP    lockstep mismatch
+13    SELFTEST    self-test failure
+14    WATCHDOG    abort watchdog expired
+====  ==========  ============================================
+
+An abort stops issuing loads, tile commands and stores, lets the rows
+already in the array drain, discards the output buffer instead of writing
+it, and waits for every outstanding burst to complete. If the drain takes
+more than 4,096 cycles the engine enters the fatal state: STATUS.FATAL and
+IRQ_STATUS.FATAL are set and no job runs until reset.
+
+ECC error injection
+-------------------
+
+INJ_CTRL bit 0 ARM, bit 1 TARGET (0 scratchpad, 1 accumulator), bit 2
+DOUBLE, bits 14:8 BIT0 and bits 22:16 BIT1. While ARM is set, the next write
+to the target word flips code bit BIT0, and BIT1 as well when DOUBLE is set,
+and ARM then clears itself. For the scratchpad INJ_ADDR is the byte address
+of the 64-bit word (bits 2:0 ignored) and the code word is 72 bits wide; for
+the accumulator INJ_ADDR bits 7:0 are the row, bits 15:8 the channel, and the
+code word is 39 bits wide.
+
+Counters
+--------
+
+Sixteen 64-bit counters sit at ``0x100 + 8 x index``, low word first.
+Reading a low word copies the high word of the same counter into a shadow,
+and a read of the high word returns that shadow, so a read of the low word
+followed by the high word gives one consistent 64-bit value. ``CTRL.CNTCLR``
+clears them all.
+
+=====  ==============  ===============================================
+index  name            counts
+=====  ==============  ===============================================
+0      BUSY            cycles with a job fetched or running
+1      ROWS            rows issued into the array
+2      MAC_ACTIVE      cycles with a valid row in any stage
+3      STALL_A         issue cycles lost waiting for an A row
+4      STALL_B         lost waiting for B words
+5      STALL_PARAM     lost waiting for parameters
+6      STALL_SPACING   lost to the pass-spacing interlock
+7      STALL_CREDIT    lost waiting for output-buffer credit
+8      DMA_RD_BYTES    bytes read by the DMA
+9      DMA_WR_BYTES    bytes written by the DMA
+10     JOBS            jobs ended
+11     ECC_CE          cycles with a corrected ECC error
+12     ECC_UE          cycles with an uncorrectable ECC error
+13     RESIDUE         cycles with a residue mismatch
+14     TRANSPORT       cycles with a transport mismatch
+15     LOCKSTEP        cycles with a lockstep mismatch
+=====  ==============  ===============================================
+
+Concurrent requests
+-------------------
+
+==========================================  ==================================
+requests that meet                          outcome
+==========================================  ==================================
+CSR clear and hardware set of one bit       the bit stays set
+in one cycle (IRQ_STATUS, ALARM,
+ERR_INFO)
+doorbell during a descriptor fetch          the fetch completes; the new tail
+                                            is compared with the head when the
+                                            job ends, so no doorbell is lost
+abort in the same cycle as job completion   a job whose end has not been
+                                            reported ends with cause ABORT;
+                                            an abort with no job running does
+                                            nothing
+RESUME and SKIP in one write                SKIP acts first, then RESUME
+two scratchpad ports on one bank pair       the arbitration order of the
+                                            scratchpad, with ageing
+                                            (architecture, Scratchpad)
+pending corrected write-back and a newer    the write-back is cancelled, the
+write to the same word                      newer data stays
+overlapping tensor regions within a job,    not detected; the overlapped bytes
+or a staging region over a resident         end up in an undefined mix of old
+tensor                                      and new values, with no alarm and
+                                            no hang
+==========================================  ==================================
+
+Floating-point stage
+--------------------
+
+The floating-point path of the stage follows the rules below. It is not built
+in this release, and the descriptor checks report float formats as
+UNSUPPORTED.
+
+- Denormal inputs (A, B and the incoming FP32 value) are flushed to zero.
+- Products are exact. A product's exponent is kept in a wide signed field, so
+  a product below the FP32 normal range (exponent below -126) still takes
+  part in the sum.
+- The products and the incoming value are aligned to the largest exponent
+  ``E`` among them, in a window of W = 49 bits from bit position ``E + 4``
+  down to ``E - 44``. A term's bits shifted below the window are ORed into
+  its bottom bit (the sticky rule), before the term is negated for the sum.
+- The sum is rounded once, to nearest even, to FP32.
+- A result below the FP32 normal range is flushed to a zero with the sign of
+  the sum; no stage emits a denormal. An exact zero sum is +0.
+- Overflow gives a signed infinity. Infinity times zero, infinity minus
+  infinity and any NaN input give the canonical NaN 0x7FC00000.
+- E4M3 has no infinity: exponent 1111 with mantissa 111 is NaN, and the other
+  codes with exponent 1111 are normal numbers (up to 448).
+- The stage outputs zero, infinity and NaN bypass flags computed from the
+  exponent fields.
+
+Error bound. When no term has a bit below the window, the stage result is the
+exact sum correctly rounded. Otherwise the bits dropped are less than
+``5 x 2^(E-44)`` in total, and the result is within one ulp of the exactly
+rounded sum whenever the exact sum ``S`` satisfies ``|S| >= 2^(E-17)``. When
+terms inside the window cancel so that ``|S|`` falls below that, a term that
+fell below the window decides the result and the one-ulp bound does not hold.
+For example, with BF16 terms ``c = 1 + 2^-4 + 2^-10``, one product exactly
+``-c``, the incoming value ``c`` and another product ``2^-100``, the exact sum
+is ``2^-100`` but the stage returns a result set by the sticky bit alone. This
+case misses the requirement that every normal result be within one ulp; it is
+kept as a test and listed as a known issue.

@@ -342,6 +342,57 @@ tensor needs no slot. When the B staging region holds every group of the
 layer, B is loaded once for the job. The loop order is pixel tile outer,
 channel group inside it and K runs innermost.
 
+LOAD and STORE count their own outstanding transfers and issue a new one only
+while that count is below the depth of the record that says what each
+outstanding read fills. The DMA can accept a transfer in the cycle its
+previous done is still on its way to ``tad_cmd``, so its ready alone does not
+bound the record.
+
 A job ends once every tile has been written, every write transfer has
-completed and ``TAD_JOB_END_HOLD`` further cycles have passed with no safety
-event. An event in that window fails the job.
+completed, every A and B slot has been released and every C slot is free,
+and ``TAD_JOB_END_HOLD`` further cycles have passed with no safety event. An
+event in that window fails the job. Waiting for the releases matters: the
+release of a job's last B slot can arrive after its last C tile is done, and
+it must not be counted in the next job.
+
+During an abort every done, release and ``c_done`` is expected and dropped.
+The abort ends only when ``tad_opf``, ``tad_ppu`` and the DMA are all idle,
+so nothing from the aborted job reaches the next one.
+
+Model checking
+--------------
+
+Two Murphi models in ``model/`` check the protocols above before and beside
+the RTL (``make model``, outside CI, each under a second):
+
+- ``slots.m``: one job of three pixel tiles and two channel groups with every
+  combination of resident and DRAM tensors (B streamed or loaded once), the
+  LOAD, COMPUTE and STORE engines, two slots per operand, in-order DMA
+  completion, the ``tad_opf`` command queue, ``tad_ppu`` write-back and an
+  abort at any point. Messages travel through channels, so a unit can look
+  idle while its last message is still on the way. It checks slot ownership
+  (no load over a slot in use, no write-back into a slot being stored), data
+  (each command reads the band and group it was meant to), order (tiles
+  stored in order, none twice), that every message is expected in the state
+  that receives it, that the engine is quiet after the job or the abort, and
+  deadlock.
+- ``pass.m``: the pass pipeline cycle by cycle for three commands of two
+  passes of three rows, with the accumulator read at issue and written after
+  the array, the B double buffer, the parameter double buffer, the
+  pass-spacing interlock and the output credits with a bounded write-back
+  grant. The only stalls are those of the issue rule. It checks that each
+  accumulator read sees the previous pass's write, that no B or parameter
+  half is reloaded under a row that still needs it, that the output buffer
+  never overflows, and that issue never waits without bound.
+
+The models forced the two rules at the top of this section (the bound on
+outstanding transfers and the job end after every release); both came out of
+counterexamples. Each model was also run with the spacing shortened, the B
+and parameter reload rules weakened and the credit check removed, and it
+flagged every one.
+
+The models leave out data values, DMA burst splitting and error responses
+(an abort stands for every error), K runs (a run holds a B slot exactly as a
+group does), the scratchpad arbitration (a grant within a bound) and the
+A prefetch (a row is ready or not). Their sizes are the smallest at which
+loads, releases and stores of neighbouring tiles meet.

@@ -1,0 +1,51 @@
+# Tadcaster-NPU: lint, elab and test run in CI; model runs outside it.
+include tools/tools.mk
+
+BUILDS   := large small
+OUT      := build
+PYTHON   ?= python3
+SEED     ?= 1
+VERILATOR ?= verilator
+SLANG    ?= slang
+
+.PHONY: all lint elab test test-unit test-top test-sw model clean
+all: lint elab test
+
+# Lint: Verilator -Wall and slang on each build, waivers in rtl/lint.vlt
+lint: $(addprefix lint-,$(BUILDS))
+lint-%:
+	@mkdir -p $(OUT)/lint-$*
+	$(VERILATOR) --lint-only -Wall --top-module tad_top rtl/lint.vlt -f rtl/tad_$*.f
+	$(SLANG) --top tad_top -q -f rtl/tad_$*.f
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,$(BUILDS))
+elab-%:
+	@mkdir -p $(OUT)/elab-$*
+	grep -v 'rtl/macros/' rtl/tad_$*.f > $(OUT)/elab-$*/design.f
+	$(ELAB_LINT) --top tad_top $(addprefix --ours ,$(wildcard rtl/macros/*.v)) -f $(OUT)/elab-$*/design.f
+
+# Tests: unit testbenches, the register header and the top-level tests
+test: test-sw test-unit test-top
+
+test-sw:
+	$(PYTHON) sw/check_regs.py
+
+UNITS := spm dma mac opf csr
+test-unit: $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
+unit-%:
+	@mkdir -p $(OUT)/$@
+	$(eval U := $(word 1,$(subst -, ,$*)))
+	$(eval B := $(word 2,$(subst -, ,$*)))
+	$(SIM) -f rtl/tad_$(B).f -f dv/$(U)/tb_$(U).f --top tb_$(U) --seed $(SEED) > $(OUT)/$@/sim.log 2>&1 || (tail -40 $(OUT)/$@/sim.log; exit 1)
+	@grep -E "^tb_$(U): [0-9]+ checks, 0 errors" $(OUT)/$@/sim.log || (tail -40 $(OUT)/$@/sim.log; echo "unit-$*: no pass line"; exit 1)
+
+test-top:
+	TAD_SIM="$(SIM)" TAD_SIM_RANDOM="$(call SIM_RANDOM,$(SEED))" $(PYTHON) dv/run_test.py --list dv/tests/list.txt --out $(OUT)/top
+
+# Murphi models, outside CI
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(OUT)

@@ -41,8 +41,11 @@ write bursts are outstanding.
 
 The CSR slave ignores ``awprot`` and ``arprot``, answers every access with
 OKAY, ignores writes to read-only and unmapped offsets, and reads unmapped
-offsets as zero. Byte strobes apply to writes of RW fields. A write and a read
-can be in flight at once; each side handles one access at a time.
+offsets as zero, and ignores address bits 1:0. Byte strobes apply to RW
+fields; W1C and W1P bits act on the whole data word. A write and a read can be
+in flight at once, and each side handles one access at a time. The write
+response comes two cycles after both AW and W have been taken, and read data
+three cycles after AR.
 
 Reset
 -----
@@ -344,7 +347,7 @@ offset   name            access  reset value
 0x000    ID              RO      0x54414430
 0x004    BUILD           RO      build dependent
 0x008    CTRL            RW/W1P  0
-0x00C    STATUS          RO      0x00000001 after zero-fill
+0x00C    STATUS          RO      0x00000011 after zero-fill
 0x010    RING_BASE_LO    RW      0
 0x014    RING_BASE_HI    RW      0
 0x018    RING_SIZE       RW      0
@@ -391,6 +394,8 @@ use bits 15:0. A tail write of a value not below RING_SIZE is ignored.
 
 IRQ_STATUS and IRQ_ENABLE share their bits: 0 DONE, 1 ERROR, 2 ALARM_CE,
 3 ALARM_UE, 4 FATAL, 5 STDONE. ``irq`` is high while any bit is set in both.
+ALARM_CE and ALARM_UE are set when the alarm output rises, so they fire
+again after the alarm has been cleared and raised anew.
 
 LAST_JOB: bits 15:0 the ring index of the last job that ended, bits 31:16 its
 tag. LAST_CAUSE: bits 4:0 its cause, zero for success.
@@ -454,8 +459,10 @@ Counters
 Sixteen 64-bit counters sit at ``0x100 + 8 x index``, low word first.
 Reading a low word copies the high word of the same counter into a shadow,
 and a read of the high word returns that shadow, so a read of the low word
-followed by the high word gives one consistent 64-bit value. ``CTRL.CNTCLR``
-clears them all.
+followed by the high word gives one consistent 64-bit value. There is one
+shadow for all counters, so the pair must not be split by a low read of
+another counter. ``CTRL.CNTCLR`` clears every counter (not the shadow) and
+wins over an event in the same cycle.
 
 =====  ==============  ===============================================
 index  name            counts
@@ -485,8 +492,15 @@ Concurrent requests
 requests that meet                          outcome
 ==========================================  ==================================
 CSR clear and hardware set of one bit       the bit stays set
-in one cycle (IRQ_STATUS, ALARM,
-ERR_INFO)
+in one cycle (IRQ_STATUS, ALARM)
+clear of ERR_INFO.VALID and a new error     the log empties first, and the new
+in one cycle                                error becomes the first entry
+INJ_CTRL write and the injection in one     the write wins
+cycle
+several safety events in one cycle          one abort request and one log
+                                            entry, in the order scratchpad
+                                            ECC, accumulator ECC, residue,
+                                            transport
 doorbell during a descriptor fetch          the fetch completes; the new tail
                                             is compared with the head when the
                                             job ends, so no doorbell is lost

@@ -1,4 +1,6 @@
 // CSR byte offsets and fields
+// Each module includes all of these and uses a subset
+/* verilator lint_off UNUSEDPARAM */
 localparam [11:0] TAD_CSR_ID          = 12'h000;
 localparam [11:0] TAD_CSR_BUILD       = 12'h004;
 localparam [11:0] TAD_CSR_CTRL        = 12'h008;
@@ -93,3 +95,4 @@ localparam TAD_CNT_RESIDUE    = 13;
 localparam TAD_CNT_TRANSPORT  = 14;
 localparam TAD_CNT_LOCKSTEP   = 15;
 localparam TAD_CNT_NUM        = 16;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,6 @@
 // Shared widths, latencies and codes. Included inside a module body.
+// Each module includes all of these and uses a subset
+/* verilator lint_off UNUSEDPARAM */
 // No include guard: every module needs its own copy of the localparams.
 `include "tad_build.vh"
 
@@ -113,3 +115,4 @@ localparam [4:0] TAD_ERR_WATCHDOG    = 5'd17;
 // Safety
 localparam TAD_ABORT_WATCHDOG = 4096;
 localparam TAD_JOB_END_HOLD   = 16;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,6 @@
 // Descriptor layout: 32 little-endian 32-bit words, word w at byte 4w.
+// Each module includes all of these and uses a subset
+/* verilator lint_off UNUSEDPARAM */
 // Bit positions below are within the 1024-bit descriptor (bit 32w + b).
 localparam TAD_DESC_BYTES = 128;
 localparam TAD_DESC_BITS  = 1024;
@@ -85,3 +87,4 @@ localparam TAD_D_CPYPLANES_LSB = 880; // [31:16]
 
 // Word 28: K passes per B run (0: the whole K of a group in one run)
 localparam TAD_D_BRUN_LSB     = 896;  // [15:0]
+/* verilator lint_on UNUSEDPARAM */

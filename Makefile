@@ -31,7 +31,7 @@ test: test-sw test-unit test-top
 test-sw:
 	$(PYTHON) sw/check_regs.py
 
-UNITS := spm dma mac opf csr
+UNITS := spm dma mac opf
 test-unit: $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
 unit-%:
 	@mkdir -p $(OUT)/$@

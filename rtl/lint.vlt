@@ -10,3 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_tile_rows*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_tile_kh*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_spm_a_rerr*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_spm_b_rerr*"
+// The accumulator takes only the row and channel bytes of the injection address
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_acc.v" -match "*tad_csr_inj_addr*"
+// A tile ends on the row that carries the end flag; the checker compares the pixel count
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*tad_opf_tinfo_pixels*"

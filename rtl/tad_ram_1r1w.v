@@ -58,27 +58,41 @@ module tad_ram_1r1w (
       wire [TILE_AW-1:0] tad_ram_rd_line;
       wire [TILE_SEL_BITS-1:0] tad_ram_wr_sel;
       wire [TILE_SEL_BITS-1:0] tad_ram_rd_sel;
-      reg [TILE_SEL_BITS-1:0] tad_ram_rd_sel_q;
 
-      assign tad_ram_wr_pad = {{(PAD_WIDTH - WIDTH) {1'b0}}, tad_ram_wr_data};
+      if (PAD_WIDTH > WIDTH) begin : g_pad_data
+        assign tad_ram_wr_pad = {{(PAD_WIDTH - WIDTH) {1'b0}}, tad_ram_wr_data};
+      end else begin : g_full_data
+        assign tad_ram_wr_pad = tad_ram_wr_data;
+      end
 
       // line within a tile and tile row
-      if (DEPTH > TILE_DEPTH) begin : g_deep
+      if (TILE_ROWS > 1) begin : g_deep
+        reg [TILE_SEL_BITS-1:0] tad_ram_rd_sel_q;
+
         assign tad_ram_wr_line = tad_ram_wr_addr[TILE_AW-1:0];
         assign tad_ram_rd_line = tad_ram_rd_addr[TILE_AW-1:0];
         assign tad_ram_wr_sel  = tad_ram_wr_addr[ADDR_BITS-1:TILE_AW];
         assign tad_ram_rd_sel  = tad_ram_rd_addr[ADDR_BITS-1:TILE_AW];
+
+        always @(posedge clk) begin
+          if (tad_ram_rd_en) begin
+            tad_ram_rd_sel_q <= tad_ram_rd_sel;
+          end
+        end
+
+        assign tad_ram_rd_data = tad_ram_rd_tile[tad_ram_rd_sel_q][WIDTH-1:0];
       end else begin : g_shallow
-        assign tad_ram_wr_line = {{(TILE_AW - ADDR_BITS) {1'b0}}, tad_ram_wr_addr};
-        assign tad_ram_rd_line = {{(TILE_AW - ADDR_BITS) {1'b0}}, tad_ram_rd_addr};
+        if (ADDR_BITS < TILE_AW) begin : g_pad
+          assign tad_ram_wr_line = {{(TILE_AW - ADDR_BITS) {1'b0}}, tad_ram_wr_addr};
+          assign tad_ram_rd_line = {{(TILE_AW - ADDR_BITS) {1'b0}}, tad_ram_rd_addr};
+        end else begin : g_full
+          assign tad_ram_wr_line = tad_ram_wr_addr;
+          assign tad_ram_rd_line = tad_ram_rd_addr;
+        end
+
         assign tad_ram_wr_sel  = {TILE_SEL_BITS{1'b0}};
         assign tad_ram_rd_sel  = {TILE_SEL_BITS{1'b0}};
-      end
-
-      always @(posedge clk) begin
-        if (tad_ram_rd_en) begin
-          tad_ram_rd_sel_q <= tad_ram_rd_sel;
-        end
+        assign tad_ram_rd_data = tad_ram_rd_tile[0][WIDTH-1:0];
       end
 
       genvar row;
@@ -98,8 +112,6 @@ module tad_ram_1r1w (
           );
         end
       end
-
-      assign tad_ram_rd_data = tad_ram_rd_tile[tad_ram_rd_sel_q][WIDTH-1:0];
     end
   endgenerate
 

@@ -1,0 +1,102 @@
+// Assertions for tad_acc, bound into every instance
+module tad_acc_checker (
+    clk,
+    rst_n,
+    tad_opf_row_valid,
+    tad_opf_row_first,
+    tad_opf_row_last,
+    tad_opf_row_idx,
+    tad_array_valid,
+    tad_acc_wr_en_s53,
+    tad_acc_wr_idx_s53,
+    tad_acc_seed_res,
+    tad_csr_inj_arm,
+    tad_csr_inj_target,
+    tad_acc_inj_done
+);
+
+  `include "tad_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire tad_opf_row_valid;
+  input wire tad_opf_row_first;
+  input wire tad_opf_row_last;
+  input wire [TAD_ACC_AW-1:0] tad_opf_row_idx;
+  input wire tad_array_valid;
+  input wire tad_acc_wr_en_s53;
+  input wire [TAD_ACC_AW-1:0] tad_acc_wr_idx_s53;
+  input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
+  input wire tad_csr_inj_arm;
+  input wire tad_csr_inj_target;
+  input wire tad_acc_inj_done;
+
+  // Per row: writes issued and not yet landed, and the issue cycle of the
+  // last row that will write it
+  int unsigned chk_cycle;
+  int chk_pending[TAD_ACC_ROWS];
+  longint chk_write_issue[TAD_ACC_ROWS];
+  wire chk_read;
+  wire chk_writer;
+
+  assign chk_read   = tad_opf_row_valid && !tad_opf_row_first;
+  assign chk_writer = tad_opf_row_valid && !tad_opf_row_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_cycle <= 0;
+      for (int i = 0; i < TAD_ACC_ROWS; i++) begin
+        chk_pending[i] <= 0;
+        chk_write_issue[i] <= -longint'(TAD_PASS_SPACING);
+      end
+    end else begin
+      chk_cycle <= chk_cycle + 1;
+      if (chk_writer && tad_acc_wr_en_s53 && tad_opf_row_idx == tad_acc_wr_idx_s53) begin
+        chk_write_issue[tad_opf_row_idx] <= chk_cycle;
+      end else begin
+        if (chk_writer) begin
+          chk_pending[tad_opf_row_idx] <= chk_pending[tad_opf_row_idx] + 1;
+          chk_write_issue[tad_opf_row_idx] <= chk_cycle;
+        end
+        if (tad_acc_wr_en_s53) begin
+          chk_pending[tad_acc_wr_idx_s53] <= chk_pending[tad_acc_wr_idx_s53] - 1;
+        end
+      end
+    end
+  end
+
+  // read after the write of the previous pass has landed
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_read |-> chk_pending[tad_opf_row_idx] == 0);
+
+  a_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_read |-> (longint'(chk_cycle) - chk_write_issue[tad_opf_row_idx]) >= TAD_PASS_SPACING);
+
+  // a write without a matching issue
+  a_write_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_acc_wr_en_s53 |-> chk_pending[tad_acc_wr_idx_s53] > 0);
+
+  // array result exactly on the timeline
+  a_array_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) ##TAD_ARRAY_OUT(tad_array_valid == $past(
+      tad_opf_row_valid, TAD_ARRAY_OUT
+  )));
+
+  // seed residues are never the code 3
+  for (genvar n = 0; n < TAD_CHANNELS; n++) begin : g_res
+    a_seed_res_code :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        tad_opf_row_valid, TAD_SEED_LAT
+    ) |-> tad_acc_seed_res[n*2+:2] != 2'd3);
+  end
+
+  a_inj_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_acc_inj_done |-> $past(
+      tad_csr_inj_arm && tad_csr_inj_target
+  ));
+
+endmodule
+
+bind tad_acc tad_acc_checker u_tad_acc_checker (.*);

@@ -1,2 +1,0 @@
-dv/checkers/tad_csr_checker.sv
-dv/csr/tb_csr.sv

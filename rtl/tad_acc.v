@@ -1,0 +1,383 @@
+// Accumulator buffer with one (39,32) SECDED word per channel and row. A
+// middle-pass row is read at issue and decoded into the stage-0 seed, and a
+// first-pass row takes the bias of its parameter half instead. The array
+// result comes back on a delay line of the row sideband and is encoded and
+// written, or sent to tad_ppu on the last pass.
+module tad_acc (
+    clk,
+    rst_n,
+    tad_opf_row_valid,
+    tad_opf_row_first,
+    tad_opf_row_last,
+    tad_opf_row_idx,
+    tad_opf_row_psel,
+    tad_opf_row_end,
+    tad_ppu_bias0,
+    tad_ppu_bias0_res,
+    tad_ppu_bias1,
+    tad_ppu_bias1_res,
+    tad_acc_seed,
+    tad_acc_seed_res,
+    tad_array_valid,
+    tad_array_sum,
+    tad_array_sum_res,
+    tad_acc_ppu_valid,
+    tad_acc_ppu_data,
+    tad_acc_ppu_res,
+    tad_acc_ppu_psel,
+    tad_acc_ppu_end,
+    tad_csr_inj_arm,
+    tad_csr_inj_target,
+    tad_csr_inj_double,
+    tad_csr_inj_bit0,
+    tad_csr_inj_bit1,
+    tad_csr_inj_addr,
+    tad_acc_inj_done,
+    tad_acc_ce,
+    tad_acc_ue,
+    tad_acc_err_addr,
+    tad_acc_err_syn,
+    tad_acc_alm_residue,
+    tad_acc_alm_transport
+);
+
+  `include "tad_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // row sideband at the issue cycle t
+  input wire tad_opf_row_valid;
+  input wire tad_opf_row_first;
+  input wire tad_opf_row_last;
+  input wire [TAD_ACC_AW-1:0] tad_opf_row_idx;
+  input wire tad_opf_row_psel;
+  input wire tad_opf_row_end;
+  // bias of both parameter halves
+  input wire [TAD_CHANNELS*32-1:0] tad_ppu_bias0;
+  input wire [TAD_CHANNELS*2-1:0] tad_ppu_bias0_res;
+  input wire [TAD_CHANNELS*32-1:0] tad_ppu_bias1;
+  input wire [TAD_CHANNELS*2-1:0] tad_ppu_bias1_res;
+  // stage 0 seed at t + TAD_SEED_LAT
+  output wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
+  output wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
+  // array result at t + TAD_ARRAY_OUT
+  input wire tad_array_valid;
+  input wire [TAD_CHANNELS*32-1:0] tad_array_sum;
+  input wire [TAD_CHANNELS*2-1:0] tad_array_sum_res;
+  // last-pass rows to tad_ppu at t + TAD_ARRAY_OUT + 1
+  output wire tad_acc_ppu_valid;
+  output wire [TAD_CHANNELS*32-1:0] tad_acc_ppu_data;
+  output wire [TAD_CHANNELS*2-1:0] tad_acc_ppu_res;
+  output wire tad_acc_ppu_psel;
+  output wire tad_acc_ppu_end;
+  // ECC error injection
+  input wire tad_csr_inj_arm;
+  input wire tad_csr_inj_target;
+  input wire tad_csr_inj_double;
+  input wire [6:0] tad_csr_inj_bit0;
+  input wire [6:0] tad_csr_inj_bit1;
+  input wire [31:0] tad_csr_inj_addr;
+  output wire tad_acc_inj_done;
+  // ECC events and alarms
+  output wire tad_acc_ce;
+  output wire tad_acc_ue;
+  output wire [15:0] tad_acc_err_addr;
+  output wire [6:0] tad_acc_err_syn;
+  output wire tad_acc_alm_residue;
+  output wire tad_acc_alm_transport;
+
+  localparam TAD_ACC_WIDTH = TAD_CHANNELS * TAD_ACC_CODE;
+  localparam TAD_ACC_SYN_BITS = 7;
+
+  // sideband fields
+  localparam TAD_ACC_SIDE_VALID = 0;
+  localparam TAD_ACC_SIDE_FIRST = 1;
+  localparam TAD_ACC_SIDE_LAST = 2;
+  localparam TAD_ACC_SIDE_PSEL = 3;
+  localparam TAD_ACC_SIDE_END = 4;
+  localparam TAD_ACC_SIDE_IDX = 5;
+  localparam TAD_ACC_SIDE_BITS = TAD_ACC_SIDE_IDX + TAD_ACC_AW;
+
+  // sideband delay line, entry k is the row issued k cycles ago
+  wire [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_in;
+  reg  [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_pipe[1:TAD_ARRAY_OUT];
+
+  assign tad_acc_side_in = {
+    tad_opf_row_idx,
+    tad_opf_row_end,
+    tad_opf_row_psel,
+    tad_opf_row_last,
+    tad_opf_row_first,
+    tad_opf_row_valid
+  };
+
+  integer k;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 1; k <= TAD_ARRAY_OUT; k = k + 1) begin
+        tad_acc_side_pipe[k] <= {TAD_ACC_SIDE_BITS{1'b0}};
+      end
+    end else begin
+      tad_acc_side_pipe[1] <= tad_acc_side_in;
+      for (k = 2; k <= TAD_ARRAY_OUT; k = k + 1) begin
+        tad_acc_side_pipe[k] <= tad_acc_side_pipe[k-1];
+      end
+    end
+  end
+
+  wire [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_s2;
+  wire [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_out;
+  wire tad_acc_read_s2;
+
+  assign tad_acc_side_s2 = tad_acc_side_pipe[2];
+  assign tad_acc_side_out = tad_acc_side_pipe[TAD_ARRAY_OUT];
+  assign tad_acc_read_s2 = tad_acc_side_s2[TAD_ACC_SIDE_VALID] && !tad_acc_side_s2[TAD_ACC_SIDE_FIRST];
+
+  // accumulator array
+  wire tad_acc_rd_en;
+  wire [TAD_ACC_WIDTH-1:0] tad_acc_rd_code;
+  reg tad_acc_wr_en_s53;
+  reg [TAD_ACC_AW-1:0] tad_acc_wr_idx_s53;
+  reg [TAD_ACC_WIDTH-1:0] tad_acc_wr_code_s53;
+
+  assign tad_acc_rd_en = tad_opf_row_valid && !tad_opf_row_first;
+
+  tad_ram_1r1w #(
+      .DEPTH(TAD_ACC_ROWS),
+      .WIDTH(TAD_ACC_WIDTH)
+  ) u_ram (
+      .clk            (clk),
+      .tad_ram_wr_en  (tad_acc_wr_en_s53),
+      .tad_ram_wr_addr(tad_acc_wr_idx_s53),
+      .tad_ram_wr_data(tad_acc_wr_code_s53),
+      .tad_ram_rd_en  (tad_acc_rd_en),
+      .tad_ram_rd_addr(tad_opf_row_idx),
+      .tad_ram_rd_data(tad_acc_rd_code)
+  );
+
+  // Register the macro output before the decoder, because the macro's clock
+  // to output leaves too little of the cycle for decode and residue.
+  reg [TAD_ACC_WIDTH-1:0] tad_acc_rd_code_s2;
+
+  always @(posedge clk) begin
+    tad_acc_rd_code_s2 <= tad_acc_rd_code;
+  end
+
+  // decode, bias select and seed residue
+  wire [TAD_CHANNELS*32-1:0] tad_acc_rd_data;
+  wire [TAD_CHANNELS*TAD_ACC_SYN_BITS-1:0] tad_acc_rd_syn;
+  wire [TAD_CHANNELS-1:0] tad_acc_rd_ce;
+  wire [TAD_CHANNELS-1:0] tad_acc_rd_ue;
+  wire [TAD_CHANNELS*32-1:0] tad_acc_bias;
+  wire [TAD_CHANNELS*2-1:0] tad_acc_bias_res;
+  wire [TAD_CHANNELS*32-1:0] tad_acc_seed_next;
+  wire [TAD_CHANNELS*2-1:0] tad_acc_seed_gen;
+
+  assign tad_acc_bias = tad_acc_side_s2[TAD_ACC_SIDE_PSEL] ? tad_ppu_bias1 : tad_ppu_bias0;
+  assign tad_acc_bias_res = tad_acc_side_s2[TAD_ACC_SIDE_PSEL] ? tad_ppu_bias1_res : tad_ppu_bias0_res;
+  assign tad_acc_seed_next = tad_acc_side_s2[TAD_ACC_SIDE_FIRST] ? tad_acc_bias : tad_acc_rd_data;
+
+  genvar n;
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_rd
+      tad_secded39_dec u_dec (
+          .tad_secded39_dec_code(tad_acc_rd_code_s2[n*TAD_ACC_CODE+:TAD_ACC_CODE]),
+          .tad_secded39_dec_data(tad_acc_rd_data[n*32+:32]),
+          .tad_secded39_dec_syn (tad_acc_rd_syn[n*TAD_ACC_SYN_BITS+:TAD_ACC_SYN_BITS]),
+          .tad_secded39_dec_ce  (tad_acc_rd_ce[n]),
+          .tad_secded39_dec_ue  (tad_acc_rd_ue[n])
+      );
+
+      tad_res_gen u_seed_res (
+          .tad_res_word   (tad_acc_seed_next[n*32+:32]),
+          .tad_res_gen_res(tad_acc_seed_gen[n*2+:2])
+      );
+    end
+  endgenerate
+
+  // Seed stage. The generated residue is kept one more cycle so the bias
+  // transport check is compared after the register, off the seed path.
+  reg [TAD_CHANNELS*32-1:0] tad_acc_seed_s3;
+  reg [TAD_CHANNELS*2-1:0] tad_acc_seed_res_s3;
+  reg [TAD_CHANNELS*TAD_ACC_SYN_BITS-1:0] tad_acc_syn_s3;
+  reg [TAD_CHANNELS-1:0] tad_acc_ce_s3;
+  reg [TAD_CHANNELS-1:0] tad_acc_ue_s3;
+  reg [TAD_CHANNELS*2-1:0] tad_acc_seed_gen_s3;
+  reg tad_acc_bias_check_s3;
+  reg [TAD_ACC_AW-1:0] tad_acc_idx_s3;
+
+  always @(posedge clk) begin
+    tad_acc_seed_s3 <= tad_acc_seed_next;
+    tad_acc_seed_res_s3 <= tad_acc_side_s2[TAD_ACC_SIDE_FIRST] ? tad_acc_bias_res : tad_acc_seed_gen;
+    tad_acc_seed_gen_s3 <= tad_acc_seed_gen;
+    tad_acc_syn_s3 <= tad_acc_rd_syn;
+    tad_acc_idx_s3 <= tad_acc_side_s2[TAD_ACC_SIDE_IDX+:TAD_ACC_AW];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_acc_ce_s3 <= {TAD_CHANNELS{1'b0}};
+      tad_acc_ue_s3 <= {TAD_CHANNELS{1'b0}};
+      tad_acc_bias_check_s3 <= 1'b0;
+    end else begin
+      tad_acc_ce_s3 <= tad_acc_rd_ce & {TAD_CHANNELS{tad_acc_read_s2}};
+      tad_acc_ue_s3 <= tad_acc_rd_ue & {TAD_CHANNELS{tad_acc_read_s2}};
+      tad_acc_bias_check_s3 <= tad_acc_side_s2[TAD_ACC_SIDE_VALID] && tad_acc_side_s2[TAD_ACC_SIDE_FIRST];
+    end
+  end
+
+  assign tad_acc_seed = tad_acc_seed_s3;
+  assign tad_acc_seed_res = tad_acc_seed_res_s3;
+
+  // ECC event of the lowest failing channel, an uncorrectable one first
+  reg [TAD_CH_BITS-1:0] tad_acc_err_ch;
+  reg tad_acc_err_found;
+  integer c;
+
+  always @(*) begin
+    tad_acc_err_ch = {TAD_CH_BITS{1'b0}};
+    tad_acc_err_found = 1'b0;
+    for (c = 0; c < TAD_CHANNELS; c = c + 1) begin
+      if (tad_acc_ue_s3[c] && !tad_acc_err_found) begin
+        tad_acc_err_ch = c[TAD_CH_BITS-1:0];
+        tad_acc_err_found = 1'b1;
+      end
+    end
+    for (c = 0; c < TAD_CHANNELS; c = c + 1) begin
+      if (tad_acc_ce_s3[c] && !tad_acc_err_found) begin
+        tad_acc_err_ch = c[TAD_CH_BITS-1:0];
+        tad_acc_err_found = 1'b1;
+      end
+    end
+  end
+
+  reg tad_acc_ce_s4;
+  reg tad_acc_ue_s4;
+  reg [15:0] tad_acc_err_addr_s4;
+  reg [TAD_ACC_SYN_BITS-1:0] tad_acc_err_syn_s4;
+  reg tad_acc_alm_transport_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_acc_ce_s4 <= 1'b0;
+      tad_acc_ue_s4 <= 1'b0;
+      tad_acc_err_addr_s4 <= 16'd0;
+      tad_acc_err_syn_s4 <= {TAD_ACC_SYN_BITS{1'b0}};
+      tad_acc_alm_transport_s4 <= 1'b0;
+    end else begin
+      tad_acc_ce_s4 <= |tad_acc_ce_s3;
+      tad_acc_ue_s4 <= |tad_acc_ue_s3;
+      tad_acc_alm_transport_s4 <= tad_acc_bias_check_s3 && (tad_acc_seed_gen_s3 != tad_acc_seed_res_s3);
+      if (tad_acc_err_found) begin
+        tad_acc_err_addr_s4 <= {{(8 - TAD_CH_BITS) {1'b0}}, tad_acc_err_ch, tad_acc_idx_s3};
+        tad_acc_err_syn_s4  <= tad_acc_syn_s3[tad_acc_err_ch*TAD_ACC_SYN_BITS+:TAD_ACC_SYN_BITS];
+      end
+    end
+  end
+
+  assign tad_acc_ce = tad_acc_ce_s4;
+  assign tad_acc_ue = tad_acc_ue_s4;
+  assign tad_acc_err_addr = tad_acc_err_addr_s4;
+  assign tad_acc_err_syn = tad_acc_err_syn_s4;
+  assign tad_acc_alm_transport = tad_acc_alm_transport_s4;
+
+  // array result capture
+  reg tad_acc_cap_valid_s52;
+  reg tad_acc_cap_last_s52;
+  reg tad_acc_cap_psel_s52;
+  reg tad_acc_cap_end_s52;
+  reg [TAD_ACC_AW-1:0] tad_acc_cap_idx_s52;
+  reg [TAD_CHANNELS*32-1:0] tad_acc_cap_sum_s52;
+  reg [TAD_CHANNELS*2-1:0] tad_acc_cap_res_s52;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_acc_cap_valid_s52 <= 1'b0;
+      tad_acc_cap_last_s52  <= 1'b0;
+      tad_acc_cap_psel_s52  <= 1'b0;
+      tad_acc_cap_end_s52   <= 1'b0;
+      tad_acc_cap_idx_s52   <= {TAD_ACC_AW{1'b0}};
+    end else begin
+      tad_acc_cap_valid_s52 <= tad_acc_side_out[TAD_ACC_SIDE_VALID] && tad_array_valid;
+      tad_acc_cap_last_s52  <= tad_acc_side_out[TAD_ACC_SIDE_LAST];
+      tad_acc_cap_psel_s52  <= tad_acc_side_out[TAD_ACC_SIDE_PSEL];
+      tad_acc_cap_end_s52   <= tad_acc_side_out[TAD_ACC_SIDE_END];
+      tad_acc_cap_idx_s52   <= tad_acc_side_out[TAD_ACC_SIDE_IDX+:TAD_ACC_AW];
+    end
+  end
+
+  always @(posedge clk) begin
+    tad_acc_cap_sum_s52 <= tad_array_sum;
+    tad_acc_cap_res_s52 <= tad_array_sum_res;
+  end
+
+  assign tad_acc_ppu_valid = tad_acc_cap_valid_s52 && tad_acc_cap_last_s52;
+  assign tad_acc_ppu_data  = tad_acc_cap_sum_s52;
+  assign tad_acc_ppu_res   = tad_acc_cap_res_s52;
+  assign tad_acc_ppu_psel  = tad_acc_cap_psel_s52;
+  assign tad_acc_ppu_end   = tad_acc_cap_end_s52;
+
+  // read-modify-write residue check and write encode
+  wire tad_acc_wr_next;
+  wire tad_acc_inj_hit;
+  wire [TAD_CHANNELS*2-1:0] tad_acc_cap_gen;
+  wire [TAD_CHANNELS-1:0] tad_acc_cap_bad;
+  wire [TAD_ACC_WIDTH-1:0] tad_acc_wr_code;
+  wire [TAD_ACC_CODE-1:0] tad_acc_inj_flip;
+  reg tad_acc_inj_done_s53;
+  reg tad_acc_alm_residue_s53;
+
+  assign tad_acc_wr_next = tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52;
+
+  // flip bits past the code word select nothing
+  assign tad_acc_inj_flip = ({{(TAD_ACC_CODE - 1) {1'b0}}, 1'b1} << tad_csr_inj_bit0)
+                          | ({{(TAD_ACC_CODE - 1) {1'b0}}, tad_csr_inj_double} << tad_csr_inj_bit1);
+
+  assign tad_acc_inj_hit = tad_csr_inj_arm && tad_csr_inj_target && !tad_acc_inj_done_s53
+                         && tad_acc_wr_next && (tad_csr_inj_addr[7:0] == tad_acc_cap_idx_s52);
+
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_wr
+      wire [TAD_ACC_CODE-1:0] tad_acc_enc_code;
+      wire tad_acc_inj_here;
+
+      tad_res_gen u_cap_res (
+          .tad_res_word   (tad_acc_cap_sum_s52[n*32+:32]),
+          .tad_res_gen_res(tad_acc_cap_gen[n*2+:2])
+      );
+
+      assign tad_acc_cap_bad[n] = tad_acc_cap_gen[n*2+:2] != tad_acc_cap_res_s52[n*2+:2];
+
+      tad_secded39_enc u_enc (
+          .tad_secded39_enc_data(tad_acc_cap_sum_s52[n*32+:32]),
+          .tad_secded39_enc_code(tad_acc_enc_code)
+      );
+
+      assign tad_acc_inj_here = tad_acc_inj_hit && (tad_csr_inj_addr[15:8] == n);
+      assign tad_acc_wr_code[n*TAD_ACC_CODE+:TAD_ACC_CODE] =
+          tad_acc_enc_code ^ (tad_acc_inj_flip & {TAD_ACC_CODE{tad_acc_inj_here}});
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_acc_wr_en_s53 <= 1'b0;
+      tad_acc_wr_idx_s53 <= {TAD_ACC_AW{1'b0}};
+      tad_acc_inj_done_s53 <= 1'b0;
+      tad_acc_alm_residue_s53 <= 1'b0;
+    end else begin
+      tad_acc_wr_en_s53 <= tad_acc_wr_next;
+      tad_acc_wr_idx_s53 <= tad_acc_cap_idx_s52;
+      tad_acc_inj_done_s53 <= tad_acc_inj_hit;
+      tad_acc_alm_residue_s53 <= tad_acc_cap_valid_s52 && (|tad_acc_cap_bad);
+    end
+  end
+
+  always @(posedge clk) begin
+    tad_acc_wr_code_s53 <= tad_acc_wr_code;
+  end
+
+  assign tad_acc_inj_done = tad_acc_inj_done_s53;
+  assign tad_acc_alm_residue = tad_acc_alm_residue_s53;
+
+endmodule

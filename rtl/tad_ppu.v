@@ -1,0 +1,508 @@
+// Post-processor. Last-pass rows from the accumulator are requantized in
+// one lane per channel on a fixed six-cycle pipe, packed into 256-bit
+// scratchpad writes at the pixel address kept by counters, and queued in
+// the output buffer until the write-back port grants them.
+module tad_ppu (
+    clk,
+    rst_n,
+    tad_cmd_cfg_ofmt,
+    tad_cmd_cfg_osigned,
+    tad_cmd_cfg_act,
+    tad_cmd_cfg_ozp,
+    tad_cmd_cfg_cmin,
+    tad_cmd_cfg_cmax,
+    tad_opf_param_valid,
+    tad_opf_param_half,
+    tad_opf_param_index,
+    tad_opf_param_data,
+    tad_opf_param_res,
+    tad_ppu_bias0,
+    tad_ppu_bias0_res,
+    tad_ppu_bias1,
+    tad_ppu_bias1_res,
+    tad_opf_tinfo_valid,
+    tad_ppu_tinfo_ready,
+    tad_opf_tinfo_c_base,
+    tad_opf_tinfo_c_pix_stride,
+    tad_opf_tinfo_c_line_stride,
+    tad_opf_tinfo_out_w,
+    tad_opf_tinfo_pixels,
+    tad_opf_tinfo_nvalid,
+    tad_opf_tinfo_c_done,
+    tad_acc_ppu_valid,
+    tad_acc_ppu_data,
+    tad_acc_ppu_res,
+    tad_acc_ppu_psel,
+    tad_acc_ppu_end,
+    tad_ppu_credit,
+    tad_ppu_wb_req,
+    tad_ppu_wb_addr,
+    tad_ppu_wb_data,
+    tad_ppu_wb_res,
+    tad_ppu_wb_mask,
+    tad_spm_wb_gnt,
+    tad_ppu_c_done,
+    tad_cmd_flush,
+    tad_ppu_idle,
+    tad_ppu_alm_residue,
+    tad_ppu_alm_transport
+);
+
+  `include "tad_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // job configuration
+  input wire [3:0] tad_cmd_cfg_ofmt;
+  input wire tad_cmd_cfg_osigned;
+  input wire [1:0] tad_cmd_cfg_act;
+  input wire [7:0] tad_cmd_cfg_ozp;
+  input wire [7:0] tad_cmd_cfg_cmin;
+  input wire [7:0] tad_cmd_cfg_cmax;
+  // parameter table load
+  input wire tad_opf_param_valid;
+  input wire tad_opf_param_half;
+  input wire [2:0] tad_opf_param_index;
+  input wire [255:0] tad_opf_param_data;
+  input wire [15:0] tad_opf_param_res;
+  output wire [TAD_CHANNELS*32-1:0] tad_ppu_bias0;
+  output wire [TAD_CHANNELS*2-1:0] tad_ppu_bias0_res;
+  output wire [TAD_CHANNELS*32-1:0] tad_ppu_bias1;
+  output wire [TAD_CHANNELS*2-1:0] tad_ppu_bias1_res;
+  // tile information
+  input wire tad_opf_tinfo_valid;
+  output wire tad_ppu_tinfo_ready;
+  input wire [19:0] tad_opf_tinfo_c_base;
+  input wire [19:0] tad_opf_tinfo_c_pix_stride;
+  input wire [19:0] tad_opf_tinfo_c_line_stride;
+  input wire [8:0] tad_opf_tinfo_out_w;
+  input wire [8:0] tad_opf_tinfo_pixels;
+  input wire [TAD_CH_BITS:0] tad_opf_tinfo_nvalid;
+  input wire tad_opf_tinfo_c_done;
+  // last-pass rows from tad_acc
+  input wire tad_acc_ppu_valid;
+  input wire [TAD_CHANNELS*32-1:0] tad_acc_ppu_data;
+  input wire [TAD_CHANNELS*2-1:0] tad_acc_ppu_res;
+  input wire tad_acc_ppu_psel;
+  input wire tad_acc_ppu_end;
+  // credits and write-back
+  output wire tad_ppu_credit;
+  output wire tad_ppu_wb_req;
+  output wire [TAD_SPM_ROW_AW-1:0] tad_ppu_wb_addr;
+  output wire [255:0] tad_ppu_wb_data;
+  output wire [15:0] tad_ppu_wb_res;
+  output wire [3:0] tad_ppu_wb_mask;
+  input wire tad_spm_wb_gnt;
+  output wire tad_ppu_c_done;
+  // abort
+  input wire tad_cmd_flush;
+  output wire tad_ppu_idle;
+  // alarms
+  output wire tad_ppu_alm_residue;
+  output wire tad_ppu_alm_transport;
+
+  localparam BANKS = TAD_CHANNELS / 8;
+  localparam BANK_BITS = $clog2(BANKS);
+  localparam NARROW_WORDS = TAD_CHANNELS / 8;
+  localparam INT4_WORDS = TAD_CHANNELS / 16;
+  localparam ROW_WORDS64 = 4;
+  localparam TINFO_DEPTH = 4;
+  localparam TINFO_AW = 2;
+  localparam LANE_STAGES = 6;
+  localparam PIX_BITS = 20;
+  localparam LOC_BITS = TAD_SPM_ROW_AW + 2;
+  localparam NVALID_BITS = TAD_CH_BITS + 1;
+
+  // Rows issued before a flush still arrive for up to TAD_ARRAY_OUT + 1
+  // cycles after it. The window is a few cycles longer than that in case the
+  // issuer sees the flush late, and a new job cannot issue that soon.
+  localparam DISCARD_CYCLES = TAD_PASS_SPACING;
+  localparam DISCARD_BITS = $clog2(DISCARD_CYCLES + 1);
+
+  // Job configuration, registered because it is static through a job and
+  // fans out to every lane
+  reg tad_ppu_cfg_int4;
+  reg tad_ppu_cfg_pass;
+  reg tad_ppu_cfg_osigned;
+  reg [1:0] tad_ppu_cfg_act;
+  reg [7:0] tad_ppu_cfg_ozp;
+  reg [7:0] tad_ppu_cfg_cmin;
+  reg [7:0] tad_ppu_cfg_cmax;
+  wire [BANK_BITS:0] tad_ppu_cfg_entries;
+  wire [2:0] tad_ppu_cfg_words;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_cfg_int4 <= 1'b0;
+      tad_ppu_cfg_pass <= 1'b0;
+      tad_ppu_cfg_osigned <= 1'b0;
+      tad_ppu_cfg_act <= TAD_ACT_NONE;
+      tad_ppu_cfg_ozp <= 8'd0;
+      tad_ppu_cfg_cmin <= 8'd0;
+      tad_ppu_cfg_cmax <= 8'd0;
+    end else begin
+      tad_ppu_cfg_int4 <= tad_cmd_cfg_ofmt == TAD_FMT_INT4;
+      tad_ppu_cfg_pass <= (tad_cmd_cfg_ofmt != TAD_FMT_INT4) && (tad_cmd_cfg_ofmt != TAD_FMT_INT8);
+      tad_ppu_cfg_osigned <= tad_cmd_cfg_osigned;
+      tad_ppu_cfg_act <= tad_cmd_cfg_act;
+      tad_ppu_cfg_ozp <= tad_cmd_cfg_ozp;
+      tad_ppu_cfg_cmin <= tad_cmd_cfg_cmin;
+      tad_ppu_cfg_cmax <= tad_cmd_cfg_cmax;
+    end
+  end
+
+  assign tad_ppu_cfg_entries = tad_ppu_cfg_pass ? BANKS[BANK_BITS:0] : {{BANK_BITS{1'b0}}, 1'b1};
+  assign tad_ppu_cfg_words   = tad_ppu_cfg_int4 ? INT4_WORDS[2:0] : NARROW_WORDS[2:0];
+
+  // parameter table
+  wire [TAD_CHANNELS*16-1:0] tad_ppu_param_scale0;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_param_scale0_res;
+  wire [TAD_CHANNELS*6-1:0] tad_ppu_param_shift0;
+  wire [TAD_CHANNELS*16-1:0] tad_ppu_param_scale1;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_param_scale1_res;
+  wire [TAD_CHANNELS*6-1:0] tad_ppu_param_shift1;
+  wire tad_ppu_param_alm_transport;
+
+  tad_ppu_param u_param (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .tad_opf_param_valid        (tad_opf_param_valid),
+      .tad_opf_param_half         (tad_opf_param_half),
+      .tad_opf_param_index        (tad_opf_param_index),
+      .tad_opf_param_data         (tad_opf_param_data),
+      .tad_opf_param_res          (tad_opf_param_res),
+      .tad_ppu_bias0              (tad_ppu_bias0),
+      .tad_ppu_bias0_res          (tad_ppu_bias0_res),
+      .tad_ppu_bias1              (tad_ppu_bias1),
+      .tad_ppu_bias1_res          (tad_ppu_bias1_res),
+      .tad_ppu_param_scale0       (tad_ppu_param_scale0),
+      .tad_ppu_param_scale0_res   (tad_ppu_param_scale0_res),
+      .tad_ppu_param_shift0       (tad_ppu_param_shift0),
+      .tad_ppu_param_scale1       (tad_ppu_param_scale1),
+      .tad_ppu_param_scale1_res   (tad_ppu_param_scale1_res),
+      .tad_ppu_param_shift1       (tad_ppu_param_shift1),
+      .tad_ppu_param_alm_transport(tad_ppu_param_alm_transport)
+  );
+
+  // flush window
+  reg tad_ppu_flush_q;
+  reg [DISCARD_BITS-1:0] tad_ppu_discard_count;
+  wire tad_ppu_discard;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_flush_q <= 1'b0;
+      tad_ppu_discard_count <= {DISCARD_BITS{1'b0}};
+    end else begin
+      tad_ppu_flush_q <= tad_cmd_flush;
+      if (tad_cmd_flush && !tad_ppu_flush_q) begin
+        tad_ppu_discard_count <= DISCARD_CYCLES[DISCARD_BITS-1:0];
+      end else if (tad_ppu_discard_count != {DISCARD_BITS{1'b0}}) begin
+        tad_ppu_discard_count <= tad_ppu_discard_count - {{(DISCARD_BITS - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  assign tad_ppu_discard = tad_cmd_flush || (tad_ppu_discard_count != {DISCARD_BITS{1'b0}});
+
+  // tile information FIFO
+  reg [PIX_BITS-1:0] tad_ppu_tinfo_c_base[0:TINFO_DEPTH-1];
+  reg [PIX_BITS-1:0] tad_ppu_tinfo_pix_stride[0:TINFO_DEPTH-1];
+  reg [PIX_BITS-1:0] tad_ppu_tinfo_line_stride[0:TINFO_DEPTH-1];
+  reg [8:0] tad_ppu_tinfo_out_w[0:TINFO_DEPTH-1];
+  reg [NVALID_BITS-1:0] tad_ppu_tinfo_nvalid[0:TINFO_DEPTH-1];
+  reg [TINFO_DEPTH-1:0] tad_ppu_tinfo_c_done;
+  reg [TINFO_AW-1:0] tad_ppu_tinfo_wr_ptr;
+  reg [TINFO_AW-1:0] tad_ppu_tinfo_rd_ptr;
+  reg [TINFO_AW:0] tad_ppu_tinfo_count;
+  wire tad_ppu_tinfo_push;
+  wire tad_ppu_tinfo_pop;
+  wire tad_ppu_row_take;
+
+  assign tad_ppu_tinfo_ready = tad_ppu_tinfo_count != TINFO_DEPTH[TINFO_AW:0];
+  assign tad_ppu_tinfo_push = tad_opf_tinfo_valid && tad_ppu_tinfo_ready;
+  assign tad_ppu_row_take = tad_acc_ppu_valid && !tad_ppu_discard;
+  assign tad_ppu_tinfo_pop = tad_ppu_row_take && tad_acc_ppu_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_tinfo_wr_ptr <= {TINFO_AW{1'b0}};
+      tad_ppu_tinfo_rd_ptr <= {TINFO_AW{1'b0}};
+      tad_ppu_tinfo_count  <= {(TINFO_AW + 1) {1'b0}};
+    end else if (tad_cmd_flush) begin
+      tad_ppu_tinfo_wr_ptr <= {TINFO_AW{1'b0}};
+      tad_ppu_tinfo_rd_ptr <= {TINFO_AW{1'b0}};
+      tad_ppu_tinfo_count  <= {(TINFO_AW + 1) {1'b0}};
+    end else begin
+      if (tad_ppu_tinfo_push) begin
+        tad_ppu_tinfo_wr_ptr <= tad_ppu_tinfo_wr_ptr + {{(TINFO_AW - 1) {1'b0}}, 1'b1};
+      end
+      if (tad_ppu_tinfo_pop) begin
+        tad_ppu_tinfo_rd_ptr <= tad_ppu_tinfo_rd_ptr + {{(TINFO_AW - 1) {1'b0}}, 1'b1};
+      end
+      tad_ppu_tinfo_count <= tad_ppu_tinfo_count + {{TINFO_AW{1'b0}}, tad_ppu_tinfo_push}
+          - {{TINFO_AW{1'b0}}, tad_ppu_tinfo_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tad_ppu_tinfo_push) begin
+      tad_ppu_tinfo_c_base[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_c_base;
+      tad_ppu_tinfo_pix_stride[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_c_pix_stride;
+      tad_ppu_tinfo_line_stride[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_c_line_stride;
+      tad_ppu_tinfo_out_w[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_out_w;
+      tad_ppu_tinfo_nvalid[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_nvalid;
+      tad_ppu_tinfo_c_done[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_c_done;
+    end
+  end
+
+  // pixel address counters, loaded from the head entry at a tile's first row
+  reg tad_ppu_tile_fresh;
+  reg [PIX_BITS-1:0] tad_ppu_pix_addr;
+  reg [PIX_BITS-1:0] tad_ppu_line_addr;
+  reg [8:0] tad_ppu_col;
+  wire [PIX_BITS-1:0] tad_ppu_cur_pix;
+  wire [PIX_BITS-1:0] tad_ppu_cur_line;
+  wire [PIX_BITS-1:0] tad_ppu_next_line;
+  wire [8:0] tad_ppu_cur_col;
+  wire tad_ppu_line_end;
+
+  assign tad_ppu_cur_pix = tad_ppu_tile_fresh ? tad_ppu_tinfo_c_base[tad_ppu_tinfo_rd_ptr] : tad_ppu_pix_addr;
+  assign tad_ppu_cur_line = tad_ppu_tile_fresh ? tad_ppu_tinfo_c_base[tad_ppu_tinfo_rd_ptr] : tad_ppu_line_addr;
+  assign tad_ppu_cur_col = tad_ppu_tile_fresh ? 9'd0 : tad_ppu_col;
+  assign tad_ppu_next_line = tad_ppu_cur_line + tad_ppu_tinfo_line_stride[tad_ppu_tinfo_rd_ptr];
+  assign tad_ppu_line_end = (tad_ppu_cur_col + 9'd1) == tad_ppu_tinfo_out_w[tad_ppu_tinfo_rd_ptr];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_tile_fresh <= 1'b1;
+      tad_ppu_pix_addr <= {PIX_BITS{1'b0}};
+      tad_ppu_line_addr <= {PIX_BITS{1'b0}};
+      tad_ppu_col <= 9'd0;
+    end else if (tad_cmd_flush) begin
+      tad_ppu_tile_fresh <= 1'b1;
+    end else if (tad_ppu_row_take) begin
+      tad_ppu_tile_fresh <= tad_acc_ppu_end;
+      if (tad_ppu_line_end) begin
+        tad_ppu_col <= 9'd0;
+        tad_ppu_line_addr <= tad_ppu_next_line;
+        tad_ppu_pix_addr <= tad_ppu_next_line;
+      end else begin
+        tad_ppu_col <= tad_ppu_cur_col + 9'd1;
+        tad_ppu_line_addr <= tad_ppu_cur_line;
+        tad_ppu_pix_addr <= tad_ppu_cur_pix + tad_ppu_tinfo_pix_stride[tad_ppu_tinfo_rd_ptr];
+      end
+    end
+  end
+
+  // row control through the lane stages
+  reg [LANE_STAGES:1] tad_ppu_valid_pipe;
+  reg [LOC_BITS-1:0] tad_ppu_loc_pipe[1:LANE_STAGES];
+  reg [NVALID_BITS-1:0] tad_ppu_nvalid_pipe[1:LANE_STAGES];
+  reg [LANE_STAGES:1] tad_ppu_cdone_pipe;
+  reg [LANE_STAGES:1] tad_ppu_fill_pipe;
+  wire tad_ppu_fill;
+  integer k;
+
+  // On the last channel group of a tile whose pixels sit on whole 32-byte
+  // rows, a narrow row also writes zeros up to the end of its 32-byte row, so
+  // the padding of every pixel is defined. Earlier groups lie below it in the
+  // same row, so this never overwrites their data.
+  assign tad_ppu_fill = tad_ppu_tinfo_c_done[tad_ppu_tinfo_rd_ptr]
+      && (tad_ppu_tinfo_pix_stride[tad_ppu_tinfo_rd_ptr][4:0] == 5'd0)
+      && (tad_ppu_tinfo_line_stride[tad_ppu_tinfo_rd_ptr][4:0] == 5'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_valid_pipe <= {LANE_STAGES{1'b0}};
+      tad_ppu_cdone_pipe <= {LANE_STAGES{1'b0}};
+      tad_ppu_fill_pipe  <= {LANE_STAGES{1'b0}};
+      for (k = 1; k <= LANE_STAGES; k = k + 1) begin
+        tad_ppu_loc_pipe[k] <= {LOC_BITS{1'b0}};
+        tad_ppu_nvalid_pipe[k] <= {NVALID_BITS{1'b0}};
+      end
+    end else begin
+      if (tad_cmd_flush) begin
+        tad_ppu_valid_pipe <= {LANE_STAGES{1'b0}};
+      end else begin
+        tad_ppu_valid_pipe <= {tad_ppu_valid_pipe[LANE_STAGES-1:1], tad_ppu_row_take};
+      end
+      tad_ppu_cdone_pipe <= {
+        tad_ppu_cdone_pipe[LANE_STAGES-1:1],
+        tad_acc_ppu_end && tad_ppu_tinfo_c_done[tad_ppu_tinfo_rd_ptr]
+      };
+      tad_ppu_fill_pipe <= {tad_ppu_fill_pipe[LANE_STAGES-1:1], tad_ppu_fill};
+      tad_ppu_loc_pipe[1] <= tad_ppu_cur_pix[TAD_SPM_ROW_AW+4:3];
+      tad_ppu_nvalid_pipe[1] <= tad_ppu_tinfo_nvalid[tad_ppu_tinfo_rd_ptr];
+      for (k = 2; k <= LANE_STAGES; k = k + 1) begin
+        tad_ppu_loc_pipe[k] <= tad_ppu_loc_pipe[k-1];
+        tad_ppu_nvalid_pipe[k] <= tad_ppu_nvalid_pipe[k-1];
+      end
+    end
+  end
+
+  // lanes
+  wire [TAD_CHANNELS*16-1:0] tad_ppu_scale;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_scale_res;
+  wire [TAD_CHANNELS*6-1:0] tad_ppu_shift;
+  wire [TAD_CHANNELS-1:0] tad_ppu_lane_bad_s1;
+  wire [TAD_CHANNELS-1:0] tad_ppu_lane_mul_bad_s4;
+  wire [TAD_CHANNELS*32-1:0] tad_ppu_lane_y_s6;
+
+  assign tad_ppu_scale = tad_acc_ppu_psel ? tad_ppu_param_scale1 : tad_ppu_param_scale0;
+  assign tad_ppu_scale_res = tad_acc_ppu_psel ? tad_ppu_param_scale1_res : tad_ppu_param_scale0_res;
+  assign tad_ppu_shift = tad_acc_ppu_psel ? tad_ppu_param_shift1 : tad_ppu_param_shift0;
+
+  genvar n;
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_lane
+      tad_ppu_lane u_lane (
+          .clk                    (clk),
+          .tad_ppu_cfg_pass       (tad_ppu_cfg_pass),
+          .tad_ppu_cfg_int4       (tad_ppu_cfg_int4),
+          .tad_ppu_cfg_osigned    (tad_ppu_cfg_osigned),
+          .tad_ppu_cfg_act        (tad_ppu_cfg_act),
+          .tad_ppu_cfg_ozp        (tad_ppu_cfg_ozp),
+          .tad_ppu_cfg_cmin       (tad_ppu_cfg_cmin),
+          .tad_ppu_cfg_cmax       (tad_ppu_cfg_cmax),
+          .tad_ppu_lane_x         (tad_acc_ppu_data[n*32+:32]),
+          .tad_ppu_lane_x_res     (tad_acc_ppu_res[n*2+:2]),
+          .tad_ppu_lane_scale     (tad_ppu_scale[n*16+:16]),
+          .tad_ppu_lane_scale_res (tad_ppu_scale_res[n*2+:2]),
+          .tad_ppu_lane_shift     (tad_ppu_shift[n*6+:6]),
+          .tad_ppu_lane_bad_s1    (tad_ppu_lane_bad_s1[n]),
+          .tad_ppu_lane_mul_bad_s4(tad_ppu_lane_mul_bad_s4[n]),
+          .tad_ppu_lane_y_s6      (tad_ppu_lane_y_s6[n*32+:32])
+      );
+    end
+  endgenerate
+
+  // alarms
+  reg tad_ppu_alm_transport_s2;
+  reg tad_ppu_alm_residue_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_alm_transport_s2 <= 1'b0;
+      tad_ppu_alm_residue_s5   <= 1'b0;
+    end else begin
+      tad_ppu_alm_transport_s2 <= tad_ppu_valid_pipe[1] && (|tad_ppu_lane_bad_s1);
+      tad_ppu_alm_residue_s5   <= tad_ppu_valid_pipe[4] && (|tad_ppu_lane_mul_bad_s4);
+    end
+  end
+
+  assign tad_ppu_alm_transport = tad_ppu_alm_transport_s2 || tad_ppu_param_alm_transport;
+  assign tad_ppu_alm_residue   = tad_ppu_alm_residue_s5;
+
+  // pack the row into buffer entries
+  wire [1:0] tad_ppu_pack_offset;
+  wire [255:0] tad_ppu_pack_narrow;
+  wire [255:0] tad_ppu_pack_placed;
+  wire [3:0] tad_ppu_pack_mask;
+  wire [TAD_CHANNELS*32-1:0] tad_ppu_pack_wide;
+  wire [TAD_CHANNELS*32-1:0] tad_ppu_pack_data;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_pack_res;
+  wire [LOC_BITS-1:0] tad_ppu_loc_s6;
+  wire [NVALID_BITS-1:0] tad_ppu_nvalid_s6;
+
+  assign tad_ppu_loc_s6 = tad_ppu_loc_pipe[LANE_STAGES];
+  assign tad_ppu_nvalid_s6 = tad_ppu_nvalid_pipe[LANE_STAGES];
+
+  wire [TAD_CHANNELS*8-1:0] tad_ppu_pack_bytes;
+  wire [TAD_CHANNELS*4-1:0] tad_ppu_pack_nibbles;
+
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_pack
+      wire tad_ppu_pack_on;
+
+      // channels at or past nvalid write zero
+      assign tad_ppu_pack_on = n < tad_ppu_nvalid_s6;
+      assign tad_ppu_pack_wide[n*32+:32] = tad_ppu_pack_on ? tad_ppu_lane_y_s6[n*32+:32] : 32'd0;
+      assign tad_ppu_pack_bytes[n*8+:8] = tad_ppu_pack_on ? tad_ppu_lane_y_s6[n*32+:8] : 8'd0;
+      assign tad_ppu_pack_nibbles[n*4+:4] = tad_ppu_pack_on ? tad_ppu_lane_y_s6[n*32+:4] : 4'd0;
+    end
+  endgenerate
+
+  assign tad_ppu_pack_narrow = tad_ppu_cfg_int4 ? {{(256 - TAD_CHANNELS * 4) {1'b0}}, tad_ppu_pack_nibbles}
+      : {{(256 - TAD_CHANNELS * 8) {1'b0}}, tad_ppu_pack_bytes};
+
+  // A row narrower than 32 bytes goes to the 64-bit words at its own
+  // address bits 4:3; a full row ignores them.
+  assign tad_ppu_pack_offset = (tad_ppu_cfg_words < ROW_WORDS64[2:0]) ? tad_ppu_loc_s6[1:0] : 2'd0;
+  assign tad_ppu_pack_placed = tad_ppu_pack_narrow << {tad_ppu_pack_offset, 6'd0};
+  assign tad_ppu_pack_mask = tad_ppu_cfg_pass ? 4'hf
+      : (tad_ppu_cfg_words == 3'd4) ? 4'hf
+      : tad_ppu_fill_pipe[LANE_STAGES] ? (4'hf << tad_ppu_pack_offset)
+      : (tad_ppu_cfg_words == 3'd2) ? (4'h3 << tad_ppu_pack_offset)
+      : (4'h1 << tad_ppu_pack_offset);
+
+  assign tad_ppu_pack_data = tad_ppu_cfg_pass ? tad_ppu_pack_wide
+      : {{(TAD_CHANNELS * 32 - 256) {1'b0}}, tad_ppu_pack_placed};
+
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_res
+      tad_res_gen u_res (
+          .tad_res_word   (tad_ppu_pack_data[n*32+:32]),
+          .tad_res_gen_res(tad_ppu_pack_res[n*2+:2])
+      );
+    end
+  endgenerate
+
+  // buffer write stage
+  reg tad_ppu_wr_valid_s7;
+  reg [TAD_CHANNELS*32-1:0] tad_ppu_wr_data_s7;
+  reg [TAD_CHANNELS*2-1:0] tad_ppu_wr_res_s7;
+  reg [3:0] tad_ppu_wr_mask_s7;
+  reg [TAD_SPM_ROW_AW-1:0] tad_ppu_wr_addr_s7;
+  reg tad_ppu_wr_cdone_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_wr_valid_s7 <= 1'b0;
+      tad_ppu_wr_mask_s7  <= 4'd0;
+      tad_ppu_wr_addr_s7  <= {TAD_SPM_ROW_AW{1'b0}};
+      tad_ppu_wr_cdone_s7 <= 1'b0;
+    end else begin
+      tad_ppu_wr_valid_s7 <= tad_ppu_valid_pipe[LANE_STAGES] && !tad_cmd_flush;
+      tad_ppu_wr_mask_s7  <= tad_ppu_pack_mask;
+      tad_ppu_wr_addr_s7  <= tad_ppu_loc_s6[LOC_BITS-1:2];
+      tad_ppu_wr_cdone_s7 <= tad_ppu_cdone_pipe[LANE_STAGES];
+    end
+  end
+
+  always @(posedge clk) begin
+    tad_ppu_wr_data_s7 <= tad_ppu_pack_data;
+    tad_ppu_wr_res_s7  <= tad_ppu_pack_res;
+  end
+
+  // output buffer and write-back
+  wire tad_ppu_wb_empty;
+
+  tad_ppu_wb u_wb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tad_cmd_flush      (tad_cmd_flush),
+      .tad_ppu_wr_valid_s7(tad_ppu_wr_valid_s7),
+      .tad_ppu_wr_count_s7(tad_ppu_cfg_entries),
+      .tad_ppu_wr_data_s7 (tad_ppu_wr_data_s7),
+      .tad_ppu_wr_res_s7  (tad_ppu_wr_res_s7),
+      .tad_ppu_wr_mask_s7 (tad_ppu_wr_mask_s7),
+      .tad_ppu_wr_addr_s7 (tad_ppu_wr_addr_s7),
+      .tad_ppu_wr_cdone_s7(tad_ppu_wr_cdone_s7),
+      .tad_ppu_wb_req     (tad_ppu_wb_req),
+      .tad_ppu_wb_addr    (tad_ppu_wb_addr),
+      .tad_ppu_wb_data    (tad_ppu_wb_data),
+      .tad_ppu_wb_res     (tad_ppu_wb_res),
+      .tad_ppu_wb_mask    (tad_ppu_wb_mask),
+      .tad_spm_wb_gnt     (tad_spm_wb_gnt),
+      .tad_ppu_credit     (tad_ppu_credit),
+      .tad_ppu_c_done     (tad_ppu_c_done),
+      .tad_ppu_wb_empty   (tad_ppu_wb_empty)
+  );
+
+  assign tad_ppu_idle = tad_ppu_wb_empty && !tad_ppu_wr_valid_s7
+      && (tad_ppu_valid_pipe == {LANE_STAGES{1'b0}})
+      && (tad_ppu_tinfo_count == {(TINFO_AW + 1) {1'b0}})
+      && (tad_ppu_discard_count == {DISCARD_BITS{1'b0}});
+
+endmodule

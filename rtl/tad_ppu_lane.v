@@ -1,0 +1,258 @@
+// One requantization lane of the post-processor. The 32x16 product is split
+// into two 32x8 partial products, then the rounding add, the arithmetic
+// shift and the zero point, saturation and activation each take a cycle.
+// INT32 output runs the same pipe with a scale of one and no shift, so the
+// product residue check covers both paths.
+module tad_ppu_lane (
+    clk,
+    tad_ppu_cfg_pass,
+    tad_ppu_cfg_int4,
+    tad_ppu_cfg_osigned,
+    tad_ppu_cfg_act,
+    tad_ppu_cfg_ozp,
+    tad_ppu_cfg_cmin,
+    tad_ppu_cfg_cmax,
+    tad_ppu_lane_x,
+    tad_ppu_lane_x_res,
+    tad_ppu_lane_scale,
+    tad_ppu_lane_scale_res,
+    tad_ppu_lane_shift,
+    tad_ppu_lane_bad_s1,
+    tad_ppu_lane_mul_bad_s4,
+    tad_ppu_lane_y_s6
+);
+
+  `include "tad_defs.vh"
+
+  localparam PARTIAL_BITS = 41;
+  localparam PRODUCT_BITS = 48;
+  localparam ROUND_BITS = 49;
+  localparam NARROW_BITS = 12;
+  localparam OUT_BITS = 13;
+
+  input wire clk;
+  input wire tad_ppu_cfg_pass;
+  input wire tad_ppu_cfg_int4;
+  input wire tad_ppu_cfg_osigned;
+  input wire [1:0] tad_ppu_cfg_act;
+  input wire [7:0] tad_ppu_cfg_ozp;
+  input wire [7:0] tad_ppu_cfg_cmin;
+  input wire [7:0] tad_ppu_cfg_cmax;
+  input wire [31:0] tad_ppu_lane_x;
+  input wire [1:0] tad_ppu_lane_x_res;
+  input wire [15:0] tad_ppu_lane_scale;
+  input wire [1:0] tad_ppu_lane_scale_res;
+  input wire [5:0] tad_ppu_lane_shift;
+  output wire tad_ppu_lane_bad_s1;
+  output wire tad_ppu_lane_mul_bad_s4;
+  output wire [31:0] tad_ppu_lane_y_s6;
+
+  // residue arithmetic
+  function [1:0] mod3_add;
+    input [1:0] a;
+    input [1:0] b;
+    reg [2:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      mod3_add = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
+    end
+  endfunction
+
+  function [1:0] mod3_mul;
+    input [1:0] a;
+    input [1:0] b;
+    begin
+      if (a == 2'd0 || b == 2'd0) begin
+        mod3_mul = 2'd0;
+      end else if (a == b) begin
+        mod3_mul = 2'd1;
+      end else begin
+        mod3_mul = 2'd2;
+      end
+    end
+  endfunction
+
+  // A negative two's complement word reads as value + 2^32 and 2^32 is 1
+  // mod 3, so the sign bit is subtracted to get the residue of the signed
+  // value. The same holds for the 48-bit product.
+  wire [1:0] tad_ppu_lane_x_signed_res;
+  wire [1:0] tad_ppu_lane_pred;
+  wire [1:0] tad_ppu_lane_x_gen;
+
+  assign tad_ppu_lane_x_signed_res = mod3_add(tad_ppu_lane_x_res, tad_ppu_lane_x[31] ? 2'd2 : 2'd0);
+  assign tad_ppu_lane_pred = mod3_mul(
+      tad_ppu_lane_x_signed_res, tad_ppu_cfg_pass ? 2'd1 : tad_ppu_lane_scale_res
+  );
+
+  tad_res_gen u_x_res (
+      .tad_res_word   (tad_ppu_lane_x),
+      .tad_res_gen_res(tad_ppu_lane_x_gen)
+  );
+
+  // s1 input register
+  reg [31:0] tad_ppu_lane_x_s1;
+  reg [15:0] tad_ppu_lane_scale_s1;
+  reg [5:0] tad_ppu_lane_shift_s1;
+  reg [1:0] tad_ppu_lane_pred_s1;
+  reg tad_ppu_lane_bad_q_s1;
+
+  always @(posedge clk) begin
+    tad_ppu_lane_x_s1 <= tad_ppu_lane_x;
+    tad_ppu_lane_scale_s1 <= tad_ppu_cfg_pass ? 16'd1 : tad_ppu_lane_scale;
+    tad_ppu_lane_shift_s1 <= tad_ppu_cfg_pass ? 6'd0 : tad_ppu_lane_shift;
+    tad_ppu_lane_pred_s1 <= tad_ppu_lane_pred;
+    tad_ppu_lane_bad_q_s1 <= tad_ppu_lane_x_gen != tad_ppu_lane_x_res;
+  end
+
+  assign tad_ppu_lane_bad_s1 = tad_ppu_lane_bad_q_s1;
+
+  // s2 partial products
+  reg signed [PARTIAL_BITS-1:0] tad_ppu_lane_pp_lo_s2;
+  reg signed [PARTIAL_BITS-1:0] tad_ppu_lane_pp_hi_s2;
+  reg [5:0] tad_ppu_lane_shift_s2;
+  reg [1:0] tad_ppu_lane_pred_s2;
+
+  always @(posedge clk) begin
+    tad_ppu_lane_pp_lo_s2 <= $signed(
+        tad_ppu_lane_x_s1
+    ) * $signed(
+        {1'b0, tad_ppu_lane_scale_s1[7:0]}
+    );
+    tad_ppu_lane_pp_hi_s2 <= $signed(
+        tad_ppu_lane_x_s1
+    ) * $signed(
+        {1'b0, tad_ppu_lane_scale_s1[15:8]}
+    );
+    tad_ppu_lane_shift_s2 <= tad_ppu_lane_shift_s1;
+    tad_ppu_lane_pred_s2 <= tad_ppu_lane_pred_s1;
+  end
+
+  // s3 product
+  wire signed [PRODUCT_BITS-1:0] tad_ppu_lane_pp_lo_ext;
+  wire signed [PRODUCT_BITS-1:0] tad_ppu_lane_pp_hi_ext;
+
+  assign tad_ppu_lane_pp_lo_ext = {
+    {(PRODUCT_BITS - PARTIAL_BITS) {tad_ppu_lane_pp_lo_s2[PARTIAL_BITS-1]}}, tad_ppu_lane_pp_lo_s2
+  };
+  assign tad_ppu_lane_pp_hi_ext = {
+    {(PRODUCT_BITS - PARTIAL_BITS) {tad_ppu_lane_pp_hi_s2[PARTIAL_BITS-1]}}, tad_ppu_lane_pp_hi_s2
+  };
+
+  reg signed [PRODUCT_BITS-1:0] tad_ppu_lane_p_s3;
+  reg [5:0] tad_ppu_lane_shift_s3;
+  reg [1:0] tad_ppu_lane_pred_s3;
+
+  always @(posedge clk) begin
+    tad_ppu_lane_p_s3 <= tad_ppu_lane_pp_lo_ext + (tad_ppu_lane_pp_hi_ext <<< 8);
+    tad_ppu_lane_shift_s3 <= tad_ppu_lane_shift_s2;
+    tad_ppu_lane_pred_s3 <= tad_ppu_lane_pred_s2;
+  end
+
+  // product residue check
+  wire [1:0] tad_ppu_lane_p_lo_res;
+  wire [1:0] tad_ppu_lane_p_hi_res;
+  wire [1:0] tad_ppu_lane_p_res;
+
+  tad_res_gen u_p_lo_res (
+      .tad_res_word   (tad_ppu_lane_p_s3[31:0]),
+      .tad_res_gen_res(tad_ppu_lane_p_lo_res)
+  );
+
+  tad_res_gen u_p_hi_res (
+      .tad_res_word   ({16'd0, tad_ppu_lane_p_s3[47:32]}),
+      .tad_res_gen_res(tad_ppu_lane_p_hi_res)
+  );
+
+  assign tad_ppu_lane_p_res = mod3_add(
+      mod3_add(tad_ppu_lane_p_lo_res, tad_ppu_lane_p_hi_res), tad_ppu_lane_p_s3[47] ? 2'd2 : 2'd0
+  );
+
+  // s4 rounding add
+  wire signed [ROUND_BITS-1:0] tad_ppu_lane_round;
+  reg signed [ROUND_BITS-1:0] tad_ppu_lane_q_s4;
+  reg [5:0] tad_ppu_lane_shift_s4;
+  reg tad_ppu_lane_mul_bad_q_s4;
+
+  assign tad_ppu_lane_round = (tad_ppu_lane_shift_s3 == 6'd0) ? {ROUND_BITS{1'b0}}
+      : {{(ROUND_BITS - 1) {1'b0}}, 1'b1} << (tad_ppu_lane_shift_s3 - 6'd1);
+
+  always @(posedge clk) begin
+    tad_ppu_lane_q_s4 <= tad_ppu_lane_p_s3 + tad_ppu_lane_round;
+    tad_ppu_lane_shift_s4 <= tad_ppu_lane_shift_s3;
+    tad_ppu_lane_mul_bad_q_s4 <= tad_ppu_lane_p_res != tad_ppu_lane_pred_s3;
+  end
+
+  assign tad_ppu_lane_mul_bad_s4 = tad_ppu_lane_mul_bad_q_s4;
+
+  // s5 shift, and a clamp to 12 bits that keeps every saturation result
+  // because the zero point lies within [-128, 255]
+  wire signed [ROUND_BITS-1:0] tad_ppu_lane_r;
+  wire tad_ppu_lane_r_high;
+  wire tad_ppu_lane_r_low;
+  reg [31:0] tad_ppu_lane_r_s5;
+
+  assign tad_ppu_lane_r = tad_ppu_lane_q_s4 >>> tad_ppu_lane_shift_s4;
+  assign tad_ppu_lane_r_high = !tad_ppu_lane_r[ROUND_BITS-1]
+      && (tad_ppu_lane_r[ROUND_BITS-2:NARROW_BITS-1] != {(ROUND_BITS - NARROW_BITS) {1'b0}});
+  assign tad_ppu_lane_r_low = tad_ppu_lane_r[ROUND_BITS-1]
+      && (tad_ppu_lane_r[ROUND_BITS-2:NARROW_BITS-1] != {(ROUND_BITS - NARROW_BITS) {1'b1}});
+
+  always @(posedge clk) begin
+    if (tad_ppu_cfg_pass) begin
+      tad_ppu_lane_r_s5 <= tad_ppu_lane_r[31:0];
+    end else if (tad_ppu_lane_r_high) begin
+      tad_ppu_lane_r_s5 <= 32'd2047;
+    end else if (tad_ppu_lane_r_low) begin
+      tad_ppu_lane_r_s5 <= -32'sd2048;
+    end else begin
+      tad_ppu_lane_r_s5 <= {
+        {(32 - NARROW_BITS) {tad_ppu_lane_r[NARROW_BITS-1]}}, tad_ppu_lane_r[NARROW_BITS-1:0]
+      };
+    end
+  end
+
+  // s6 zero point, saturation and activation
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_zp;
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_cmin;
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_cmax;
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_sat_min;
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_sat_max;
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_y0;
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_y1;
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_y2;
+  wire signed [OUT_BITS-1:0] tad_ppu_lane_y3;
+  reg [31:0] tad_ppu_lane_y_q_s6;
+
+  assign tad_ppu_lane_zp = tad_ppu_cfg_osigned ? {{(OUT_BITS - 8) {tad_ppu_cfg_ozp[7]}}, tad_ppu_cfg_ozp}
+      : {{(OUT_BITS - 8) {1'b0}}, tad_ppu_cfg_ozp};
+  assign tad_ppu_lane_cmin = tad_ppu_cfg_osigned ? {{(OUT_BITS - 8) {tad_ppu_cfg_cmin[7]}}, tad_ppu_cfg_cmin}
+      : {{(OUT_BITS - 8) {1'b0}}, tad_ppu_cfg_cmin};
+  assign tad_ppu_lane_cmax = tad_ppu_cfg_osigned ? {{(OUT_BITS - 8) {tad_ppu_cfg_cmax[7]}}, tad_ppu_cfg_cmax}
+      : {{(OUT_BITS - 8) {1'b0}}, tad_ppu_cfg_cmax};
+
+  assign tad_ppu_lane_sat_min = !tad_ppu_cfg_osigned ? 13'sd0 : tad_ppu_cfg_int4 ? -13'sd8 : -13'sd128;
+  assign tad_ppu_lane_sat_max = tad_ppu_cfg_int4 ? (tad_ppu_cfg_osigned ? 13'sd7 : 13'sd15)
+      : (tad_ppu_cfg_osigned ? 13'sd127 : 13'sd255);
+
+  assign tad_ppu_lane_y0 = $signed(tad_ppu_lane_r_s5[OUT_BITS-1:0]) + tad_ppu_lane_zp;
+  assign tad_ppu_lane_y1 = (tad_ppu_lane_y0 < tad_ppu_lane_sat_min) ? tad_ppu_lane_sat_min
+      : (tad_ppu_lane_y0 > tad_ppu_lane_sat_max) ? tad_ppu_lane_sat_max : tad_ppu_lane_y0;
+
+  // ReLU floors at the zero point, clamp floors at cmin first
+  assign tad_ppu_lane_y2 = (tad_ppu_cfg_act == TAD_ACT_RELU) ? ((tad_ppu_lane_y1 < tad_ppu_lane_zp) ? tad_ppu_lane_zp : tad_ppu_lane_y1)
+      : (tad_ppu_cfg_act == TAD_ACT_CLAMP) ? ((tad_ppu_lane_y1 < tad_ppu_lane_cmin) ? tad_ppu_lane_cmin : tad_ppu_lane_y1)
+      : tad_ppu_lane_y1;
+  assign tad_ppu_lane_y3 = ((tad_ppu_cfg_act == TAD_ACT_CLAMP) && (tad_ppu_lane_y2 > tad_ppu_lane_cmax)) ? tad_ppu_lane_cmax
+      : tad_ppu_lane_y2;
+
+  always @(posedge clk) begin
+    if (tad_ppu_cfg_pass) begin
+      tad_ppu_lane_y_q_s6 <= ((tad_ppu_cfg_act == TAD_ACT_RELU) && tad_ppu_lane_r_s5[31]) ? 32'd0 : tad_ppu_lane_r_s5;
+    end else begin
+      tad_ppu_lane_y_q_s6 <= {{(32 - OUT_BITS) {tad_ppu_lane_y3[OUT_BITS-1]}}, tad_ppu_lane_y3};
+    end
+  end
+
+  assign tad_ppu_lane_y_s6 = tad_ppu_lane_y_q_s6;
+
+endmodule

@@ -1,0 +1,84 @@
+# gatesyn script: one build of the design at the ASAP7 slow corner
+#   gatesyn tools/synth.tcl FILELIST TOP OUT_DIR SDC
+set env(TMPDIR) /tmp
+lassign $argv file_list top out_dir sdc_file
+
+if {[info exists env(FLOW_HOME)]} {
+  set platform $env(FLOW_HOME)/platforms/asap7
+} else {
+  set platform /opt/orfs/flow/platforms/asap7
+}
+set lib_dir $platform/lib/NLDM
+set threads 4
+if {[info exists env(SYNTH_THREADS)]} {
+  set threads $env(SYNTH_THREADS)
+}
+
+# Slow-corner cells, RVT, then the memory macros
+# The first library sets the time unit (ps), so the macros, which are in ns,
+# must come after the cells.
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+foreach macro {fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64} {
+  read_liberty $lib_dir/$macro.lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Sources from the build's file list
+# The behavioural macro models are skipped, so the macros stay black boxes
+# timed by their Liberty views.
+set sources {}
+set includes {}
+set list_file [open $file_list r]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  if {[regexp {^\+incdir\+(.*)$} $line -> dirs]} {
+    foreach dir [split [string trimright $dirs +] +] {
+      lappend includes -include $dir
+    }
+  } elseif {[string match "*/macros/*" $line]} {
+    continue
+  } else {
+    lappend sources $line
+  }
+}
+close $list_file
+read_rtl -top $top {*}$includes {*}$sources
+
+# Hierarchy kept for the area report
+# Units and the residue, ECC and lockstep modules keep their borders. The
+# MAC stages and other helpers are flattened into their units. A run of one
+# unit alone keeps only the safety modules inside it.
+set units {tad_csr tad_cmd tad_dma tad_spm tad_opf tad_array tad_acc tad_ppu
+           tad_safe tad_res_alarm}
+if {$top eq "tad_top"} {
+  set_keep_hierarchy {*}$units
+}
+set_keep_hierarchy tad_res_* tad_secded* tad_dma_res_* tad_spm_res_*
+set_reset_inputs rst_n
+set_thread_count $threads
+
+# Timing margin
+# Layout loses part of what the estimate counts on, so data paths are timed
+# 5% late while the netlist is built. The derate is taken off again before
+# the reports, which time against the plain clock of the constraints.
+read_sdc $sdc_file
+set_timing_derate -late 1.05
+synthesize
+unset_timing_derate
+
+# Reports
+file mkdir $out_dir
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cell_usage.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_checks -path_count 5000 -format end > $out_dir/endpoints.txt
+report_checks -path_count 10 > $out_dir/paths.txt
+report_check_types > $out_dir/design_rules.txt
+write_netlist $out_dir/$top.v

@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Sum up one synthesis run: slack, area per unit and the safety share."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+UNITS = [
+    "tad_csr", "tad_cmd", "tad_dma", "tad_spm", "tad_opf", "tad_array",
+    "tad_acc", "tad_ppu", "tad_safe", "tad_res_alarm",
+]
+
+# Residue, ECC and lockstep modules. tad_safe holds the delayed lockstep copy
+# and its comparator, so it counts as a whole.
+SAFETY = re.compile(r"^(tad_res_\w+|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe)$")
+MACRO = re.compile(r"^(fakeram|fakeregfile)")
+
+
+def base_name(module):
+    """Module name without the variant tags of a kept copy."""
+    return re.sub(r"(\$\d+|__[0-9a-f]+)+$", "", module)
+
+
+def read_usage(path):
+    """Own standard-cell area, macro area and submodules of every module."""
+    modules = {}
+    current = None
+    in_subs = False
+    for line in path.read_text().splitlines():
+        header = re.match(r"^=== (.+) ===$", line)
+        if header:
+            name = header.group(1)
+            current = None if name == "design hierarchy" else name
+            if current:
+                modules[current] = {"cells": 0.0, "macros": 0.0, "subs": []}
+            in_subs = False
+            continue
+        if current is None:
+            continue
+        if re.match(r"^\s*\d+\s+-\s+submodules$", line):
+            in_subs = True
+            continue
+        sub = re.match(r"^\s*(\d+)\s+-\s+(\S+)$", line)
+        if in_subs and sub:
+            modules[current]["subs"].append((sub.group(2), int(sub.group(1))))
+            continue
+        cell = re.match(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)$", line)
+        if cell and cell.group(3) != "cells":
+            key = "macros" if MACRO.match(cell.group(3)) else "cells"
+            modules[current][key] += float(cell.group(2))
+    return modules
+
+
+def hier_area(modules, name, key, memo):
+    if (name, key) not in memo:
+        entry = modules[name]
+        memo[(name, key)] = entry[key] + sum(
+            count * hier_area(modules, sub, key, memo) for sub, count in entry["subs"])
+    return memo[(name, key)]
+
+
+def safety_area(modules, name, memo, totals, mult=1):
+    """Area of the outermost safety instances below a module."""
+    area = 0.0
+    for sub, count in modules[name]["subs"]:
+        if SAFETY.match(base_name(sub)):
+            part = count * mult * hier_area(modules, sub, "cells", memo)
+            total = totals.setdefault(base_name(sub), [0, 0.0])
+            total[0] += count * mult
+            total[1] += part
+            area += part
+        else:
+            area += safety_area(modules, sub, memo, totals, count * mult)
+    return area
+
+
+def read_slacks(path):
+    """Endpoint slacks of the ideal-clock timing, grouped by unit instance."""
+    worst = {}
+    failing = {}
+    pattern = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?")
+    for line in path.read_text().splitlines():
+        match = pattern.match(line)
+        if not match:
+            continue
+        end, slack = match.group(1), float(match.group(2))
+        group = re.split(r"[./]", end)[0] if re.search(r"[./]", end) else "(ports)"
+        if group not in worst or slack < worst[group][0]:
+            worst[group] = (slack, match.group(3) or "-", end)
+        if slack < 0:
+            failing[group] = failing.get(group, 0) + 1
+    return worst, failing
+
+
+def read_estimate(path):
+    """Latest path of each module by the layout estimate."""
+    paths = {}
+    module = None
+    pattern = re.compile(r"^Path from (\S+) to (\S+): .*slack (-?[\d.]+)")
+    for line in path.read_text().splitlines():
+        header = re.match(r"^Module (\S+):", line)
+        if header:
+            module = header.group(1)
+            continue
+        match = pattern.match(line)
+        if match and module:
+            slack = float(match.group(3))
+            if module not in paths or slack < paths[module][0]:
+                paths[module] = (slack, match.group(1), match.group(2))
+    return paths
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("run_dir", type=Path)
+    parser.add_argument("--top", default="tad_top")
+    parser.add_argument("--log", type=Path)
+    args = parser.parse_args()
+    run = args.run_dir
+    out = []
+
+    # Timing
+    if args.log and args.log.exists():
+        for line in args.log.read_text().splitlines():
+            if re.search(r"\[FLOW-04[02]\]", line):
+                out.append("estimate: " + line.split("] ", 1)[1])
+    for line in (run / "results.txt").read_text().splitlines():
+        if re.match(r"^(worst|total negative) slack ", line):
+            out.append(f"ideal-clock timing: {line}")
+    worst, failing = read_slacks(run / "endpoints.txt")
+    listed = len((run / "endpoints.txt").read_text().splitlines())
+    out.append(f"ideal-clock failing endpoints: {sum(failing.values())}"
+               f" (of the worst {listed} listed)")
+    estimate = read_estimate(run / "estimate.txt")
+
+    # Area
+    modules = read_usage(run / "cell_usage.txt")
+    memo = {}
+    total = hier_area(modules, args.top, "cells", memo)
+    macros = hier_area(modules, args.top, "macros", memo)
+    out.append(f"standard-cell area {total:.1f} um2, macro area {macros:.1f} um2")
+    out.append("")
+
+    # Units
+    rows = {}
+    totals = {}
+    for sub, count in modules[args.top]["subs"]:
+        unit = base_name(sub)
+        area = count * hier_area(modules, sub, "cells", memo)
+        if SAFETY.match(unit):
+            inner = area
+            entry = totals.setdefault(unit, [0, 0.0])
+            entry[0] += count
+            entry[1] += area
+        else:
+            inner = safety_area(modules, sub, memo, totals, count)
+        row = rows.setdefault(unit, [0.0, 0.0])
+        row[0] += area
+        row[1] += inner
+    floor = max((slack for slack, _, _ in worst.values()), default=0.0)
+    out.append(f"{'unit':16} {'cells um2':>10} {'share':>6} {'safety um2':>10}"
+               f" {'ideal ps':>9} {'failing':>7}")
+    for unit, (area, inner) in rows.items():
+        instance = "u_" + unit[len("tad_"):]
+        ideal = worst.get(instance)
+        ideal = f"{ideal[0]:.1f}" if ideal else f">{floor:.0f}"
+        out.append(f"{unit:16} {area:10.1f} {100 * area / total:5.1f}% {inner:10.1f}"
+                   f" {ideal:>9} {failing.get(instance, 0):7}")
+    own = modules[args.top]["cells"]
+    out.append(f"{'top glue':16} {own:10.1f} {100 * own / total:5.1f}%")
+    out.append("")
+
+    # Safety share
+    safety_total = sum(area for _, area in totals.values())
+    share = 100 * safety_total / total
+    out.append(f"safety logic {safety_total:.1f} um2 = {share:.2f}%"
+               " of standard-cell area, counted as:")
+    for name, (count, area) in sorted(totals.items(), key=lambda item: -item[1][1]):
+        out.append(f"  {name:22} {count:6} instances {area:10.1f} um2")
+    out.append(f"target: safety logic under 15%: {'met' if share < 15 else 'missed'}")
+    out.append("")
+
+    # Paths
+    out.append("latest path by the layout estimate:")
+    for slack, start, end in sorted(estimate.values()):
+        out.append(f"  {slack:8.1f} ps  {start} -> {end}")
+    out.append("worst ideal-clock path per unit:")
+    for slack, start, end in sorted(worst.values()):
+        out.append(f"  {slack:8.1f} ps  {start} -> {end}")
+
+    text = "\n".join(out) + "\n"
+    (run / "summary.txt").write_text(text)
+    sys.stdout.write(text)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,5 +1,6 @@
 # Tadcaster-NPU: lint, elab and test run in CI; model runs outside it.
 include tools/tools.mk
+include tools/synth.mk
 
 BUILDS   := large small
 OUT      := build

@@ -1,6 +1,7 @@
 # Tadcaster-NPU: lint, elab and test run in CI; model runs outside it.
 include tools/tools.mk
 include tools/synth.mk
+.DEFAULT_GOAL := all
 
 BUILDS   := large small
 OUT      := build

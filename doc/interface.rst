@@ -223,11 +223,16 @@ float jobs) in bytes 0-3, requantization scale (unsigned 16 bits) in bytes
 4-5, shift (bits 5:0, values above 47 act as 47) in byte 6, and byte 7
 reserved.
 
-The output of channel group ``g`` occupies bytes ``g x TAD_CHANNELS x size``
-onward of each output pixel, where size is the output element size (half a
-byte for INT4). Output pixels are written whole in 64-bit words, so the
-output pixel stride and every output address are multiples of 32 bytes, and
-the padding bytes of the output pixel are written as zero.
+The output of channel group ``g`` occupies bytes ``g x G`` onward of each
+output pixel, where ``G = TAD_CHANNELS x size`` and size is the output element
+size (half a byte for INT4). The padded output pixel is every group of the
+layer, ``ceil(N / TAD_CHANNELS) x G`` bytes, rounded up to a multiple of 32
+bytes. It is always written whole: channels at or beyond N are written as
+zero, and so are the bytes after the last group up to the end of its 32-byte
+row. For example, INT8 output with N = 16 on the small build has G = 16 and a
+32-byte padded pixel whose bytes 16 to 31 are zero; INT32 output with N = 5 on
+the large build has G = 128 and a 128-byte padded pixel. The output pixel
+stride is a multiple of 32 bytes and at least the padded pixel.
 
 Scratchpad addresses, strides and sizes are multiples of 32 bytes. DRAM
 addresses, strides and COPY line lengths are multiples of 16 bytes. A region

@@ -140,6 +140,19 @@ granted a write to the same 64-bit word after the read that found the error,
 so stale data can never overwrite newer data. A read granted after a write to
 the same word, in any port, returns the new data.
 
+The (72,64) code keeps data in bits 63:0 and check bits in 71:64. The data
+columns of the check matrix are the 56 weight-3 vectors of 8 bits in
+lexicographic order followed by the eight rotations of 0x1F, and check bit
+``j`` has the column ``1 << j``, so every column is distinct and of odd
+weight. A corrected word waits in a four-entry queue, oldest first; a word
+already queued is not queued twice, and when the queue is full the correction
+is dropped (the word stays correctable and is corrected at its next read).
+Write residues are checked on the DMA port and, for the enabled words, on the
+WB port. When several errors are found in one cycle the report names an
+uncorrectable one first, then the lowest port (DMA, A, B), then the lowest
+word. Injection applies to DMA and WB writes only, never to the zero-fill or
+a corrected write-back.
+
 After reset the scratchpad writes zero with valid check bits into every word
 (``TAD_SPM_DEPTH`` cycles, 2,048 on the large build) and grants nothing until
 ``tad_spm_filled`` rises. The DMA write data carries transport residues that
@@ -191,7 +204,15 @@ completed: write data is sent for every issued AW, and read data is accepted
 and discarded. Bursts stay stopped until ``tad_cmd_dma_abort`` has been
 asserted and released. While ``tad_cmd_dma_abort`` is high, queued transfers
 are dropped without done pulses and no burst is started; ``tad_dma_idle`` is
-high when nothing is queued or outstanding. The read FIFO generates residues
+high when nothing is queued or outstanding. After an error the failing
+transfer completes once its side has drained, and read beats after the first
+read error are dropped rather than written. The other direction still
+completes any transfer whose bursts were all issued. Descriptor fetches count
+toward the read limit, take priority on AR, are refused during an abort and
+need a 128-byte aligned address, because their eight beats are one burst.
+Zero lengths are never passed to the DMA, because ``tad_cmd`` rejects them.
+W beats may precede their AW, as AXI allows. The W FIFO (64 beats) sits in a
+``tad_ram_1r1w``; the R FIFO is eight beats of flops. The read FIFO generates residues
 at the R channel and the scratchpad checks them; the write FIFO carries the
 scratchpad's residues and checks them before W.
 
@@ -290,7 +311,7 @@ the value as the seed at ``t + TAD_SEED_LAT``; for a first-pass row the seed
 is the bias of the row's parameter half. The array result of a middle-pass
 row (or of a first-pass row that is not also a last pass) is written at
 ``t + TAD_ACC_WR_LAT``. The result of a last-pass row is not written: it goes
-to ``tad_ppu`` at ``t + TAD_ARRAY_OUT + 1``. The residue of each value read
+to ``tad_ppu`` at ``t + TAD_ARRAY_OUT + 1``. The bias residue is checked on first-pass seeds. The residue of each value read
 is generated at the read and checked, after the array, against the carried
 residue of the stage 7 result predicted from it, so a fault in the
 read-modify-write path raises ``tad_acc_alm_residue``. A corrected error
@@ -318,10 +339,17 @@ large build). ``tad_ppu_credit`` pulses for every entry whose write-back the
 scratchpad has granted. Pixel ``q`` of the tile is written at
 ``c_base + (q / out_w) * c_line_stride + (q % out_w) * c_pix_stride``, kept
 by counters; where ``G`` is under 32 bytes, the word enables select the
-64-bit words at ``c_base[4:3]``. ``tad_ppu_c_done`` pulses when the last
+64-bit words at bits 4:3 of the pixel address. The last group of a tile (the
+one whose information has ``c_done``) also writes zeros to the end of its
+32-byte row, so the padded output pixel is written whole. The output buffer
+is banked per entry of an INT32 row, so a whole INT32 row enters it in one
+cycle. ``tad_ppu_c_done`` pulses when the last
 entry of a tile whose information has ``c_done`` set has been granted.
 ``tad_cmd_flush`` discards the output buffer, the tile information and any
-row still arriving.
+row arriving while the flush is high or within ``TAD_PASS_SPACING`` cycles
+after it rises; ``tad_ppu_idle`` waits for that window. Each lane also checks
+the residue of its requantization product against ``r(x) r(S)`` from the
+carried residue of ``x``.
 
 Command processor
 -----------------

@@ -1,0 +1,1 @@
+dv/mac/tb_mac.sv

@@ -1,0 +1,622 @@
+// Unit testbench of the integer stage and the array
+module tb_mac;
+
+`include "tad_defs.vh"
+
+  localparam int ClockHalf = 5;
+  localparam int Watchdog = 500000;
+  localparam int ArrayLat = TAD_STAGES * TAD_L;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int cycle = 0;
+  int checks = 0;
+  int errors = 0;
+
+  always #ClockHalf clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "tb_mac: watchdog expired after %0d cycles", Watchdog);
+  end
+
+  // Reference model
+  function automatic longint element(logic [31:0] word, int index, int bits, bit is_signed);
+    longint value;
+    value = longint'((word >> (index * bits)) & ((32'd1 << bits) - 1));
+    if (is_signed && value >= (longint'(1) << (bits - 1))) value -= longint'(1) << bits;
+    return value;
+  endfunction
+
+  function automatic bit is_int(logic [3:0] fmt);
+    return fmt == TAD_FMT_INT4 || fmt == TAD_FMT_INT8;
+  endfunction
+
+  // Dot product of one word pair, and whether every product is zero
+  function automatic longint dot(logic [31:0] a, logic [31:0] b, logic [3:0] fmt, bit asigned,
+                                 bit bsigned, output bit all_zero);
+    int bits;
+    longint total;
+    longint product;
+    bits = (fmt == TAD_FMT_INT4) ? 4 : 8;
+    total = 0;
+    all_zero = 1'b1;
+    for (int i = 0; i < 32 / bits; i++) begin
+      product = element(a, i, bits, asigned) * element(b, i, bits, bsigned);
+      total += product;
+      if (product != 0) all_zero = 1'b0;
+    end
+    return total;
+  endfunction
+
+  function automatic logic [1:0] residue(logic [31:0] word);
+    return 2'(word % 3);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_mac: cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Stimulus helpers
+  function automatic logic [31:0] random_word(logic [3:0] fmt);
+    logic [31:0] word;
+    int bits;
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 4) return 32'h8080_8080;
+    if (pick < 8) return 32'h7f7f_7f7f;
+    if (pick < 12) return 32'hffff_ffff;
+    if (pick < 15) return 32'h0;
+    if (pick < 40) return $urandom;
+    bits = (fmt == TAD_FMT_INT4) ? 4 : 8;
+    word = '0;
+    for (int i = 0; i < 32 / bits; i++) begin
+      logic [7:0] value;
+      case ($urandom_range(6))
+        0: value = 8'h00;
+        1: value = (bits == 4) ? 8'h7 : 8'h7f;
+        2: value = (bits == 4) ? 8'h8 : 8'h80;
+        3: value = 8'hff;
+        4: value = 8'h01;
+        default: value = 8'($urandom);
+      endcase
+      word |= 32'(value & 8'((16'd1 << bits) - 1)) << (i * bits);
+    end
+    return word;
+  endfunction
+
+  function automatic logic [31:0] random_acc();
+    case ($urandom_range(9))
+      0: return 32'h7fff_0000 | 32'($urandom_range(16'hffff));
+      1: return 32'h8000_0000 | 32'($urandom_range(16'hffff));
+      2: return 32'hffff_0000 | 32'($urandom_range(16'hffff));
+      3: return 32'($urandom_range(16'hffff));
+      4: begin
+        case ($urandom_range(3))
+          0: return 32'h7fff_ffff;
+          1: return 32'h8000_0000;
+          2: return 32'hffff_ffff;
+          default: return 32'h0;
+        endcase
+      end
+      default: return $urandom;
+    endcase
+  endfunction
+
+  // Single stage
+  logic [3:0] mac_fmt = TAD_FMT_INT8;
+  logic mac_asigned = 1'b0;
+  logic mac_bsigned = 1'b0;
+  logic mac_in_valid = 1'b0;
+  logic [31:0] mac_a = '0;
+  logic [1:0] mac_a_res = '0;
+  logic [31:0] mac_b = '0;
+  logic [1:0] mac_b_res = '0;
+  logic [31:0] mac_acc = '0;
+  logic [1:0] mac_acc_res = '0;
+  wire mac_out_valid;
+  wire [31:0] mac_sum;
+  wire [1:0] mac_sum_res;
+  wire [2:0] mac_flags;
+  wire mac_alm_residue;
+  wire mac_alm_transport;
+
+  tad_mac u_mac (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tad_cmd_cfg_afmt     (mac_fmt),
+      .tad_cmd_cfg_asigned  (mac_asigned),
+      .tad_cmd_cfg_bsigned  (mac_bsigned),
+      .tad_mac_in_valid     (mac_in_valid),
+      .tad_mac_a            (mac_a),
+      .tad_mac_a_res        (mac_a_res),
+      .tad_mac_b            (mac_b),
+      .tad_mac_b_res        (mac_b_res),
+      .tad_mac_acc          (mac_acc),
+      .tad_mac_acc_res      (mac_acc_res),
+      .tad_mac_out_valid    (mac_out_valid),
+      .tad_mac_sum          (mac_sum),
+      .tad_mac_sum_res      (mac_sum_res),
+      .tad_mac_flags        (mac_flags),
+      .tad_mac_alm_residue  (mac_alm_residue),
+      .tad_mac_alm_transport(mac_alm_transport)
+  );
+
+  typedef struct {
+    int cycle;
+    logic [31:0] sum;
+    logic [1:0] sum_res;
+    logic [2:0] flags;
+    bit check_sum;
+    bit check_res;
+    bit check_residue_alarm;
+    bit transport;
+    bit residue_alarm;
+  } mac_expect_t;
+
+  mac_expect_t mac_queue[$];
+  int mac_rows = 0;
+  int mac_signed_wraps = 0;
+  int mac_unsigned_wraps = 0;
+  int mac_negative_sums = 0;
+  int mac_transport_faults = 0;
+  int mac_fault_kinds[4] = '{0, 0, 0, 0};
+  int mac_residue_faults = 0;
+
+  // Output monitor, one cycle at a time
+  always @(posedge clk) begin
+    #1;
+    if (rst_n) begin
+      if (mac_queue.size() > 0 && mac_queue[0].cycle + TAD_L == cycle) begin
+        mac_expect_t expect_row;
+        expect_row = mac_queue.pop_front();
+        check(mac_out_valid === 1'b1, "stage output missing at TAD_L");
+        if (expect_row.check_sum) begin
+          check(mac_sum === expect_row.sum, $sformatf(
+                "stage sum %h, expected %h", mac_sum, expect_row.sum));
+          check(mac_flags === expect_row.flags, $sformatf(
+                "stage flags %b, expected %b", mac_flags, expect_row.flags));
+        end
+        if (expect_row.check_res) begin
+          check(mac_sum_res === expect_row.sum_res, $sformatf(
+                "stage sum residue %0d, expected %0d", mac_sum_res, expect_row.sum_res));
+        end
+        check(mac_alm_transport === expect_row.transport, $sformatf(
+              "transport alarm %b, expected %b", mac_alm_transport, expect_row.transport));
+        if (expect_row.check_residue_alarm) begin
+          check(mac_alm_residue === expect_row.residue_alarm, $sformatf(
+                "residue alarm %b, expected %b", mac_alm_residue, expect_row.residue_alarm));
+        end
+      end else begin
+        check(mac_out_valid === 1'b0, "stage output without a row");
+        check(mac_alm_residue === 1'b0 && mac_alm_transport === 1'b0, "stage alarm without a row");
+      end
+    end
+  end
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // Drive one row in the current cycle; fault 0 none, 1 A, 2 B, 3 incoming sum
+  task automatic mac_drive(logic [3:0] fmt, bit asigned, bit bsigned, logic [31:0] a,
+                           logic [31:0] b, logic [31:0] acc, int fault, logic [1:0] fault_res);
+    mac_expect_t expect_row;
+    longint product_sum;
+    longint full_sum;
+    bit all_zero;
+    logic [1:0] acc_res;
+
+    mac_fmt = fmt;
+    mac_asigned = asigned;
+    mac_bsigned = bsigned;
+    mac_in_valid = 1'b1;
+    mac_a = a;
+    mac_b = b;
+    mac_acc = acc;
+    mac_a_res = (fault == 1) ? fault_res : residue(a);
+    mac_b_res = (fault == 2) ? fault_res : residue(b);
+    acc_res = residue(acc);
+    mac_acc_res = (fault == 3) ? fault_res : acc_res;
+
+    expect_row.cycle = cycle;
+    expect_row.check_sum = 1'b1;
+    expect_row.check_res = 1'b1;
+    expect_row.check_residue_alarm = 1'b1;
+    expect_row.transport = (fault != 0);
+    expect_row.residue_alarm = 1'b0;
+    if (is_int(fmt)) begin
+      product_sum = dot(a, b, fmt, asigned, bsigned, all_zero);
+      full_sum = longint'($signed(acc)) + product_sum;
+      expect_row.sum = full_sum[31:0];
+      expect_row.flags = {2'b00, all_zero};
+      expect_row.sum_res = residue(expect_row.sum);
+      if (full_sum > longint'(32'h7fff_ffff) || full_sum < -longint'(32'h8000_0000)) begin
+        mac_signed_wraps++;
+      end
+      if (longint'(acc) + product_sum >= (longint'(1) << 32) || longint'(acc) + product_sum < 0) begin
+        mac_unsigned_wraps++;
+      end
+      if (full_sum < 0) mac_negative_sums++;
+      // A wrong carried residue of the incoming sum skews the prediction, so
+      // the stage flags it and hands the skew on; code 3 is only a transport fault
+      if (fault == 3) begin
+        if (fault_res == 2'd3) begin
+          expect_row.check_res = 1'b0;
+          expect_row.check_residue_alarm = 1'b0;
+        end else begin
+          expect_row.residue_alarm = 1'b1;
+          expect_row.sum_res = 2'((expect_row.sum_res + fault_res + 3 - acc_res) % 3);
+        end
+      end
+    end else begin
+      // Float formats are not built yet and must give a quiet zero
+      expect_row.sum = '0;
+      expect_row.flags = '0;
+      expect_row.sum_res = '0;
+    end
+    mac_queue.push_back(expect_row);
+    mac_rows++;
+  endtask
+
+  task automatic mac_idle();
+    mac_in_valid = 1'b0;
+    mac_a = $urandom;
+    mac_b = $urandom;
+    mac_acc = $urandom;
+    mac_a_res = 2'($urandom);
+    mac_b_res = 2'($urandom);
+    mac_acc_res = 2'($urandom);
+  endtask
+
+  task automatic mac_drain();
+    mac_idle();
+    repeat (TAD_L + 2) tick();
+    check(mac_queue.size() == 0, "stage rows left after drain");
+  endtask
+
+  // Random rows of one configuration, in bursts and gaps
+  task automatic mac_random(logic [3:0] fmt, bit asigned, bit bsigned, int rows, bit mixed,
+                            int fault_percent);
+    int sent;
+    int burst;
+    int fault;
+    logic [1:0] fault_res;
+    logic [1:0] good_res;
+    logic [3:0] row_fmt;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] acc;
+    sent = 0;
+    while (sent < rows) begin
+      burst = $urandom_range(1, 24);
+      for (int i = 0; i < burst && sent < rows; i++) begin
+        row_fmt = fmt;
+        if (mixed) begin
+          asigned = $urandom_range(1);
+          bsigned = $urandom_range(1);
+          row_fmt = ($urandom_range(9) == 0) ? 4'($urandom_range(2, 15)) : 4'($urandom_range(1));
+        end
+        a = random_word(row_fmt);
+        b = random_word(row_fmt);
+        acc = random_acc();
+        fault = 0;
+        fault_res = '0;
+        if ($urandom_range(99) < fault_percent) begin
+          fault = $urandom_range(1, 3);
+          good_res = residue(fault == 1 ? a : fault == 2 ? b : acc);
+          fault_res = ($urandom_range(1) == 0) ? 2'd3 : 2'((good_res + $urandom_range(1, 2)) % 3);
+          mac_transport_faults++;
+          mac_fault_kinds[fault]++;
+        end
+        mac_drive(row_fmt, asigned, bsigned, a, b, acc, fault, fault_res);
+        sent++;
+        tick();
+      end
+      mac_idle();
+      repeat ($urandom_range(0, 4)) tick();
+    end
+  endtask
+
+  // Flip one bit of an internal sum register under a row in flight and
+  // expect the residue alarm with it
+  task automatic mac_internal_fault(int stage, int bit_index);
+    mac_expect_t expect_row;
+    mac_drive(TAD_FMT_INT8, $urandom_range(1), $urandom_range(1), random_word(TAD_FMT_INT8),
+              random_word(TAD_FMT_INT8), random_acc(), 0, 2'd0);
+    expect_row = mac_queue.pop_back();
+    expect_row.check_sum = 1'b0;
+    expect_row.check_res = 1'b0;
+    expect_row.residue_alarm = 1'b1;
+    mac_queue.push_back(expect_row);
+    tick();
+    mac_idle();
+    repeat (stage - 1) tick();
+    if (stage == 3) u_mac.tad_mac_dot_s3[bit_index] = ~u_mac.tad_mac_dot_s3[bit_index];
+    else u_mac.tad_mac_sum_s4[bit_index] = ~u_mac.tad_mac_sum_s4[bit_index];
+    mac_residue_faults++;
+    repeat (TAD_L) tick();
+  endtask
+
+  // Every INT8 byte pair under every signedness mix, in a random slot
+  // beside random neighbours, and every INT4 nibble pair
+  task automatic mac_sweep();
+    logic [31:0] a;
+    logic [31:0] b;
+    int slot;
+    for (int mix = 0; mix < 4; mix++) begin
+      for (int i = 0; i < 256; i++) begin
+        for (int j = 0; j < 256; j++) begin
+          slot = $urandom_range(3);
+          a = $urandom;
+          b = $urandom;
+          a[8*slot+:8] = 8'(i);
+          b[8*slot+:8] = 8'(j);
+          mac_drive(TAD_FMT_INT8, mix[0], mix[1], a, b, $urandom, 0, 2'd0);
+          tick();
+        end
+      end
+      for (int i = 0; i < 256; i++) begin
+        slot = $urandom_range(7);
+        a = $urandom;
+        b = $urandom;
+        a[4*slot+:4] = 4'(i);
+        b[4*slot+:4] = 4'(i >> 4);
+        mac_drive(TAD_FMT_INT4, mix[0], mix[1], a, b, $urandom, 0, 2'd0);
+        tick();
+      end
+    end
+    mac_drain();
+  endtask
+
+  task automatic mac_test();
+    logic [31:0] corner[6] = '{32'h0, 32'h8080_8080, 32'h7f7f_7f7f, 32'hffff_ffff, 32'h0101_0101,
+                               32'h8888_8888};
+    // Directed corners of every signedness mix and both integer formats
+    for (int cfg = 0; cfg < 8; cfg++) begin
+      logic [3:0] fmt;
+      fmt = cfg[2] ? TAD_FMT_INT4 : TAD_FMT_INT8;
+      foreach (corner[i]) begin
+        foreach (corner[j]) begin
+          mac_drive(fmt, cfg[0], cfg[1], corner[i], corner[j], 32'h7fff_ff00, 0, 2'd0);
+          tick();
+          mac_drive(fmt, cfg[0], cfg[1], corner[i], corner[j], 32'h8000_0010, 0, 2'd0);
+          tick();
+        end
+      end
+      mac_drain();
+    end
+
+    mac_sweep();
+
+    // Random rows per configuration
+    for (int cfg = 0; cfg < 8; cfg++) begin
+      mac_random(cfg[2] ? TAD_FMT_INT4 : TAD_FMT_INT8, cfg[0], cfg[1], 400, 1'b0, 0);
+      mac_drain();
+    end
+
+    // Configuration changing row by row, float codes and residue faults mixed in
+    mac_random(TAD_FMT_INT8, 1'b0, 1'b0, 3000, 1'b1, 6);
+    mac_drain();
+
+    // Datapath faults behind the input registers
+    for (int i = 0; i < 20; i++) begin
+      mac_internal_fault(3, $urandom_range(19));
+      mac_internal_fault(4, $urandom_range(34));
+    end
+    mac_drain();
+
+    check(mac_signed_wraps > 0, "no stage sum wrapped past 2^31");
+    check(mac_unsigned_wraps > 0, "no stage sum wrapped past 2^32");
+    check(mac_negative_sums > 0, "no negative stage sum");
+    check(mac_fault_kinds[1] > 0 && mac_fault_kinds[2] > 0 && mac_fault_kinds[3] > 0,
+          "a transport fault kind was never injected");
+    $display("tb_mac: stage rows %0d, signed wraps %0d, unsigned wraps %0d, negative sums %0d",
+             mac_rows, mac_signed_wraps, mac_unsigned_wraps, mac_negative_sums);
+    $display("tb_mac: transport faults %0d, datapath faults %0d", mac_transport_faults,
+             mac_residue_faults);
+  endtask
+
+  // Array
+  logic [3:0] array_fmt = TAD_FMT_INT8;
+  logic array_asigned = 1'b0;
+  logic array_bsigned = 1'b0;
+  logic [TAD_STAGES-1:0] array_stage_valid = '0;
+  logic [TAD_ROW_BITS-1:0] array_a_word = '0;
+  logic [TAD_STAGES*2-1:0] array_a_res = '0;
+  logic [TAD_CHANNELS*TAD_ROW_BITS-1:0] array_b_word = '0;
+  logic [TAD_CHANNELS*TAD_STAGES*2-1:0] array_b_res = '0;
+  logic [TAD_CHANNELS*32-1:0] array_seed = '0;
+  logic [TAD_CHANNELS*2-1:0] array_seed_res = '0;
+  wire array_valid;
+  wire [TAD_CHANNELS*32-1:0] array_sum;
+  wire [TAD_CHANNELS*2-1:0] array_sum_res;
+  wire [TAD_CHANNELS*3-1:0] array_flags;
+  wire array_alm_residue;
+  wire array_alm_transport;
+
+  // The array only sees clock edges during its own test, which keeps the
+  // long single-stage sweep fast in a cycle-based simulator
+  logic array_clock_on = 1'b0;
+  wire array_clk = clk & (array_clock_on | ~rst_n);
+
+  tad_array u_array (
+      .clk                    (array_clk),
+      .rst_n                  (rst_n),
+      .tad_cmd_cfg_afmt       (array_fmt),
+      .tad_cmd_cfg_asigned    (array_asigned),
+      .tad_cmd_cfg_bsigned    (array_bsigned),
+      .tad_opf_stage_valid    (array_stage_valid),
+      .tad_opf_a_word         (array_a_word),
+      .tad_opf_a_res          (array_a_res),
+      .tad_opf_b_word         (array_b_word),
+      .tad_opf_b_res          (array_b_res),
+      .tad_acc_seed           (array_seed),
+      .tad_acc_seed_res       (array_seed_res),
+      .tad_array_valid        (array_valid),
+      .tad_array_sum          (array_sum),
+      .tad_array_sum_res      (array_sum_res),
+      .tad_array_flags        (array_flags),
+      .tad_array_alm_residue  (array_alm_residue),
+      .tad_array_alm_transport(array_alm_transport)
+  );
+
+  typedef struct {
+    logic [31:0] a[TAD_STAGES];
+    logic [31:0] b[TAD_CHANNELS][TAD_STAGES];
+    logic [31:0] seed[TAD_CHANNELS];
+    logic [31:0] sum[TAD_CHANNELS];
+    logic [2:0] flags[TAD_CHANNELS];
+    int bad_stage;
+  } array_row_t;
+
+  // Rows keyed by the cycle their seed enters stage 0
+  array_row_t array_rows[int];
+  bit array_transport_due[int];
+  int array_row_count = 0;
+
+  // Present every stage's operands for the rows in flight this cycle
+  task automatic array_present();
+    array_stage_valid = '0;
+    array_a_word = {TAD_STAGES{$urandom}};
+    array_a_res = '0;
+    for (int s = 0; s < TAD_STAGES; s++) begin
+      if (array_rows.exists(cycle - s * TAD_L)) begin
+        array_row_t row;
+        row = array_rows[cycle - s * TAD_L];
+        array_stage_valid[s] = 1'b1;
+        array_a_word[32*s+:32] = row.a[s];
+        array_a_res[2*s+:2] = residue(row.a[s]);
+        for (int n = 0; n < TAD_CHANNELS; n++) begin
+          array_b_word[32*(TAD_STAGES*n+s)+:32] = row.b[n][s];
+          array_b_res[2*(TAD_STAGES*n+s)+:2] = residue(row.b[n][s]);
+        end
+        // One B residue of a faulted row is wrong on channel 0
+        if (row.bad_stage == s) begin
+          array_b_res[2*s+:2] = 2'((residue(row.b[0][s]) + 1) % 3);
+          array_transport_due[cycle+TAD_L+1] = 1'b1;
+        end
+      end else begin
+        for (int n = 0; n < TAD_CHANNELS; n++) begin
+          array_b_word[32*(TAD_STAGES*n+s)+:32] = $urandom;
+        end
+      end
+    end
+    if (array_rows.exists(cycle)) begin
+      for (int n = 0; n < TAD_CHANNELS; n++) begin
+        array_seed[32*n+:32] = array_rows[cycle].seed[n];
+        array_seed_res[2*n+:2] = residue(array_rows[cycle].seed[n]);
+      end
+    end else begin
+      array_seed = {TAD_CHANNELS{$urandom}};
+    end
+  endtask
+
+  function automatic array_row_t array_new_row(bit fault);
+    array_row_t row;
+    longint total;
+    bit all_zero;
+    for (int s = 0; s < TAD_STAGES; s++) begin
+      row.a[s] = random_word(array_fmt);
+    end
+    // Some rows end with an all-zero word to raise the zero flag
+    if ($urandom_range(7) == 0) row.a[TAD_STAGES-1] = '0;
+    for (int n = 0; n < TAD_CHANNELS; n++) begin
+      row.seed[n] = random_acc();
+      total = longint'($signed(row.seed[n]));
+      for (int s = 0; s < TAD_STAGES; s++) begin
+        row.b[n][s] = random_word(array_fmt);
+        if (is_int(array_fmt)) begin
+          total += dot(row.a[s], row.b[n][s], array_fmt, array_asigned, array_bsigned, all_zero);
+        end else begin
+          all_zero = 1'b0;
+        end
+      end
+      row.sum[n] = is_int(array_fmt) ? total[31:0] : 32'h0;
+      row.flags[n] = {2'b00, all_zero};
+    end
+    row.bad_stage = fault ? $urandom_range(TAD_STAGES - 1) : -1;
+    return row;
+  endfunction
+
+  // Array result monitor
+  always @(posedge clk) begin
+    #1;
+    if (rst_n) begin
+      if (array_rows.exists(cycle - ArrayLat)) begin
+        array_row_t row;
+        row = array_rows[cycle - ArrayLat];
+        check(array_valid === 1'b1, "array valid missing");
+        for (int n = 0; n < TAD_CHANNELS; n++) begin
+          check(array_sum[32*n+:32] === row.sum[n], $sformatf(
+                "array channel %0d sum %h, expected %h", n, array_sum[32*n+:32], row.sum[n]));
+          check(array_sum_res[2*n+:2] === residue(row.sum[n]), $sformatf(
+                "array channel %0d residue %0d", n, array_sum_res[2*n+:2]));
+          check(array_flags[3*n+:3] === row.flags[n], $sformatf(
+                "array channel %0d flags %b, expected %b", n, array_flags[3*n+:3], row.flags[n]));
+        end
+        array_rows.delete(cycle - ArrayLat);
+      end else begin
+        check(array_valid === 1'b0, "array valid without a row");
+      end
+      check(array_alm_residue === 1'b0, "array residue alarm");
+      if (array_transport_due.exists(cycle)) begin
+        array_transport_due.delete(cycle);
+        check(array_alm_transport === 1'b1, "array transport alarm missing");
+      end else begin
+        check(array_alm_transport === 1'b0, "array transport alarm without a fault");
+      end
+    end
+  end
+
+  task automatic array_block(logic [3:0] fmt, bit asigned, bit bsigned, int rows, int fault_rows);
+    int issued;
+    array_fmt = fmt;
+    array_asigned = asigned;
+    array_bsigned = bsigned;
+    issued = 0;
+    while (issued < rows || array_rows.size() > 0) begin
+      if (issued < rows && $urandom_range(3) != 0) begin
+        array_rows[cycle] = array_new_row(issued < fault_rows);
+        issued++;
+        array_row_count++;
+      end
+      array_present();
+      tick();
+    end
+    array_present();
+    tick();
+  endtask
+
+  task automatic array_test();
+    @(negedge clk);
+    array_clock_on = 1'b1;
+    tick();
+    for (int cfg = 0; cfg < 8; cfg++) begin
+      array_block(cfg[2] ? TAD_FMT_INT4 : TAD_FMT_INT8, cfg[0], cfg[1], 40, cfg < 2 ? 2 : 0);
+    end
+    array_block(TAD_FMT_BF16, 1'b0, 1'b0, 8, 0);
+    check(array_transport_due.size() == 0, "array transport alarms outstanding");
+    $display("tb_mac: array rows %0d on %0d channels", array_row_count, TAD_CHANNELS);
+  endtask
+
+  initial begin
+    mac_idle();
+    repeat (3) tick();
+    rst_n = 1'b1;
+    tick();
+    mac_test();
+    array_test();
+    $display("tb_mac: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $error("tb_mac: failed");
+    $finish;
+  end
+
+endmodule

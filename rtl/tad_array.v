@@ -1,0 +1,126 @@
+// Systolic array of TAD_CHANNELS chains of eight stages.
+// Stage s of every channel takes A word s and its own B word, and adds its
+// products to the output of stage s-1 (the seed for stage 0). The operand
+// skew is applied upstream, so each stage takes its A word and valid straight
+// from the bus. The result of every channel is the output of its stage 7.
+module tad_array (
+    clk,
+    rst_n,
+    tad_cmd_cfg_afmt,
+    tad_cmd_cfg_asigned,
+    tad_cmd_cfg_bsigned,
+    tad_opf_stage_valid,
+    tad_opf_a_word,
+    tad_opf_a_res,
+    tad_opf_b_word,
+    tad_opf_b_res,
+    tad_acc_seed,
+    tad_acc_seed_res,
+    tad_array_valid,
+    tad_array_sum,
+    tad_array_sum_res,
+    tad_array_flags,
+    tad_array_alm_residue,
+    tad_array_alm_transport
+);
+
+  `include "tad_defs.vh"
+
+  localparam TAD_ARRAY_MACS = TAD_CHANNELS * TAD_STAGES;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [3:0] tad_cmd_cfg_afmt;
+  input wire tad_cmd_cfg_asigned;
+  input wire tad_cmd_cfg_bsigned;
+  input wire [TAD_STAGES-1:0] tad_opf_stage_valid;
+  input wire [TAD_ROW_BITS-1:0] tad_opf_a_word;
+  input wire [TAD_STAGES*2-1:0] tad_opf_a_res;
+  input wire [TAD_CHANNELS*TAD_ROW_BITS-1:0] tad_opf_b_word;
+  input wire [TAD_CHANNELS*TAD_STAGES*2-1:0] tad_opf_b_res;
+  input wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
+  input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
+  output wire tad_array_valid;
+  output wire [TAD_CHANNELS*32-1:0] tad_array_sum;
+  output wire [TAD_CHANNELS*2-1:0] tad_array_sum_res;
+  output wire [TAD_CHANNELS*3-1:0] tad_array_flags;
+  output wire tad_array_alm_residue;
+  output wire tad_array_alm_transport;
+
+  // Stage outputs, index 8n+s
+  // Only the last stage's flags and one valid leave the array, so the rest
+  // of these two buses is unloaded on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAD_ARRAY_MACS-1:0] tad_mac_out_valid;
+  wire [TAD_ARRAY_MACS*3-1:0] tad_mac_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAD_ARRAY_MACS*32-1:0] tad_mac_sum;
+  wire [TAD_ARRAY_MACS*2-1:0] tad_mac_sum_res;
+  wire [TAD_ARRAY_MACS-1:0] tad_mac_alm_residue;
+  wire [TAD_ARRAY_MACS-1:0] tad_mac_alm_transport;
+
+  genvar n;
+  genvar s;
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_channel
+      for (s = 0; s < TAD_STAGES; s = s + 1) begin : g_stage
+        wire [31:0] tad_array_acc_in;
+        wire [ 1:0] tad_array_acc_res_in;
+
+        if (s == 0) begin : g_seed
+          assign tad_array_acc_in     = tad_acc_seed[32*n+:32];
+          assign tad_array_acc_res_in = tad_acc_seed_res[2*n+:2];
+        end else begin : g_chain
+          assign tad_array_acc_in     = tad_mac_sum[32*(TAD_STAGES*n+s-1)+:32];
+          assign tad_array_acc_res_in = tad_mac_sum_res[2*(TAD_STAGES*n+s-1)+:2];
+        end
+
+        tad_mac u_mac (
+            .clk                  (clk),
+            .rst_n                (rst_n),
+            .tad_cmd_cfg_afmt     (tad_cmd_cfg_afmt),
+            .tad_cmd_cfg_asigned  (tad_cmd_cfg_asigned),
+            .tad_cmd_cfg_bsigned  (tad_cmd_cfg_bsigned),
+            .tad_mac_in_valid     (tad_opf_stage_valid[s]),
+            .tad_mac_a            (tad_opf_a_word[32*s+:32]),
+            .tad_mac_a_res        (tad_opf_a_res[2*s+:2]),
+            .tad_mac_b            (tad_opf_b_word[32*(TAD_STAGES*n+s)+:32]),
+            .tad_mac_b_res        (tad_opf_b_res[2*(TAD_STAGES*n+s)+:2]),
+            .tad_mac_acc          (tad_array_acc_in),
+            .tad_mac_acc_res      (tad_array_acc_res_in),
+            .tad_mac_out_valid    (tad_mac_out_valid[TAD_STAGES*n+s]),
+            .tad_mac_sum          (tad_mac_sum[32*(TAD_STAGES*n+s)+:32]),
+            .tad_mac_sum_res      (tad_mac_sum_res[2*(TAD_STAGES*n+s)+:2]),
+            .tad_mac_flags        (tad_mac_flags[3*(TAD_STAGES*n+s)+:3]),
+            .tad_mac_alm_residue  (tad_mac_alm_residue[TAD_STAGES*n+s]),
+            .tad_mac_alm_transport(tad_mac_alm_transport[TAD_STAGES*n+s])
+        );
+      end
+
+      assign tad_array_sum[32*n+:32]   = tad_mac_sum[32*(TAD_STAGES*n+TAD_STAGES-1)+:32];
+      assign tad_array_sum_res[2*n+:2] = tad_mac_sum_res[2*(TAD_STAGES*n+TAD_STAGES-1)+:2];
+      assign tad_array_flags[3*n+:3]   = tad_mac_flags[3*(TAD_STAGES*n+TAD_STAGES-1)+:3];
+    end
+  endgenerate
+
+  // Every channel's last stage shares the same valid timing, so channel 0 speaks for all
+  assign tad_array_valid = tad_mac_out_valid[TAD_STAGES-1];
+
+  // Alarm collection
+  reg tad_array_alm_residue_q;
+  reg tad_array_alm_transport_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_array_alm_residue_q   <= 1'b0;
+      tad_array_alm_transport_q <= 1'b0;
+    end else begin
+      tad_array_alm_residue_q   <= |tad_mac_alm_residue;
+      tad_array_alm_transport_q <= |tad_mac_alm_transport;
+    end
+  end
+
+  assign tad_array_alm_residue   = tad_array_alm_residue_q;
+  assign tad_array_alm_transport = tad_array_alm_transport_q;
+
+endmodule

@@ -1,0 +1,311 @@
+// One dot-product-accumulate stage of the array.
+// The operand words and the incoming sum are registered and their transport
+// residues checked in s1. The packed products are formed in s2 from 5x5
+// signed sub-products shared by INT8 and INT4, reduced in s3 and added
+// untruncated to the incoming sum in s4. s5 and s6 pad the integer path to
+// TAD_L while the residue of the sum is checked beside it.
+module tad_mac (
+    clk,
+    rst_n,
+    tad_cmd_cfg_afmt,
+    tad_cmd_cfg_asigned,
+    tad_cmd_cfg_bsigned,
+    tad_mac_in_valid,
+    tad_mac_a,
+    tad_mac_a_res,
+    tad_mac_b,
+    tad_mac_b_res,
+    tad_mac_acc,
+    tad_mac_acc_res,
+    tad_mac_out_valid,
+    tad_mac_sum,
+    tad_mac_sum_res,
+    tad_mac_flags,
+    tad_mac_alm_residue,
+    tad_mac_alm_transport
+);
+
+  `include "tad_defs.vh"
+
+  localparam TAD_MAC_SLOTS = 4;
+  localparam TAD_MAC_SUB_BITS = 10;
+  localparam TAD_MAC_PROD_BITS = 18;
+  localparam TAD_MAC_DOT_BITS = 20;
+  localparam TAD_MAC_SUM_BITS = 35;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [3:0] tad_cmd_cfg_afmt;
+  input wire tad_cmd_cfg_asigned;
+  input wire tad_cmd_cfg_bsigned;
+  input wire tad_mac_in_valid;
+  input wire [31:0] tad_mac_a;
+  input wire [1:0] tad_mac_a_res;
+  input wire [31:0] tad_mac_b;
+  input wire [1:0] tad_mac_b_res;
+  input wire [31:0] tad_mac_acc;
+  input wire [1:0] tad_mac_acc_res;
+  output wire tad_mac_out_valid;
+  output wire [31:0] tad_mac_sum;
+  output wire [1:0] tad_mac_sum_res;
+  output wire [2:0] tad_mac_flags;
+  output wire tad_mac_alm_residue;
+  output wire tad_mac_alm_transport;
+
+  // Valid pipe
+  reg tad_mac_valid_s1;
+  reg tad_mac_valid_s2;
+  reg tad_mac_valid_s3;
+  reg tad_mac_valid_s4;
+  reg tad_mac_valid_s5;
+  reg tad_mac_valid_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_mac_valid_s1 <= 1'b0;
+      tad_mac_valid_s2 <= 1'b0;
+      tad_mac_valid_s3 <= 1'b0;
+      tad_mac_valid_s4 <= 1'b0;
+      tad_mac_valid_s5 <= 1'b0;
+      tad_mac_valid_s6 <= 1'b0;
+    end else begin
+      tad_mac_valid_s1 <= tad_mac_in_valid;
+      tad_mac_valid_s2 <= tad_mac_valid_s1;
+      tad_mac_valid_s3 <= tad_mac_valid_s2;
+      tad_mac_valid_s4 <= tad_mac_valid_s3;
+      tad_mac_valid_s5 <= tad_mac_valid_s4;
+      tad_mac_valid_s6 <= tad_mac_valid_s5;
+    end
+  end
+
+  // s1 input registers
+  reg [31:0] tad_mac_a_s1;
+  reg [1:0] tad_mac_a_res_s1;
+  reg [31:0] tad_mac_b_s1;
+  reg [1:0] tad_mac_b_res_s1;
+  reg [31:0] tad_mac_acc_s1;
+  reg [1:0] tad_mac_acc_res_s1;
+  reg [3:0] tad_mac_fmt_s1;
+  reg tad_mac_asigned_s1;
+  reg tad_mac_bsigned_s1;
+
+  always @(posedge clk) begin
+    if (tad_mac_in_valid) begin
+      tad_mac_a_s1       <= tad_mac_a;
+      tad_mac_a_res_s1   <= tad_mac_a_res;
+      tad_mac_b_s1       <= tad_mac_b;
+      tad_mac_b_res_s1   <= tad_mac_b_res;
+      tad_mac_acc_s1     <= tad_mac_acc;
+      tad_mac_acc_res_s1 <= tad_mac_acc_res;
+      tad_mac_fmt_s1     <= tad_cmd_cfg_afmt;
+      tad_mac_asigned_s1 <= tad_cmd_cfg_asigned;
+      tad_mac_bsigned_s1 <= tad_cmd_cfg_bsigned;
+    end
+  end
+
+  wire tad_mac_int4_s1 = (tad_mac_fmt_s1 == TAD_FMT_INT4);
+  wire tad_mac_int_s1 = tad_mac_int4_s1 | (tad_mac_fmt_s1 == TAD_FMT_INT8);
+
+  // Transport checks on the input registers
+  wire tad_mac_a_bad_s1;
+  wire tad_mac_b_bad_s1;
+  wire tad_mac_acc_bad_s1;
+
+  tad_res_chk u_chk_a (
+      .tad_res_chk_word    (tad_mac_a_s1),
+      .tad_res_chk_res     (tad_mac_a_res_s1),
+      .tad_res_chk_mismatch(tad_mac_a_bad_s1)
+  );
+
+  tad_res_chk u_chk_b (
+      .tad_res_chk_word    (tad_mac_b_s1),
+      .tad_res_chk_res     (tad_mac_b_res_s1),
+      .tad_res_chk_mismatch(tad_mac_b_bad_s1)
+  );
+
+  tad_res_chk u_chk_acc (
+      .tad_res_chk_word    (tad_mac_acc_s1),
+      .tad_res_chk_res     (tad_mac_acc_res_s1),
+      .tad_res_chk_mismatch(tad_mac_acc_bad_s1)
+  );
+
+  // s2 packed products
+  // Each byte slot takes four 5x5 sub-products of its nibbles. INT8 weighs
+  // them into the byte product with its low nibbles unsigned, INT4 adds the
+  // two same-nibble products, which are the slot's pair of element products.
+  reg signed [4:0] tad_mac_a_lo[0:TAD_MAC_SLOTS-1];
+  reg signed [4:0] tad_mac_a_hi[0:TAD_MAC_SLOTS-1];
+  reg signed [4:0] tad_mac_b_lo[0:TAD_MAC_SLOTS-1];
+  reg signed [4:0] tad_mac_b_hi[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_ll[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_lh[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_hl[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_hh[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_ll_wide[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_lh_wide[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_hl_wide[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_hh_wide[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_prod[0:TAD_MAC_SLOTS-1];
+  reg [TAD_MAC_SLOTS-1:0] tad_mac_byte_zero;
+  reg [2*TAD_MAC_SLOTS-1:0] tad_mac_nib_zero;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < TAD_MAC_SLOTS; i = i + 1) begin
+      tad_mac_a_lo[i] = {
+        tad_mac_int4_s1 & tad_mac_asigned_s1 & tad_mac_a_s1[8*i+3], tad_mac_a_s1[8*i+:4]
+      };
+      tad_mac_a_hi[i] = {tad_mac_asigned_s1 & tad_mac_a_s1[8*i+7], tad_mac_a_s1[8*i+4+:4]};
+      tad_mac_b_lo[i] = {
+        tad_mac_int4_s1 & tad_mac_bsigned_s1 & tad_mac_b_s1[8*i+3], tad_mac_b_s1[8*i+:4]
+      };
+      tad_mac_b_hi[i] = {tad_mac_bsigned_s1 & tad_mac_b_s1[8*i+7], tad_mac_b_s1[8*i+4+:4]};
+
+      tad_mac_ll[i] = tad_mac_a_lo[i] * tad_mac_b_lo[i];
+      tad_mac_lh[i] = tad_mac_a_lo[i] * tad_mac_b_hi[i];
+      tad_mac_hl[i] = tad_mac_a_hi[i] * tad_mac_b_lo[i];
+      tad_mac_hh[i] = tad_mac_a_hi[i] * tad_mac_b_hi[i];
+
+      tad_mac_ll_wide[i] = {
+        {(TAD_MAC_PROD_BITS - TAD_MAC_SUB_BITS) {tad_mac_ll[i][TAD_MAC_SUB_BITS-1]}}, tad_mac_ll[i]
+      };
+      tad_mac_lh_wide[i] = {
+        {(TAD_MAC_PROD_BITS - TAD_MAC_SUB_BITS) {tad_mac_lh[i][TAD_MAC_SUB_BITS-1]}}, tad_mac_lh[i]
+      };
+      tad_mac_hl_wide[i] = {
+        {(TAD_MAC_PROD_BITS - TAD_MAC_SUB_BITS) {tad_mac_hl[i][TAD_MAC_SUB_BITS-1]}}, tad_mac_hl[i]
+      };
+      tad_mac_hh_wide[i] = {
+        {(TAD_MAC_PROD_BITS - TAD_MAC_SUB_BITS) {tad_mac_hh[i][TAD_MAC_SUB_BITS-1]}}, tad_mac_hh[i]
+      };
+
+      if (tad_mac_int4_s1) begin
+        tad_mac_prod[i] = tad_mac_ll_wide[i] + tad_mac_hh_wide[i];
+      end else begin
+        tad_mac_prod[i] = (tad_mac_hh_wide[i] <<< 8) + ((tad_mac_lh_wide[i] + tad_mac_hl_wide[i]) <<< 4) +
+            tad_mac_ll_wide[i];
+      end
+
+      tad_mac_byte_zero[i] = (tad_mac_a_s1[8*i+:8] == 8'd0) | (tad_mac_b_s1[8*i+:8] == 8'd0);
+    end
+    for (i = 0; i < 2 * TAD_MAC_SLOTS; i = i + 1) begin
+      tad_mac_nib_zero[i] = (tad_mac_a_s1[4*i+:4] == 4'd0) | (tad_mac_b_s1[4*i+:4] == 4'd0);
+    end
+  end
+
+  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_prod_s2[0:TAD_MAC_SLOTS-1];
+  reg [31:0] tad_mac_acc_s2;
+  reg tad_mac_int_s2;
+  reg tad_mac_zero_s2;
+
+  always @(posedge clk) begin
+    if (tad_mac_valid_s1) begin
+      for (i = 0; i < TAD_MAC_SLOTS; i = i + 1) begin
+        tad_mac_prod_s2[i] <= tad_mac_prod[i];
+      end
+      tad_mac_acc_s2 <= tad_mac_acc_s1;
+      tad_mac_int_s2 <= tad_mac_int_s1;
+      tad_mac_zero_s2 <= tad_mac_int_s1 & (tad_mac_int4_s1 ? (&tad_mac_nib_zero) : (&tad_mac_byte_zero));
+    end
+  end
+
+  // s3 reduction
+  reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_dot_s3;
+  reg [31:0] tad_mac_acc_s3;
+  reg tad_mac_int_s3;
+  reg tad_mac_zero_s3;
+
+  reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_dot_term[0:TAD_MAC_SLOTS-1];
+
+  always @(*) begin
+    for (i = 0; i < TAD_MAC_SLOTS; i = i + 1) begin
+      tad_mac_dot_term[i] = {
+        {(TAD_MAC_DOT_BITS - TAD_MAC_PROD_BITS) {tad_mac_prod_s2[i][TAD_MAC_PROD_BITS-1]}},
+        tad_mac_prod_s2[i]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tad_mac_valid_s2) begin
+      tad_mac_dot_s3 <= (tad_mac_dot_term[0] + tad_mac_dot_term[1]) + (tad_mac_dot_term[2] + tad_mac_dot_term[3]);
+      tad_mac_acc_s3 <= tad_mac_acc_s2;
+      tad_mac_int_s3 <= tad_mac_int_s2;
+      tad_mac_zero_s3 <= tad_mac_zero_s2;
+    end
+  end
+
+  // s4 untruncated sum
+  // Formats other than INT4 and INT8 give a zero sum until the float path is built.
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_acc_wide = {
+    {(TAD_MAC_SUM_BITS - 32) {tad_mac_acc_s3[31]}}, tad_mac_acc_s3
+  };
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_dot_wide = {
+    {(TAD_MAC_SUM_BITS - TAD_MAC_DOT_BITS) {tad_mac_dot_s3[TAD_MAC_DOT_BITS-1]}}, tad_mac_dot_s3
+  };
+  reg [TAD_MAC_SUM_BITS-1:0] tad_mac_sum_s4;
+  reg tad_mac_int_s4;
+  reg tad_mac_zero_s4;
+
+  always @(posedge clk) begin
+    if (tad_mac_valid_s3) begin
+      tad_mac_sum_s4 <= tad_mac_int_s3 ? tad_mac_acc_wide + tad_mac_dot_wide : {TAD_MAC_SUM_BITS{1'b0}};
+      tad_mac_int_s4 <= tad_mac_int_s3;
+      tad_mac_zero_s4 <= tad_mac_zero_s3;
+    end
+  end
+
+  // s5 and s6 output pad
+  reg [31:0] tad_mac_sum_s5;
+  reg [31:0] tad_mac_sum_s6;
+  reg tad_mac_zero_s5;
+  reg tad_mac_zero_s6;
+
+  always @(posedge clk) begin
+    if (tad_mac_valid_s4) begin
+      tad_mac_sum_s5  <= tad_mac_sum_s4[31:0];
+      tad_mac_zero_s5 <= tad_mac_zero_s4;
+    end
+    if (tad_mac_valid_s5) begin
+      tad_mac_sum_s6  <= tad_mac_sum_s5;
+      tad_mac_zero_s6 <= tad_mac_zero_s5;
+    end
+  end
+
+  // Residue prediction and alarms
+  wire [1:0] tad_res_stage_sum_res;
+  wire tad_res_stage_alm_residue;
+  wire tad_res_stage_alm_transport;
+
+  tad_res_stage u_res (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .tad_mac_valid_s1           (tad_mac_valid_s1),
+      .tad_mac_valid_s2           (tad_mac_valid_s2),
+      .tad_mac_valid_s3           (tad_mac_valid_s3),
+      .tad_mac_valid_s4           (tad_mac_valid_s4),
+      .tad_mac_valid_s5           (tad_mac_valid_s5),
+      .tad_mac_int4_s1            (tad_mac_int4_s1),
+      .tad_mac_asigned_s1         (tad_mac_asigned_s1),
+      .tad_mac_bsigned_s1         (tad_mac_bsigned_s1),
+      .tad_mac_a_s1               (tad_mac_a_s1),
+      .tad_mac_b_s1               (tad_mac_b_s1),
+      .tad_mac_acc_sign_s1        (tad_mac_acc_s1[31]),
+      .tad_mac_acc_res_s1         (tad_mac_acc_res_s1),
+      .tad_mac_transport_s1       (tad_mac_a_bad_s1 | tad_mac_b_bad_s1 | tad_mac_acc_bad_s1),
+      .tad_mac_int_s4             (tad_mac_int_s4),
+      .tad_mac_sum_s4             (tad_mac_sum_s4),
+      .tad_res_stage_sum_res      (tad_res_stage_sum_res),
+      .tad_res_stage_alm_residue  (tad_res_stage_alm_residue),
+      .tad_res_stage_alm_transport(tad_res_stage_alm_transport)
+  );
+
+  // Outputs
+  assign tad_mac_out_valid = tad_mac_valid_s6;
+  assign tad_mac_sum = tad_mac_sum_s6;
+  assign tad_mac_sum_res = tad_res_stage_sum_res;
+  assign tad_mac_flags = {2'b00, tad_mac_zero_s6};
+  assign tad_mac_alm_residue = tad_res_stage_alm_residue;
+  assign tad_mac_alm_transport = tad_res_stage_alm_transport;
+
+endmodule

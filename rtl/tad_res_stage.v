@@ -1,0 +1,239 @@
+// Residue predictor and checker of one integer stage.
+// We predict the mod-3 residue of the untruncated stage sum from the operand
+// words and the carried residue of the incoming sum, compare it with the
+// residue of the sum the datapath built, and hand on the prediction with the
+// wrap correction as the carried residue of the 32-bit output. Transport
+// mismatches found at the stage input travel along so both alarms leave with
+// the row.
+module tad_res_stage (
+    clk,
+    rst_n,
+    tad_mac_valid_s1,
+    tad_mac_valid_s2,
+    tad_mac_valid_s3,
+    tad_mac_valid_s4,
+    tad_mac_valid_s5,
+    tad_mac_int4_s1,
+    tad_mac_asigned_s1,
+    tad_mac_bsigned_s1,
+    tad_mac_a_s1,
+    tad_mac_b_s1,
+    tad_mac_acc_sign_s1,
+    tad_mac_acc_res_s1,
+    tad_mac_transport_s1,
+    tad_mac_int_s4,
+    tad_mac_sum_s4,
+    tad_res_stage_sum_res,
+    tad_res_stage_alm_residue,
+    tad_res_stage_alm_transport
+);
+
+  localparam TAD_RES_SUM_BITS = 35;
+  localparam TAD_RES_NIBBLES = 8;
+  localparam TAD_RES_BYTES = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire tad_mac_valid_s1;
+  input wire tad_mac_valid_s2;
+  input wire tad_mac_valid_s3;
+  input wire tad_mac_valid_s4;
+  input wire tad_mac_valid_s5;
+  input wire tad_mac_int4_s1;
+  input wire tad_mac_asigned_s1;
+  input wire tad_mac_bsigned_s1;
+  input wire [31:0] tad_mac_a_s1;
+  input wire [31:0] tad_mac_b_s1;
+  input wire tad_mac_acc_sign_s1;
+  input wire [1:0] tad_mac_acc_res_s1;
+  input wire tad_mac_transport_s1;
+  input wire tad_mac_int_s4;
+  input wire [TAD_RES_SUM_BITS-1:0] tad_mac_sum_s4;
+  output wire [1:0] tad_res_stage_sum_res;
+  output wire tad_res_stage_alm_residue;
+  output wire tad_res_stage_alm_transport;
+
+  // Mod-3 helpers on residue codes, 3 read as 0
+  function automatic [1:0] tad_res_add;
+    input [1:0] x;
+    input [1:0] y;
+    reg [2:0] total;
+    begin
+      total = {1'b0, x} + {1'b0, y};
+      tad_res_add = (total >= 3'd6) ? total[1:0] - 2'd2
+                  : (total >= 3'd3) ? total[1:0] - 2'd3
+                  : total[1:0];
+    end
+  endfunction
+
+  function automatic [1:0] tad_res_neg;
+    input [1:0] x;
+    begin
+      tad_res_neg = (x == 2'd1) ? 2'd2 : (x == 2'd2) ? 2'd1 : 2'd0;
+    end
+  endfunction
+
+  function automatic [1:0] tad_res_mul;
+    input [1:0] x;
+    input [1:0] y;
+    begin
+      tad_res_mul = (x == 2'd1) ? tad_res_add(y, 2'd0) : (x == 2'd2) ? tad_res_neg(y) : 2'd0;
+    end
+  endfunction
+
+  // Residue of a signed value whose unsigned pattern has residue x
+  function automatic [1:0] tad_res_signed;
+    input [1:0] x;
+    input sign;
+    begin
+      tad_res_signed = sign ? tad_res_add(x, 2'd2) : tad_res_add(x, 2'd0);
+    end
+  endfunction
+
+  // Element residues
+  reg [1:0] tad_res_a_nib[0:TAD_RES_NIBBLES-1];
+  reg [1:0] tad_res_b_nib[0:TAD_RES_NIBBLES-1];
+  reg [1:0] tad_res_a_elem4[0:TAD_RES_NIBBLES-1];
+  reg [1:0] tad_res_b_elem4[0:TAD_RES_NIBBLES-1];
+  reg [1:0] tad_res_a_byte[0:TAD_RES_BYTES-1];
+  reg [1:0] tad_res_b_byte[0:TAD_RES_BYTES-1];
+  reg [1:0] tad_res_low4[0:TAD_RES_BYTES-1];
+  reg [1:0] tad_res_high4[0:TAD_RES_BYTES-1];
+  reg [1:0] tad_res_a_elem8[0:TAD_RES_BYTES-1];
+  reg [1:0] tad_res_b_elem8[0:TAD_RES_BYTES-1];
+  reg [1:0] tad_res_term[0:TAD_RES_BYTES-1];
+  reg [1:0] tad_res_dot;
+  reg [1:0] tad_res_predict;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < TAD_RES_NIBBLES; i = i + 1) begin
+      tad_res_a_nib[i] = tad_res_add(tad_mac_a_s1[4*i+:2], tad_mac_a_s1[4*i+2+:2]);
+      tad_res_b_nib[i] = tad_res_add(tad_mac_b_s1[4*i+:2], tad_mac_b_s1[4*i+2+:2]);
+      tad_res_a_elem4[i] =
+          tad_res_signed(tad_res_a_nib[i], tad_mac_asigned_s1 & tad_mac_a_s1[4*i+3]);
+      tad_res_b_elem4[i] =
+          tad_res_signed(tad_res_b_nib[i], tad_mac_bsigned_s1 & tad_mac_b_s1[4*i+3]);
+    end
+
+    // 16 and 256 are 1 mod 3, so a byte's residue is the sum of its
+    // nibbles' and a signed element subtracts its sign bit
+    for (i = 0; i < TAD_RES_BYTES; i = i + 1) begin
+      tad_res_a_byte[i] = tad_res_add(tad_res_a_nib[2*i], tad_res_a_nib[2*i+1]);
+      tad_res_b_byte[i] = tad_res_add(tad_res_b_nib[2*i], tad_res_b_nib[2*i+1]);
+      tad_res_a_elem8[i] =
+          tad_res_signed(tad_res_a_byte[i], tad_mac_asigned_s1 & tad_mac_a_s1[8*i+7]);
+      tad_res_b_elem8[i] =
+          tad_res_signed(tad_res_b_byte[i], tad_mac_bsigned_s1 & tad_mac_b_s1[8*i+7]);
+      tad_res_low4[i] = tad_res_mul(tad_res_a_elem4[2*i], tad_res_b_elem4[2*i]);
+      tad_res_high4[i] = tad_res_mul(tad_res_a_elem4[2*i+1], tad_res_b_elem4[2*i+1]);
+      tad_res_term[i] = tad_mac_int4_s1 ? tad_res_add(tad_res_low4[i], tad_res_high4[i]) :
+          tad_res_mul(tad_res_a_elem8[i], tad_res_b_elem8[i]);
+    end
+
+    tad_res_dot = tad_res_add(tad_res_add(tad_res_term[0], tad_res_term[1]),
+                              tad_res_add(tad_res_term[2], tad_res_term[3]));
+    tad_res_predict =
+        tad_res_add(tad_res_dot, tad_res_signed(tad_mac_acc_res_s1, tad_mac_acc_sign_s1));
+  end
+
+  // Prediction pipe
+  reg [1:0] tad_res_predict_s2;
+  reg [1:0] tad_res_predict_s3;
+  reg [1:0] tad_res_predict_s4;
+
+  always @(posedge clk) begin
+    if (tad_mac_valid_s1) begin
+      tad_res_predict_s2 <= tad_res_predict;
+    end
+    if (tad_mac_valid_s2) begin
+      tad_res_predict_s3 <= tad_res_predict_s2;
+    end
+    if (tad_mac_valid_s3) begin
+      tad_res_predict_s4 <= tad_res_predict_s3;
+    end
+  end
+
+  // Residue of the untruncated sum
+  wire [1:0] tad_res_sum_low;
+  wire [2:0] tad_res_wrap;
+  reg  [1:0] tad_res_wrap_res;
+  wire [1:0] tad_res_sum_full;
+
+  tad_res_gen u_sum_gen (
+      .tad_res_word   (tad_mac_sum_s4[31:0]),
+      .tad_res_gen_res(tad_res_sum_low)
+  );
+
+  // The sum is S = out + k * 2^32 with k the signed top bits, and 2^32 = 1
+  // mod 3, so r(S) = r(out) + r(k) and the output carries P - r(k)
+  assign tad_res_wrap = tad_mac_sum_s4[TAD_RES_SUM_BITS-1:32];
+
+  always @(*) begin
+    case (tad_res_wrap)
+      3'b001:  tad_res_wrap_res = 2'd1;
+      3'b010:  tad_res_wrap_res = 2'd2;
+      3'b100:  tad_res_wrap_res = 2'd2;
+      3'b110:  tad_res_wrap_res = 2'd1;
+      3'b111:  tad_res_wrap_res = 2'd2;
+      default: tad_res_wrap_res = 2'd0;
+    endcase
+  end
+
+  assign tad_res_sum_full = tad_res_add(tad_res_sum_low, tad_res_wrap_res);
+
+  // Compare and output residue
+  reg [1:0] tad_res_sum_res_s5;
+  reg [1:0] tad_res_sum_res_s6;
+  reg tad_res_mismatch_s5;
+  reg tad_res_mismatch_s6;
+
+  always @(posedge clk) begin
+    if (tad_mac_valid_s4) begin
+      tad_res_sum_res_s5 <= tad_mac_int_s4 ?
+          tad_res_add(tad_res_predict_s4, tad_res_neg(tad_res_wrap_res)) : 2'd0;
+    end
+    if (tad_mac_valid_s5) begin
+      tad_res_sum_res_s6 <= tad_res_sum_res_s5;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_res_mismatch_s5 <= 1'b0;
+      tad_res_mismatch_s6 <= 1'b0;
+    end else begin
+      tad_res_mismatch_s5 <= tad_mac_valid_s4 & tad_mac_int_s4 &
+          (tad_res_sum_full != tad_res_predict_s4);
+      tad_res_mismatch_s6 <= tad_res_mismatch_s5;
+    end
+  end
+
+  // Transport alarm pipe
+  reg tad_res_transport_s2;
+  reg tad_res_transport_s3;
+  reg tad_res_transport_s4;
+  reg tad_res_transport_s5;
+  reg tad_res_transport_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_res_transport_s2 <= 1'b0;
+      tad_res_transport_s3 <= 1'b0;
+      tad_res_transport_s4 <= 1'b0;
+      tad_res_transport_s5 <= 1'b0;
+      tad_res_transport_s6 <= 1'b0;
+    end else begin
+      tad_res_transport_s2 <= tad_mac_valid_s1 & tad_mac_transport_s1;
+      tad_res_transport_s3 <= tad_res_transport_s2;
+      tad_res_transport_s4 <= tad_res_transport_s3;
+      tad_res_transport_s5 <= tad_res_transport_s4;
+      tad_res_transport_s6 <= tad_res_transport_s5;
+    end
+  end
+
+  assign tad_res_stage_sum_res = tad_res_sum_res_s6;
+  assign tad_res_stage_alm_residue = tad_res_mismatch_s6;
+  assign tad_res_stage_alm_transport = tad_res_transport_s6;
+
+endmodule

@@ -1,0 +1,234 @@
+// Assertions on tad_cmd, bound from outside the RTL
+module tad_cmd_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic tad_csr_enable,
+    input logic tad_csr_skip,
+    input logic [15:0] tad_cmd_ring_head,
+    input logic tad_cmd_halted,
+    input logic tad_cmd_aborting,
+    input logic tad_cmd_flush,
+    input logic tad_cmd_dma_abort,
+    input logic tad_cmd_job_done,
+    input logic tad_cmd_job_error,
+    input logic [4:0] tad_cmd_job_cause,
+    input logic tad_cmd_df_valid,
+    input logic tad_dma_df_ready,
+    input logic tad_cmd_job_start,
+    input logic tad_cmd_chk_ares,
+    input logic tad_cmd_chk_bres,
+    input logic tad_cmd_chk_cres,
+    input logic tad_cmd_chk_b_once,
+    input logic [1:0] tad_cmd_sem_a_free,
+    input logic [1:0] tad_cmd_sem_a_full,
+    input logic [1:0] tad_cmd_sem_b_free,
+    input logic [1:0] tad_cmd_sem_b_full,
+    input logic [1:0] tad_cmd_sem_c_free,
+    input logic [1:0] tad_cmd_sem_c_full,
+    input logic tad_cmd_load_a_take,
+    input logic tad_cmd_load_b_take,
+    input logic tad_cmd_seq_a_take,
+    input logic tad_cmd_seq_b_take,
+    input logic tad_cmd_seq_c_take,
+    input logic tad_cmd_store_c_take,
+    input logic tad_opf_a_release,
+    input logic tad_opf_b_release,
+    input logic tad_ppu_c_done,
+    input logic tad_cmd_tile_valid,
+    input logic tad_opf_tile_ready,
+    input logic tad_cmd_tile_last_run,
+    input logic tad_cmd_tile_c_done,
+    input logic [19:0] tad_cmd_tile_a_base,
+    input logic [19:0] tad_cmd_tile_b_base,
+    input logic [19:0] tad_cmd_tile_c_base,
+    input logic tad_cmd_rd_valid,
+    input logic tad_dma_rd_ready,
+    input logic [39:0] tad_cmd_rd_dram,
+    input logic [19:0] tad_cmd_rd_spm,
+    input logic tad_cmd_wr_valid,
+    input logic tad_dma_wr_ready,
+    input logic [39:0] tad_cmd_wr_dram,
+    input logic [19:0] tad_cmd_wr_spm
+);
+
+  // Slots COMPUTE holds: taken minus handed back, per job
+  int  a_hold;
+  int  b_hold;
+  int  c_hold;
+  int  jobs_open;
+  bit  enable_q;
+
+  wire tile_fire = tad_cmd_tile_valid && tad_opf_tile_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_hold <= 0;
+      b_hold <= 0;
+      c_hold <= 0;
+      jobs_open <= 0;
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= tad_csr_enable;
+      if (tad_cmd_job_start) begin
+        a_hold <= 0;
+        b_hold <= 0;
+        c_hold <= 0;
+      end else begin
+        a_hold <= a_hold + int'(tad_cmd_seq_a_take) - int'(tad_opf_a_release);
+        b_hold <= b_hold + int'(tad_cmd_seq_b_take) - int'(tad_opf_b_release);
+        c_hold <= c_hold + int'(tad_cmd_seq_c_take) - int'(tad_ppu_c_done && !tad_cmd_chk_cres);
+      end
+      jobs_open <= jobs_open + int'(tad_cmd_df_valid && tad_dma_df_ready) - int'(tad_cmd_job_done);
+    end
+  end
+
+  // Semaphore counts stay within the two slots
+  sem_a_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_sem_a_free <= 2 && tad_cmd_sem_a_full <= 2 &&
+      tad_cmd_sem_a_free + tad_cmd_sem_a_full <= 2);
+  sem_b_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_sem_b_free <= 2 && tad_cmd_sem_b_full <= 2 &&
+      tad_cmd_sem_b_free + tad_cmd_sem_b_full <= 2);
+  sem_c_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_sem_c_free <= 2 && tad_cmd_sem_c_full <= 2 &&
+      tad_cmd_sem_c_free + tad_cmd_sem_c_full <= 2);
+
+  // Nothing is taken from an empty count
+  take_a_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_load_a_take |-> tad_cmd_sem_a_free != 0);
+  take_b_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_load_b_take |-> tad_cmd_sem_b_free != 0);
+  take_c_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_seq_c_take |-> tad_cmd_sem_c_free != 0);
+  take_a_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_seq_a_take |-> tad_cmd_sem_a_full != 0);
+  take_b_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_seq_b_take |-> tad_cmd_sem_b_full != 0);
+  take_c_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_store_c_take |-> tad_cmd_sem_c_full != 0);
+
+  // A tile command goes out only with its slots held
+  tile_holds_a :
+  assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_aborting)
+      tile_fire && !tad_cmd_chk_ares |-> a_hold >= 1);
+  tile_holds_b :
+  assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_aborting)
+      tile_fire && !tad_cmd_chk_bres |-> b_hold >= 1);
+  tile_holds_c :
+  assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_aborting)
+      tile_fire && tad_cmd_tile_last_run && !tad_cmd_chk_cres |-> c_hold >= 1);
+  holds_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_hold <= 2 && b_hold <= 2 && c_hold <= 2 && a_hold >= 0 && b_hold >= 0 && c_hold >= 0);
+  c_done_is_last_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_tile_valid && tad_cmd_tile_c_done |-> tad_cmd_tile_last_run);
+
+  // One job at a time
+  one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_open >= 0 && jobs_open <= 1);
+  fetch_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_df_valid |-> jobs_open == 0);
+
+  // The job result is consistent
+  error_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_job_done |-> tad_cmd_job_error == (tad_cmd_job_cause != 5'd0));
+
+  // The head moves only at a good job end, a skip while halted or a rising enable
+  head_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_ring_head != $past(
+      tad_cmd_ring_head
+  ) |-> (tad_cmd_job_done && !tad_cmd_job_error) || $past(
+      tad_csr_skip && tad_cmd_halted
+  ) || $past(
+      tad_csr_enable && !enable_q
+  ));
+
+  // Offers are held until taken, and nothing is offered during a drain
+  tile_held :
+  assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_aborting)
+      tad_cmd_tile_valid && !tad_opf_tile_ready |=> tad_cmd_aborting || (tad_cmd_tile_valid &&
+      $stable(
+      {tad_cmd_tile_a_base, tad_cmd_tile_b_base, tad_cmd_tile_c_base}
+  )));
+  rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_aborting)
+      tad_cmd_rd_valid && !tad_dma_rd_ready |=> tad_cmd_aborting || (tad_cmd_rd_valid && $stable(
+      {tad_cmd_rd_dram, tad_cmd_rd_spm}
+  )));
+  wr_held :
+  assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_aborting)
+      tad_cmd_wr_valid && !tad_dma_wr_ready |=> tad_cmd_aborting || (tad_cmd_wr_valid && $stable(
+      {tad_cmd_wr_dram, tad_cmd_wr_spm}
+  )));
+  quiet_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_aborting && $past(
+      tad_cmd_aborting
+  ) |-> !tad_cmd_tile_valid && !tad_cmd_rd_valid && !tad_cmd_wr_valid);
+  drain_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_cmd_flush == tad_cmd_aborting && tad_cmd_dma_abort == tad_cmd_aborting);
+
+endmodule
+
+bind tad_cmd tad_cmd_checker u_tad_cmd_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .tad_csr_enable       (tad_csr_enable),
+    .tad_csr_skip         (tad_csr_skip),
+    .tad_cmd_ring_head    (tad_cmd_ring_head),
+    .tad_cmd_halted       (tad_cmd_halted),
+    .tad_cmd_aborting     (tad_cmd_aborting),
+    .tad_cmd_flush        (tad_cmd_flush),
+    .tad_cmd_dma_abort    (tad_cmd_dma_abort),
+    .tad_cmd_job_done     (tad_cmd_job_done),
+    .tad_cmd_job_error    (tad_cmd_job_error),
+    .tad_cmd_job_cause    (tad_cmd_job_cause),
+    .tad_cmd_df_valid     (tad_cmd_df_valid),
+    .tad_dma_df_ready     (tad_dma_df_ready),
+    .tad_cmd_job_start    (tad_cmd_job_start),
+    .tad_cmd_chk_ares     (tad_cmd_chk_ares),
+    .tad_cmd_chk_bres     (tad_cmd_chk_bres),
+    .tad_cmd_chk_cres     (tad_cmd_chk_cres),
+    .tad_cmd_chk_b_once   (tad_cmd_chk_b_once),
+    .tad_cmd_sem_a_free   (tad_cmd_sem_a_free),
+    .tad_cmd_sem_a_full   (tad_cmd_sem_a_full),
+    .tad_cmd_sem_b_free   (tad_cmd_sem_b_free),
+    .tad_cmd_sem_b_full   (tad_cmd_sem_b_full),
+    .tad_cmd_sem_c_free   (tad_cmd_sem_c_free),
+    .tad_cmd_sem_c_full   (tad_cmd_sem_c_full),
+    .tad_cmd_load_a_take  (tad_cmd_load_a_take),
+    .tad_cmd_load_b_take  (tad_cmd_load_b_take),
+    .tad_cmd_seq_a_take   (tad_cmd_seq_a_take),
+    .tad_cmd_seq_b_take   (tad_cmd_seq_b_take),
+    .tad_cmd_seq_c_take   (tad_cmd_seq_c_take),
+    .tad_cmd_store_c_take (tad_cmd_store_c_take),
+    .tad_opf_a_release    (tad_opf_a_release),
+    .tad_opf_b_release    (tad_opf_b_release),
+    .tad_ppu_c_done       (tad_ppu_c_done),
+    .tad_cmd_tile_valid   (tad_cmd_tile_valid),
+    .tad_opf_tile_ready   (tad_opf_tile_ready),
+    .tad_cmd_tile_last_run(tad_cmd_tile_last_run),
+    .tad_cmd_tile_c_done  (tad_cmd_tile_c_done),
+    .tad_cmd_tile_a_base  (tad_cmd_tile_a_base),
+    .tad_cmd_tile_b_base  (tad_cmd_tile_b_base),
+    .tad_cmd_tile_c_base  (tad_cmd_tile_c_base),
+    .tad_cmd_rd_valid     (tad_cmd_rd_valid),
+    .tad_dma_rd_ready     (tad_dma_rd_ready),
+    .tad_cmd_rd_dram      (tad_cmd_rd_dram),
+    .tad_cmd_rd_spm       (tad_cmd_rd_spm),
+    .tad_cmd_wr_valid     (tad_cmd_wr_valid),
+    .tad_dma_wr_ready     (tad_dma_wr_ready),
+    .tad_cmd_wr_dram      (tad_cmd_wr_dram),
+    .tad_cmd_wr_spm       (tad_cmd_wr_spm)
+);

@@ -10,7 +10,7 @@ SEED     ?= 1
 VERILATOR ?= verilator
 SLANG    ?= slang
 
-.PHONY: all lint elab test test-unit test-top test-sw model clean
+.PHONY: all lint elab test test-unit test-top test-sw formal model clean
 all: lint elab test
 
 # Lint: Verilator -Wall and slang on each build, waivers in rtl/lint.vlt
@@ -44,6 +44,11 @@ unit-%:
 
 test-top:
 	TAD_SIM="$(SIM)" TAD_SIM_RANDOM="$(call SIM_RANDOM,$(SEED))" $(PYTHON) dv/run_test.py --list dv/tests/list.txt --out $(OUT)/top
+
+# Stage residue proof, outside CI for now (about three minutes on eight cores)
+formal:
+	@mkdir -p $(OUT)/formal
+	cd formal/mac && sby -f --prefix $(abspath $(OUT))/formal/mac tad_mac_residue.sby
 
 # Murphi models, outside CI
 model:

@@ -363,7 +363,15 @@ by counting semaphores, two slots each for A, B and C:
 - STORE empties C slots with write transfers.
 
 COMPUTE sends a command only once its A and B slots are full and, for a last
-run, a C slot is free. An A or B slot is full when the read transfer that
+run, a C slot is free. Each engine uses its slots in the order 0, 1, 0, 1.
+COMPUTE takes a C slot at the tile's first last-run command and holds it
+until the command with ``c_done``; STORE frees it on its write done. A B run
+in a slot has a channel stride of 32 R bytes (a shorter last run keeps it),
+with the parameters after the last channel; the parameters come with the
+first run of each group in each tile, as a transfer of their own, and a
+whole-group run is one transfer of the group. An A band is one transfer of
+whole input rows when the input is one pixel wide or its pixel stride equals
+the padded pixel, and a 3-D transfer otherwise. An A or B slot is full when the read transfer that
 fills it has completed, and free again on the ``release`` pulse of the last
 command that reads it. A C slot is full on ``tad_ppu_c_done``. A resident
 tensor needs no slot. When the B staging region holds every group of the
@@ -377,7 +385,8 @@ previous done is still on its way to ``tad_cmd``, so its ready alone does not
 bound the record.
 
 A job ends once every tile has been written, every write transfer has
-completed, every A and B slot has been released and every C slot is free,
+completed, every A and B slot has been released (``tad_opf`` is idle) and
+every C slot is free,
 and ``TAD_JOB_END_HOLD`` further cycles have passed with no safety event. An
 event in that window fails the job. Waiting for the releases matters: the
 release of a job's last B slot can arrive after its last C tile is done, and

@@ -106,6 +106,12 @@ leaves the ring halted until ``RESUME``. A failed descriptor is therefore
 never skipped silently, and a driver can always get past a descriptor with
 an illegal field.
 
+When causes meet in one cycle, a safety abort wins over a read error, then a
+write error, a descriptor read error, a software abort and a check failure.
+An abort during a descriptor fetch waits for the last beat and ends the job
+with ABORT. A rising ``ENABLE`` resets the head even in the cycle a job ends,
+and does not clear HALTED. The fatal state only keeps new jobs from starting.
+
 Job end waits for the safety checks of the job. A job ends only after its
 last write response has returned (or, with resident output, its last
 write-back has been committed) and a further 16 cycles have passed; the
@@ -322,6 +328,16 @@ cause  name          condition
 6      UNSUPPORTED   a job type or format not built in this release, or a COPY with both sides resident or both in DRAM
 =====  ============  =====================================================
 
+The checks look only at the fields the job type uses. DWCONV and ELTWISE
+report UNSUPPORTED straight after the opcode check, and COPY has no format
+check. A staging region always counts as two slots, and a region may end
+exactly at the end of the scratchpad. The tile is the smaller of the tile
+field and the output height (GEMM: M); a tile field over 256 fails SHAPE. A
+streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R
+passes; R of zero, or at least the pass count, is a whole group. More than
+65,535 passes or 4,095 channel chunks per pixel fail SHAPE. B is loaded once
+for the job when every group fits in one B slot.
+
 Errors during a job use the remaining causes:
 
 =====  ============  =====================================================
@@ -411,7 +427,8 @@ Error log
 The log keeps the first error since it was last cleared. ERR_INFO bits 4:0
 hold the cause, bit 8 VALID, bit 9 OVERFLOW (a later error arrived while
 VALID was set) and bits 31:16 the ring index of the job that was running.
-ERR_ADDR holds the failing address: the AXI address of the failing burst, the
+ERR_ADDR holds the failing address: the AXI address of the failing burst
+(zero for a software abort), the
 scratchpad byte address of the word for a scratchpad ECC error, row and
 channel (bits 7:0 and 15:8) for an accumulator ECC error, or the descriptor
 address for a descriptor check. ERR_DETAIL holds the ECC syndrome or the AXI

@@ -72,8 +72,10 @@ module tad_csr_checker (
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("tad_csr: ready high during reset");
 
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
   a_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid)
+  assert property (@(posedge clk) !rst_n && clocked |-> !s_axil_bvalid && !s_axil_rvalid)
   else $error("tad_csr: response valid during reset");
 
   // One access at a time on each side

@@ -1,0 +1,1294 @@
+#!/usr/bin/env python3
+"""Transaction-level model of the Tadcaster-NPU: descriptors in, tensors out."""
+
+import argparse
+import importlib.util
+import os
+import sys
+
+import numpy as np
+
+# Builds
+BUILDS = {
+    "large": {"channels": 32, "spm_bytes": 524288},
+    "small": {"channels": 16, "spm_bytes": 131072},
+}
+STAGE_LATENCY = 6
+ID_VALUE = 0x54414430
+
+# Memory behind m_axi as the testbench places it
+DRAM_BASE = 0x40_0000_0000
+DRAM_BYTES = 4 << 20
+BEAT = 16
+
+# Job types and formats
+OP_GEMM, OP_CONV, OP_DWCONV, OP_ELTWISE, OP_COPY = 1, 2, 3, 4, 5
+INT4, INT8, E4M3, E5M2, BF16, FP16, INT32, FP32 = range(8)
+INT_IN = (INT4, INT8)
+FLOAT_IN = (E4M3, E5M2, BF16, FP16)
+INT_OUT = (INT4, INT8, INT32)
+FLOAT_OUT = (E4M3, E5M2, BF16, FP16, FP32)
+ACT_NONE, ACT_RELU, ACT_CLAMP = 0, 1, 2
+EW_ADD, EW_SUB, EW_MUL, EW_MAX, EW_MIN = range(5)
+
+# Job types and formats that this release builds
+BUILT_OPS = (OP_GEMM, OP_CONV, OP_DWCONV, OP_ELTWISE, OP_COPY)
+BUILT_FORMATS = (INT4, INT8, INT32)
+
+# Causes
+CAUSES = [
+    "NONE", "OPCODE", "FORMAT", "ALIGN", "RANGE", "SHAPE", "UNSUPPORTED",
+    "RD_SLVERR", "RD_DECERR", "WR_SLVERR", "WR_DECERR", "ECC_UE", "RESIDUE",
+    "TRANSPORT", "LOCKSTEP", "ABORT", "DESC_RD", "WATCHDOG",
+]
+CAUSE = {name: code for code, name in enumerate(CAUSES)}
+RESP_SLVERR, RESP_DECERR = 2, 3
+
+# CSR map
+CSR = {
+    "ID": 0x000, "BUILD": 0x004, "CTRL": 0x008, "STATUS": 0x00C,
+    "RING_BASE_LO": 0x010, "RING_BASE_HI": 0x014, "RING_SIZE": 0x018,
+    "RING_HEAD": 0x01C, "RING_TAIL": 0x020, "IRQ_STATUS": 0x024,
+    "IRQ_ENABLE": 0x028, "LAST_JOB": 0x02C, "ERR_INFO": 0x030,
+    "ERR_ADDR_LO": 0x034, "ERR_ADDR_HI": 0x038, "ERR_DETAIL": 0x03C,
+    "ALARM": 0x040, "LAST_CAUSE": 0x044, "INJ_CTRL": 0x050,
+    "INJ_ADDR": 0x054, "CNT_BASE": 0x100,
+}
+CTRL_ENABLE, CTRL_ABORT, CTRL_RESUME, CTRL_SKIP, CTRL_CNTCLR = 1, 2, 4, 8, 32
+ST_IDLE, ST_BUSY, ST_HALTED, ST_FATAL, ST_FILLED = 1, 2, 4, 8, 16
+IRQ_DONE, IRQ_ERROR, IRQ_ALARM_CE, IRQ_ALARM_UE, IRQ_FATAL = 1, 2, 4, 8, 16
+ALM_CE, ALM_UE, ALM_ECC_CE, ALM_ECC_UE = 1 << 0, 1 << 1, 1 << 8, 1 << 9
+ERRI_VALID, ERRI_OVERFLOW = 1 << 8, 1 << 9
+COUNTERS = [
+    "BUSY", "ROWS", "MAC_ACTIVE", "STALL_A", "STALL_B", "STALL_PARAM",
+    "STALL_SPACING", "STALL_CREDIT", "DMA_RD_BYTES", "DMA_WR_BYTES", "JOBS",
+    "ECC_CE", "ECC_UE", "RESIDUE", "TRANSPORT", "LOCKSTEP",
+]
+
+# Testbench actions: opcode and up to four 32-bit arguments
+ACTIONS = {
+    "END": 0, "WR": 1, "RD": 2, "POLL": 3, "WAIT": 4, "WAITIRQ": 5,
+    "IRQPIN": 6, "ALARMS": 7, "MEMCFG": 8, "ERRRANGE": 9, "ERRCLR": 10,
+    "DOORBELL": 11, "RESET": 12, "CHKERRADDR": 13, "WAITARID": 14,
+    "RACE": 15, "MEMCHK": 16, "CNT": 17, "MEASURE": 18, "RDNZ": 19,
+    "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23,
+}
+NO_LIMIT = 0xFFFFFFFF
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def round_up(a, b):
+    return ceil_div(a, b) * b
+
+
+# Descriptor fields: name -> (bit position in the 1024-bit descriptor, width)
+FIELDS = {
+    "opcode": (0, 8), "irq": (8, 1), "tag": (16, 16),
+    "afmt": (32, 4), "bfmt": (36, 4), "ofmt": (40, 4),
+    "asigned": (44, 1), "bsigned": (45, 1), "osigned": (46, 1),
+    "fsat": (47, 1), "act": (48, 2), "ewop": (52, 3),
+    "a_addr": (64, 40), "a_res": (104, 1),
+    "b_addr": (128, 40), "b_res": (168, 1),
+    "c_addr": (192, 40), "c_res": (232, 1),
+    "in_h": (256, 16), "in_w": (272, 16), "in_c": (288, 16),
+    "out_c": (304, 16), "out_h": (320, 16), "out_w": (336, 16),
+    "kh": (352, 4), "kw": (356, 4), "sh": (360, 4), "sw": (364, 4),
+    "dh": (368, 4), "dw": (372, 4), "pt": (376, 4), "pl": (380, 4),
+    "pb": (384, 4), "pr": (388, 4), "padv": (392, 8), "tile": (400, 9),
+    "a_pix": (416, 32), "a_line": (448, 32),
+    "c_pix": (480, 32), "c_line": (512, 32),
+    "a_stg": (544, 20), "a_slot": (576, 20),
+    "b_stg": (608, 20), "b_slot": (640, 20),
+    "c_stg": (672, 20), "c_slot": (704, 20),
+    "ozp": (736, 8), "cmin": (752, 8), "cmax": (760, 8),
+    "ew_sa": (768, 16), "ew_sb": (784, 16),
+    "ew_za": (800, 8), "ew_zb": (808, 8), "ew_sh": (816, 8),
+    "cpy_len": (832, 24), "cpy_lines": (864, 16), "cpy_planes": (880, 16),
+    "brun": (896, 16),
+}
+
+
+class Descriptor:
+    def __init__(self, **fields):
+        self.f = {name: 0 for name in FIELDS}
+        for name, value in fields.items():
+            self.set(name, value)
+
+    def set(self, name, value):
+        if name not in FIELDS:
+            raise KeyError(name)
+        width = FIELDS[name][1]
+        self.f[name] = int(value) & ((1 << width) - 1)
+
+    def __getattr__(self, name):
+        if name != "f" and name in FIELDS:
+            return self.f[name]
+        raise AttributeError(name)
+
+    def pack(self):
+        bits = 0
+        for name, (lsb, width) in FIELDS.items():
+            bits |= (self.f[name] & ((1 << width) - 1)) << lsb
+        return bits.to_bytes(128, "little")
+
+
+# Element codecs
+def element_bits(fmt):
+    return {INT4: 4, INT8: 8, INT32: 32}[fmt]
+
+
+def decode_int(raw, fmt, signed, count):
+    """Unpack count elements of an INT4 or INT8 byte string."""
+    raw = np.asarray(raw, dtype=np.uint8)
+    if fmt == INT8:
+        vals = raw[:count].astype(np.int64)
+        if signed:
+            vals = np.where(vals > 127, vals - 256, vals)
+        return vals
+    nib = np.empty(raw.size * 2, dtype=np.int64)
+    nib[0::2] = raw & 0xF
+    nib[1::2] = raw >> 4
+    vals = nib[:count]
+    if signed:
+        vals = np.where(vals > 7, vals - 16, vals)
+    return vals
+
+
+def encode_int(vals, fmt):
+    vals = np.asarray(vals, dtype=np.int64)
+    if fmt == INT8:
+        return (vals & 0xFF).astype(np.uint8)
+    if fmt == INT32:
+        return (vals & 0xFFFFFFFF).astype("<u4").view(np.uint8)
+    nib = (vals & 0xF).astype(np.uint8)
+    if nib.size % 2:
+        nib = np.append(nib, np.uint8(0))
+    return (nib[0::2] | (nib[1::2] << 4)).astype(np.uint8)
+
+
+def int_range(fmt, signed):
+    bits = element_bits(fmt)
+    if signed:
+        return -(1 << (bits - 1)), (1 << (bits - 1)) - 1
+    return 0, (1 << bits) - 1
+
+
+def wrap32(x):
+    x = np.asarray(x, dtype=np.int64) & 0xFFFFFFFF
+    return np.where(x >= 1 << 31, x - (1 << 32), x)
+
+
+def as_byte(value, signed):
+    value &= 0xFF
+    return value - 256 if signed and value > 127 else value
+
+
+def chunk_bytes(channels, fmt):
+    """Bytes of one padded pixel: channels in 32-byte chunks."""
+    return 32 * ceil_div(channels * element_bits(fmt), 256)
+
+
+def requantize(x, scale, shift, d):
+    """Integer post-processing of INT32 sums x (pixels by channels)."""
+    x = np.asarray(x, dtype=np.int64)
+    if d.ofmt == INT32:
+        if d.act == ACT_RELU:
+            x = np.maximum(x, 0)
+        return x
+    shift = np.minimum(shift, 47)
+    signed = bool(d.osigned)
+    zp = as_byte(d.ozp, signed)
+    lo, hi = int_range(d.ofmt, signed)
+    prod = x * scale[None, :]
+    rnd = np.where(shift > 0, np.left_shift(np.int64(1), np.maximum(shift - 1, 0)), 0)
+    y = np.right_shift(prod + rnd[None, :], shift[None, :]) + zp
+    y = np.clip(y, lo, hi)
+    if d.act == ACT_RELU:
+        y = np.maximum(y, zp)
+    elif d.act == ACT_CLAMP:
+        y = np.minimum(np.maximum(y, as_byte(d.cmin, signed)), as_byte(d.cmax, signed))
+    return y
+
+
+class JobError(Exception):
+    def __init__(self, cause, addr=None, detail=None, kind=None):
+        super().__init__(CAUSES[cause])
+        self.cause = cause
+        self.addr = addr
+        self.detail = detail
+        self.kind = kind
+
+
+class Engine:
+    """Memory state and job execution."""
+
+    def __init__(self, build):
+        self.build = build
+        self.channels = BUILDS[build]["channels"]
+        self.spm_bytes = BUILDS[build]["spm_bytes"]
+        self.dram = np.zeros(DRAM_BYTES, dtype=np.uint8)
+        self.dram_undef = np.zeros(DRAM_BYTES, dtype=bool)
+        self.spm = np.zeros(self.spm_bytes, dtype=np.uint8)
+        self.spm_undef = np.zeros(self.spm_bytes, dtype=bool)
+        self.spm_poison = set()
+        self.acc_poison = False
+        self.rd_errors = []
+        self.wr_errors = []
+        self.inj = None
+        self.events = []
+
+    # memory access
+    def _space(self, addr, resident, nbytes):
+        if resident:
+            if addr + nbytes > self.spm_bytes:
+                raise ValueError("scratchpad access out of range")
+            return self.spm, self.spm_undef, addr
+        offset = addr - DRAM_BASE
+        if offset < 0 or offset + nbytes > DRAM_BYTES:
+            raise ValueError("DRAM access out of range: %x" % addr)
+        return self.dram, self.dram_undef, offset
+
+    def read(self, addr, nbytes, resident):
+        mem, undef, off = self._space(addr, resident, nbytes)
+        return mem[off:off + nbytes].copy(), undef[off:off + nbytes].copy()
+
+    def write(self, addr, data, resident, undef=None):
+        data = np.asarray(data, dtype=np.uint8)
+        mem, mask, off = self._space(addr, resident, data.size)
+        mem[off:off + data.size] = data
+        mask[off:off + data.size] = False if undef is None else undef
+        if resident:
+            self._spm_written(addr, data.size)
+
+    def mark_undef(self, addr, nbytes, resident):
+        mem, mask, off = self._space(addr, resident, nbytes)
+        mask[off:off + nbytes] = True
+
+    def _spm_written(self, addr, nbytes):
+        """Writes clear poisoned words and take a pending injection."""
+        first, last = addr >> 3, (addr + nbytes - 1) >> 3
+        for word in list(self.spm_poison):
+            if first <= word <= last:
+                self.spm_poison.discard(word)
+        inj = self.inj
+        if inj and not inj["target"] and first <= inj["addr"] >> 3 <= last:
+            if inj["double"]:
+                self.spm_poison.add(inj["addr"] >> 3)
+            else:
+                self.events.append("ce")
+            self.inj = None
+
+    # descriptor checks
+    def out_pixel_bytes(self, d):
+        groups = ceil_div(d.out_c, self.channels)
+        size_bits = element_bits(d.ofmt) if d.ofmt in INT_OUT else 32
+        return round_up(groups * self.channels * size_bits // 8, 32)
+
+    def geometry(self, d):
+        """Shape of a GEMM, CONV or DWCONV job."""
+        g = {}
+        if d.opcode == OP_GEMM:
+            g.update(in_h=d.in_h, in_w=1, out_h=d.in_h, out_w=1, kh=1, kw=1,
+                     sh=1, sw=1, dh=1, dw=1, pt=0, pl=0, pb=0, pr=0)
+        else:
+            g.update(in_h=d.in_h, in_w=d.in_w, out_h=d.out_h, out_w=d.out_w,
+                     kh=d.kh, kw=d.kw, sh=d.sh, sw=d.sw, dh=d.dh, dw=d.dw,
+                     pt=d.pt, pl=d.pl, pb=d.pb, pr=d.pr)
+        g["in_c"] = d.in_c
+        g["out_c"] = d.in_c if d.opcode == OP_DWCONV else d.out_c
+        fmt = d.afmt if d.afmt in INT_IN else INT8
+        g["a_pixel"] = chunk_bytes(max(d.in_c, 1), fmt)
+        g["chunks"] = g["a_pixel"] // 32
+        g["groups"] = ceil_div(g["out_c"], self.channels)
+        if d.opcode == OP_DWCONV:
+            g["kb"] = round_up(max(g["kh"] * g["kw"], 1), 32)
+            g["passes"] = 1
+        else:
+            g["kb"] = g["kh"] * g["kw"] * g["a_pixel"]
+            g["passes"] = g["kh"] * g["kw"] * g["chunks"]
+        g["params"] = self.channels * 8
+        g["group_bytes"] = self.channels * g["kb"] + g["params"]
+        g["out_pixel"] = self.out_pixel_bytes(d) if d.opcode != OP_DWCONV else round_up(
+            g["groups"] * self.channels * (4 if d.ofmt == INT32 else 1), 32)
+        g["tile_pixels"] = d.tile * g["out_w"]
+        return g
+
+    def check(self, d):
+        """Returns the cause of the first failing check, or zero."""
+        op = d.opcode
+        if op not in (OP_GEMM, OP_CONV, OP_DWCONV, OP_ELTWISE, OP_COPY):
+            return CAUSE["OPCODE"]
+
+        if op != OP_COPY:
+            fa, fb, fo = d.afmt, d.bfmt, d.ofmt
+            if op == OP_ELTWISE:
+                pair = fa == fb == INT8
+            else:
+                pair = fa == fb and (fa in INT_IN or fa in FLOAT_IN)
+            if not pair:
+                return CAUSE["FORMAT"]
+            if fa in INT_IN and fo not in INT_OUT:
+                return CAUSE["FORMAT"]
+            if fa in FLOAT_IN and fo not in FLOAT_OUT:
+                return CAUSE["FORMAT"]
+
+        # alignment
+        items = []
+        if op == OP_COPY:
+            items += [(d.a_addr, d.a_res), (d.c_addr, d.c_res),
+                      (d.a_pix, d.a_res), (d.a_line, d.a_res),
+                      (d.c_pix, d.c_res), (d.c_line, d.c_res)]
+            if d.cpy_len % 16:
+                return CAUSE["ALIGN"]
+        else:
+            items += [(d.a_addr, d.a_res), (d.c_addr, d.c_res),
+                      (d.a_pix, d.a_res), (d.a_line, d.a_res),
+                      (d.c_pix, d.c_res), (d.c_line, d.c_res)]
+            items.append((d.b_addr, d.b_res))
+            for res, stg, slot in ((d.a_res, d.a_stg, d.a_slot), (d.b_res, d.b_stg, d.b_slot),
+                                   (d.c_res, d.c_stg, d.c_slot)):
+                if not res:
+                    items += [(stg, 1), (slot, 1)]
+        for value, resident in items:
+            if value % (32 if resident else 16):
+                return CAUSE["ALIGN"]
+
+        # range
+        if op == OP_COPY:
+            for res, addr, line, plane in ((d.a_res, d.a_addr, d.a_pix, d.a_line),
+                                           (d.c_res, d.c_addr, d.c_pix, d.c_line)):
+                if res and d.cpy_planes and d.cpy_lines:
+                    end = addr + (d.cpy_planes - 1) * plane + (d.cpy_lines - 1) * line + d.cpy_len
+                    if end > self.spm_bytes:
+                        return CAUSE["RANGE"]
+        else:
+            g = self.geometry(d)
+            regions = self.resident_regions(d, g)
+            for res, stg, slot in ((d.a_res, d.a_stg, d.a_slot), (d.b_res, d.b_stg, d.b_slot),
+                                   (d.c_res, d.c_stg, d.c_slot)):
+                if not res:
+                    regions.append((stg, 2 * slot))
+            for base, size in regions:
+                if base + size > self.spm_bytes:
+                    return CAUSE["RANGE"]
+
+        # shape
+        if op == OP_COPY:
+            if 0 in (d.cpy_len, d.cpy_lines, d.cpy_planes):
+                return CAUSE["SHAPE"]
+        else:
+            g = self.geometry(d)
+            sizes = [g["in_h"], g["in_w"], g["in_c"], g["out_c"], g["out_h"], g["out_w"],
+                     g["kh"], g["kw"], g["sh"], g["sw"], g["dh"], g["dw"], d.tile]
+            if 0 in sizes:
+                return CAUSE["SHAPE"]
+            if g["tile_pixels"] > 256:
+                return CAUSE["SHAPE"]
+            if (g["out_h"] - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1 > g["in_h"] + g["pt"] + g["pb"]:
+                return CAUSE["SHAPE"]
+            if (g["out_w"] - 1) * g["sw"] + (g["kw"] - 1) * g["dw"] + 1 > g["in_w"] + g["pl"] + g["pr"]:
+                return CAUSE["SHAPE"]
+            slots = self.slot_needs(d, g)
+            for res, slot, need in ((d.a_res, d.a_slot, slots["a"]), (d.b_res, d.b_slot, slots["b"]),
+                                    (d.c_res, d.c_slot, slots["c"])):
+                if not res and slot < need:
+                    return CAUSE["SHAPE"]
+            if not d.c_res and d.c_pix != g["out_pixel"]:
+                return CAUSE["SHAPE"]
+
+        # unsupported
+        if op not in BUILT_OPS:
+            return CAUSE["UNSUPPORTED"]
+        if op == OP_COPY:
+            if d.a_res == d.c_res:
+                return CAUSE["UNSUPPORTED"]
+        elif d.afmt not in BUILT_FORMATS or d.ofmt not in BUILT_FORMATS:
+            return CAUSE["UNSUPPORTED"]
+        return 0
+
+    def slot_needs(self, d, g):
+        if d.opcode == OP_GEMM:
+            band_rows = min(d.tile, g["in_h"])
+            a_need = band_rows * g["a_pixel"]
+        else:
+            band_rows = min((d.tile - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1, g["in_h"])
+            a_need = band_rows * g["in_w"] * g["a_pixel"]
+        run = d.brun if d.brun else g["passes"]
+        run = min(run, g["passes"])
+        b_need = self.channels * 32 * run + g["params"]
+        c_need = g["tile_pixels"] * g["out_pixel"]
+        return {"a": a_need, "b": b_need, "c": c_need}
+
+    def resident_regions(self, d, g):
+        regions = []
+        if d.a_res:
+            regions.append((d.a_addr, (g["in_h"] - 1) * (d.a_line if d.opcode != OP_GEMM else d.a_pix)
+                            + (g["in_w"] - 1) * d.a_pix + g["a_pixel"]))
+        if d.b_res:
+            regions.append((d.b_addr, g["groups"] * g["group_bytes"]))
+        if d.c_res:
+            line = d.c_line if d.opcode != OP_GEMM else d.c_pix
+            regions.append((d.c_addr, (g["out_h"] - 1) * line + (g["out_w"] - 1) * d.c_pix
+                            + g["out_pixel"]))
+        return regions
+
+    # transfers as seen by error injection
+    def _axi_check(self, reads, writes):
+        for ranges, regions, kind in ((self.rd_errors, reads, "rd"), (self.wr_errors, writes, "wr")):
+            for lo, hi, resp in ranges:
+                for addr, size in regions:
+                    if addr < hi and lo < addr + size:
+                        if kind == "rd":
+                            cause = CAUSE["RD_SLVERR"] if resp == RESP_SLVERR else CAUSE["RD_DECERR"]
+                        else:
+                            cause = CAUSE["WR_SLVERR"] if resp == RESP_SLVERR else CAUSE["WR_DECERR"]
+                        return JobError(cause, kind=kind, detail=resp)
+        return None
+
+    def run(self, d):
+        """Runs one job. Returns (cause, error or None)."""
+        cause = self.check(d)
+        if cause:
+            return cause, JobError(cause, kind="desc")
+        handler = {OP_GEMM: self.job_conv, OP_CONV: self.job_conv,
+                   OP_DWCONV: self.job_dwconv, OP_ELTWISE: self.job_eltwise,
+                   OP_COPY: self.job_copy}[d.opcode]
+        return handler(d)
+
+    def _fail_outputs(self, outputs):
+        for addr, size, resident in outputs:
+            self.mark_undef(addr, size, resident)
+
+    # COPY
+    def copy_plan(self, d):
+        src, dst = [], []
+        for plane in range(d.cpy_planes):
+            for line in range(d.cpy_lines):
+                src.append(d.a_addr + plane * d.a_line + line * d.a_pix)
+                dst.append(d.c_addr + plane * d.c_line + line * d.c_pix)
+        return src, dst
+
+    def job_copy(self, d):
+        src, dst = self.copy_plan(d)
+        reads = [(a, d.cpy_len) for a in src] if not d.a_res else []
+        writes = [(a, d.cpy_len) for a in dst] if not d.c_res else []
+        outputs = [(a, d.cpy_len, d.c_res) for a in dst]
+        error = self._axi_check(reads, writes)
+        if error is None and d.a_res:
+            error = self._ue_check([(a, d.cpy_len) for a in src])
+        if error:
+            self._fail_outputs(outputs)
+            return error.cause, error
+        lines = [self.read(a, d.cpy_len, d.a_res) for a in src]
+        for addr, (data, undef) in zip(dst, lines):
+            self.write(addr, data, d.c_res, undef)
+        return 0, None
+
+    def _ue_check(self, regions):
+        for addr, size in regions:
+            for word in sorted(self.spm_poison):
+                if addr <= word * 8 < addr + size:
+                    return JobError(CAUSE["ECC_UE"], addr=word * 8, kind="ecc")
+        return None
+
+    # GEMM and CONV
+    def load_weights(self, d, g):
+        ch = self.channels
+        fmt = d.bfmt
+        taps = g["kh"] * g["kw"]
+        raw, undef = self.read(d.b_addr, g["groups"] * g["group_bytes"], d.b_res)
+        weights = np.zeros((g["groups"] * ch, taps, g["in_c"]), dtype=np.int64)
+        bias = np.zeros(g["groups"] * ch, dtype=np.int64)
+        scale = np.zeros(g["groups"] * ch, dtype=np.int64)
+        shift = np.zeros(g["groups"] * ch, dtype=np.int64)
+        bad = False
+        for group in range(g["groups"]):
+            base = group * g["group_bytes"]
+            for j in range(ch):
+                n = group * ch + j
+                off = base + j * g["kb"]
+                for tap in range(taps):
+                    piece = raw[off + tap * g["a_pixel"]: off + (tap + 1) * g["a_pixel"]]
+                    weights[n, tap] = decode_int(piece, fmt, d.bsigned, g["in_c"])
+                    if n < g["out_c"]:
+                        span = ceil_div(g["in_c"] * element_bits(fmt), 8)
+                        bad |= undef[off + tap * g["a_pixel"]: off + tap * g["a_pixel"] + span].any()
+                poff = base + ch * g["kb"] + j * 8
+                param = raw[poff:poff + 8]
+                bias[n] = int.from_bytes(bytes(param[0:4]), "little", signed=True)
+                scale[n] = int.from_bytes(bytes(param[4:6]), "little")
+                shift[n] = param[6] & 0x3F
+                if n < g["out_c"]:
+                    bad |= undef[poff:poff + 7].any()
+        return weights, bias, scale, shift, bad
+
+    def load_activations(self, d, g):
+        fmt = d.afmt
+        line = d.a_line if d.opcode != OP_GEMM else d.a_pix
+        acts = np.zeros((g["in_h"], g["in_w"], g["in_c"]), dtype=np.int64)
+        bad = False
+        span = ceil_div(g["in_c"] * element_bits(fmt), 8)
+        for ih in range(g["in_h"]):
+            for iw in range(g["in_w"]):
+                addr = d.a_addr + ih * line + iw * d.a_pix
+                raw, undef = self.read(addr, g["a_pixel"], d.a_res)
+                acts[ih, iw] = decode_int(raw, fmt, d.asigned, g["in_c"])
+                bad |= undef[:span].any()
+        return acts, bad
+
+    def a_regions(self, d, g):
+        line = d.a_line if d.opcode != OP_GEMM else d.a_pix
+        return [(d.a_addr + ih * line + iw * d.a_pix, g["a_pixel"])
+                for ih in range(g["in_h"]) for iw in range(g["in_w"])]
+
+    def c_regions(self, d, g):
+        line = d.c_line if d.opcode != OP_GEMM else d.c_pix
+        return [(d.c_addr + oh * line + ow * d.c_pix, g["out_pixel"])
+                for oh in range(g["out_h"]) for ow in range(g["out_w"])]
+
+    def staging(self, d):
+        regions = []
+        for res, stg, slot in ((d.a_res, d.a_stg, d.a_slot), (d.b_res, d.b_stg, d.b_slot),
+                               (d.c_res, d.c_stg, d.c_slot)):
+            if not res:
+                regions.append((stg, 2 * slot))
+        return regions
+
+    def _job_faults(self, d, g, reads_spm):
+        """Injected faults seen by a job: AXI errors, ECC events."""
+        reads = []
+        if not d.a_res:
+            reads += self.a_regions(d, g)
+        if not d.b_res:
+            reads.append((d.b_addr, g["groups"] * g["group_bytes"]))
+        writes = [] if d.c_res else self.c_regions(d, g)
+        error = self._axi_check(reads, writes)
+        if error:
+            return error
+
+        # staging slots are written before they are read
+        for addr, size in self.staging(d):
+            self._spm_written(addr, size)
+        error = self._ue_check(reads_spm)
+        if error:
+            return error
+
+        inj = self.inj
+        if inj and inj["target"] and g["passes"] > 1:
+            row, channel = inj["addr"] & 0xFF, (inj["addr"] >> 8) & 0xFF
+            rows = min(g["tile_pixels"], g["out_h"] * g["out_w"])
+            if row < rows and channel < self.channels:
+                self.inj = None
+                if inj["double"]:
+                    return JobError(CAUSE["ECC_UE"], addr=row | channel << 8, kind="ecc")
+                self.events.append("ce")
+        return None
+
+    def job_conv(self, d):
+        g = self.geometry(d)
+        reads_spm = self.staging(d)
+        if d.a_res:
+            reads_spm += self.a_regions(d, g)
+        if d.b_res:
+            reads_spm.append((d.b_addr, g["groups"] * g["group_bytes"]))
+        outputs = [(a, s, d.c_res) for a, s in self.c_regions(d, g)]
+        staging = self.staging(d)
+        error = self._job_faults(d, g, reads_spm)
+        if error:
+            self._fail_outputs(outputs)
+            for addr, size in staging:
+                self.mark_undef(addr, size, True)
+            return error.cause, error
+
+        acts, bad_a = self.load_activations(d, g)
+        weights, bias, scale, shift, bad_b = self.load_weights(d, g)
+        sums = conv_sums(acts, weights, g, d)
+        sums = wrap32(sums + bias[None, :])
+        values = requantize(sums, scale, shift, d)
+        self.store_output(d, g, values, bad_a or bad_b)
+        for addr, size in staging:
+            self.mark_undef(addr, size, True)
+        self.rows_issued = g["out_h"] * g["out_w"] * g["groups"] * g["passes"]
+        return 0, None
+
+    def store_output(self, d, g, values, undefined):
+        """values: (out pixels, groups x channels) before packing."""
+        values = np.array(values, dtype=np.int64)
+        values[:, g["out_c"]:] = 0
+        pixels = self.c_regions(d, g)
+        for index, (addr, size) in enumerate(pixels):
+            raw = np.zeros(size, dtype=np.uint8)
+            packed = encode_int(values[index], d.ofmt)
+            raw[:packed.size] = packed
+            undef = np.full(size, bool(undefined))
+            self.write(addr, raw, d.c_res, undef)
+
+    def job_dwconv(self, d):
+        g = self.geometry(d)
+        outputs = [(a, s, d.c_res) for a, s in self.c_regions(d, g)]
+        reads_spm = self.staging(d)
+        error = self._job_faults(d, g, reads_spm)
+        if error:
+            self._fail_outputs(outputs)
+            return error.cause, error
+        acts, bad_a = self.load_activations(d, g)
+        ch = self.channels
+        taps = g["kh"] * g["kw"]
+        raw, undef = self.read(d.b_addr, g["groups"] * g["group_bytes"], d.b_res)
+        sums = np.zeros((g["out_h"] * g["out_w"], g["groups"] * ch), dtype=np.int64)
+        bias = np.zeros(g["groups"] * ch, dtype=np.int64)
+        scale = np.zeros_like(bias)
+        shift = np.zeros_like(bias)
+        padded = pad_input(acts, g, as_byte(d.padv, d.asigned))
+        for n in range(min(g["out_c"], g["groups"] * ch)):
+            group, j = divmod(n, ch)
+            off = group * g["group_bytes"] + j * g["kb"]
+            kern = decode_int(raw[off:off + taps], INT8, d.bsigned, taps).reshape(g["kh"], g["kw"])
+            poff = group * g["group_bytes"] + ch * g["kb"] + j * 8
+            bias[n] = int.from_bytes(bytes(raw[poff:poff + 4]), "little", signed=True)
+            scale[n] = int.from_bytes(bytes(raw[poff + 4:poff + 6]), "little")
+            shift[n] = raw[poff + 6] & 0x3F
+            for kr in range(g["kh"]):
+                for kc in range(g["kw"]):
+                    patch = tap_view(padded, g, kr, kc)[:, :, n]
+                    sums[:, n] += patch.reshape(-1) * kern[kr, kc]
+        sums = wrap32(sums + bias[None, :])
+        self.store_output(d, g, requantize(sums, scale, shift, d), bad_a)
+        return 0, None
+
+    def job_eltwise(self, d):
+        g = self.geometry(d)
+        pixels = g["in_h"] * g["in_w"]
+        count = g["in_c"]
+        outputs = [(a, s, d.c_res) for a, s in self.c_regions(d, g)]
+        error = self._job_faults(d, g, self.staging(d))
+        if error:
+            self._fail_outputs(outputs)
+            return error.cause, error
+        a, bad_a = self.load_activations(d, g)
+        b_desc = Descriptor(**d.f)
+        b_desc.set("a_addr", d.b_addr)
+        b_desc.set("a_res", d.b_res)
+        b_desc.set("asigned", d.bsigned)
+        b, bad_b = self.load_activations(b_desc, g)
+        ta = d.ew_sa * (a.reshape(pixels, count) - as_byte(d.ew_za, d.asigned))
+        tb = d.ew_sb * (b.reshape(pixels, count) - as_byte(d.ew_zb, d.bsigned))
+        r = {EW_ADD: ta + tb, EW_SUB: ta - tb, EW_MUL: ta * tb,
+             EW_MAX: np.maximum(ta, tb), EW_MIN: np.minimum(ta, tb)}[d.ewop]
+        r = wrap32(r)
+        h = np.full(count, d.ew_sh & 0x3F, dtype=np.int64)
+        y = requantize(r, np.ones(count, dtype=np.int64), h, d)
+        values = np.zeros((pixels, g["groups"] * self.channels), dtype=np.int64)
+        values[:, :count] = y
+        self.store_output(d, g, values, bad_a or bad_b)
+        return 0, None
+
+
+def pad_input(acts, g, pad):
+    in_h, in_w, in_c = acts.shape
+    extra_h = g["pt"] + (g["out_h"] - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1
+    extra_w = g["pl"] + (g["out_w"] - 1) * g["sw"] + (g["kw"] - 1) * g["dw"] + 1
+    height = max(extra_h, g["pt"] + in_h)
+    width = max(extra_w, g["pl"] + in_w)
+    padded = np.full((height, width, in_c), pad, dtype=np.int64)
+    padded[g["pt"]:g["pt"] + in_h, g["pl"]:g["pl"] + in_w] = acts
+    return padded
+
+
+def tap_view(padded, g, kr, kc):
+    r0, c0 = kr * g["dh"], kc * g["dw"]
+    return padded[r0:r0 + (g["out_h"] - 1) * g["sh"] + 1:g["sh"],
+                  c0:c0 + (g["out_w"] - 1) * g["sw"] + 1:g["sw"]]
+
+
+def conv_sums(acts, weights, g, d):
+    """INT32 sums without bias: im2col and one int64 matmul."""
+    padded = pad_input(acts, g, as_byte(d.padv, d.asigned) if d.afmt == INT8 else 0)
+    taps = []
+    for kr in range(g["kh"]):
+        for kc in range(g["kw"]):
+            taps.append(tap_view(padded, g, kr, kc).reshape(g["out_h"] * g["out_w"], -1))
+    cols = np.concatenate(taps, axis=1)
+    mat = weights.reshape(weights.shape[0], -1)
+    return cols @ mat.T
+
+
+class Test:
+    """Builds one test case: memory image, ring, actions and expected values."""
+
+    def __init__(self, name, build, seed):
+        self.name = name
+        self.build = build
+        self.channels = BUILDS[build]["channels"]
+        self.spm_bytes = BUILDS[build]["spm_bytes"]
+        self.rng = np.random.default_rng(seed)
+        self.engine = Engine(build)
+        self.engine.rows_issued = 0
+        self.init_image = np.zeros(DRAM_BYTES, dtype=np.uint8)
+        self.poked = np.zeros(DRAM_BYTES // BEAT, dtype=bool)
+        self.actions = []
+        self.expect_regions = []
+        self.dram_next = DRAM_BASE + 0x10000
+        self.spm_next = 0
+        self.stage_next = self.spm_bytes
+        self.stage_low = self.spm_bytes
+        self.ring_base = None
+        self.ring_size = 0
+        self.head = 0
+        self.tail = 0
+        self.halted = False
+        self.enabled = False
+        self.irq_status = 0
+        self.irq_enable = IRQ_DONE | IRQ_ERROR | IRQ_ALARM_UE | IRQ_FATAL
+        self.alarm = 0
+        self.last_job = 0
+        self.last_cause = 0
+        self.err_info = 0
+        self.err = None
+        self.descs = {}
+        self.jobs_ended = 0
+        self.rows = 0
+        self.snapshots = 0
+
+    # actions
+    def act(self, op, *args, note=""):
+        args = list(args) + [0] * (4 - len(args))
+        self.actions.append((ACTIONS[op], [a & 0xFFFFFFFF for a in args], op, note))
+
+    def wr(self, reg, value, note=""):
+        self.act("WR", CSR[reg] if isinstance(reg, str) else reg, value, note=note or str(reg))
+
+    def rd(self, reg, expect, mask=0xFFFFFFFF, note=""):
+        self.act("RD", CSR[reg] if isinstance(reg, str) else reg, expect, mask, note=note or str(reg))
+
+    def wait(self, cycles):
+        self.act("WAIT", cycles)
+
+    def memcfg(self, latency=150, bp_aw=0, bp_w=0, bp_b=0, bp_ar=0, bp_r=0, seed=1):
+        """Latency in cycles, backpressure as stall probability out of 256."""
+        packed = bp_aw | bp_w << 8 | bp_b << 16 | bp_ar << 24
+        self.act("MEMCFG", latency, packed, bp_r, seed)
+
+    def error_range(self, slot, kind, resp, addr, nbytes):
+        """kind 'rd' or 'wr': bursts touching [addr, addr + nbytes) get resp."""
+        flags = (1 if kind == "wr" else 0) | resp << 4 | ((addr >> 32) & 0xFF) << 8
+        self.act("ERRRANGE", slot, flags, addr, nbytes, note=kind)
+        (self.engine.wr_errors if kind == "wr" else self.engine.rd_errors).append(
+            (addr, addr + nbytes, resp))
+
+    def clear_error_ranges(self):
+        self.act("ERRCLR")
+        self.engine.rd_errors.clear()
+        self.engine.wr_errors.clear()
+
+    # allocation
+    def alloc(self, nbytes, align=4096):
+        addr = round_up(self.dram_next, align)
+        self.dram_next = addr + nbytes
+        if self.dram_next > DRAM_BASE + DRAM_BYTES:
+            raise ValueError("DRAM model too small")
+        return addr
+
+    def spm_alloc(self, nbytes, align=32):
+        """Resident tensors grow up from zero."""
+        addr = round_up(self.spm_next, align)
+        self.spm_next = addr + round_up(nbytes, 32)
+        if self.spm_next > self.stage_low:
+            raise ValueError("scratchpad full")
+        return addr
+
+    def stage_alloc(self, nbytes):
+        """Staging regions grow down from the top, afresh for every job."""
+        self.stage_next -= round_up(nbytes, 32)
+        if self.stage_next < self.spm_next:
+            raise ValueError("scratchpad full")
+        self.stage_low = min(self.stage_low, self.stage_next)
+        return self.stage_next
+
+    def poke(self, addr, data):
+        """Initial DRAM content, in place before the simulation starts."""
+        data = np.asarray(data, dtype=np.uint8)
+        off = addr - DRAM_BASE
+        if self.engine.dram_undef[off:off + data.size].any():
+            raise ValueError("poke over a region a job has written")
+        self.engine.dram[off:off + data.size] = data
+        self.init_image[off:off + data.size] = data
+
+    def garbage(self, nbytes):
+        return self.rng.integers(0, 256, nbytes, dtype=np.uint8)
+
+    # tensors
+    def rand_elems(self, shape, fmt, signed):
+        lo, hi = int_range(fmt, signed)
+        return self.rng.integers(lo, hi + 1, size=shape, dtype=np.int64)
+
+    def put_rows(self, values, fmt, stride, addr=None, fill_padding=True):
+        """Places rows of elements (pixels, channels) in DRAM with a row stride."""
+        rows, count = values.shape
+        pixel = chunk_bytes(count, fmt)
+        if addr is None:
+            addr = self.alloc(rows * stride)
+        for row in range(rows):
+            raw = self.garbage(pixel) if fill_padding else np.zeros(pixel, dtype=np.uint8)
+            packed = encode_int(values[row], fmt)
+            if fmt == INT4 and count % 2:
+                raw[packed.size - 1] = (raw[packed.size - 1] & 0xF0) | (packed[-1] & 0x0F)
+                raw[:packed.size - 1] = packed[:-1]
+            else:
+                raw[:packed.size] = packed
+            self.poke(addr + row * stride, raw)
+        return addr
+
+    def weight_image(self, weights, params, fmt, kernel=1):
+        """Groups of channel weights (N, taps x K) and params (N, 4): bytes."""
+        n, kt = weights.shape
+        k = kt // kernel
+        ch = self.channels
+        groups = ceil_div(n, ch)
+        piece = chunk_bytes(k, fmt)
+        kb = kernel * piece
+        group_bytes = ch * kb + ch * 8
+        image = self.garbage(groups * group_bytes)
+        for ni in range(groups * ch):
+            group, j = divmod(ni, ch)
+            base = group * group_bytes + j * kb
+            if ni < n:
+                for tap in range(kernel):
+                    packed = encode_int(weights[ni, tap * k:(tap + 1) * k], fmt)
+                    start = base + tap * piece
+                    if fmt == INT4 and k % 2:
+                        image[start:start + packed.size - 1] = packed[:-1]
+                        image[start + packed.size - 1] = (image[start + packed.size - 1] & 0xF0) | (packed[-1] & 0xF)
+                    else:
+                        image[start:start + packed.size] = packed
+            poff = group * group_bytes + ch * kb + j * 8
+            if ni < n:
+                bias, scale, shift = params[ni]
+                image[poff:poff + 4] = np.frombuffer(int(bias & 0xFFFFFFFF).to_bytes(4, "little"), dtype=np.uint8)
+                image[poff + 4:poff + 6] = np.frombuffer(int(scale).to_bytes(2, "little"), dtype=np.uint8)
+                image[poff + 6] = shift
+                image[poff + 7] = 0
+        return image, group_bytes
+
+    # descriptors
+    def gemm(self, m, n, k, a, b, c, tile=128, afmt=INT8, ofmt=INT8, asigned=1, bsigned=1,
+             osigned=1, act=ACT_NONE, ozp=0, cmin=0, cmax=0, brun=0, a_stride=None,
+             staging=None, tag=0):
+        """a, b, c: (address, resident). staging: dict of slot sizes or None."""
+        d = Descriptor(opcode=OP_GEMM, tag=tag, afmt=afmt, bfmt=afmt, ofmt=ofmt,
+                       asigned=asigned, bsigned=bsigned, osigned=osigned, act=act,
+                       in_h=m, in_w=1, in_c=k, out_c=n, out_h=m, out_w=1,
+                       kh=1, kw=1, sh=1, sw=1, dh=1, dw=1, tile=tile,
+                       ozp=ozp, cmin=cmin, cmax=cmax, brun=brun)
+        a_pixel = chunk_bytes(k, afmt)
+        stride = a_stride or a_pixel
+        d.set("a_addr", a[0]); d.set("a_res", a[1])
+        d.set("b_addr", b[0]); d.set("b_res", b[1])
+        d.set("c_addr", c[0]); d.set("c_res", c[1])
+        d.set("a_pix", stride); d.set("a_line", stride)
+        out_pixel = self.engine.out_pixel_bytes(d)
+        d.set("c_pix", out_pixel); d.set("c_line", out_pixel)
+        self.set_staging(d, staging)
+        return d
+
+    def set_staging(self, d, staging):
+        g = self.engine.geometry(d)
+        need = self.engine.slot_needs(d, g)
+        staging = dict(staging or {})
+        self.stage_next = self.spm_bytes
+        for t in "abc":
+            size = staging.get(t) or round_up(need[t], 32)
+            if t == "b" and staging.get("b_all"):
+                size = g["groups"] * g["group_bytes"]
+            base = staging.get(t + "_base")
+            if base is None:
+                base = self.stage_alloc(2 * size)
+            d.set(t + "_stg", base)
+            d.set(t + "_slot", size)
+
+    def copy(self, src, dst, length, lines=1, planes=1, src_line=None, src_plane=None,
+             dst_line=None, dst_plane=None, tag=0):
+        d = Descriptor(opcode=OP_COPY, tag=tag, afmt=INT8, bfmt=INT8, ofmt=INT8,
+                       cpy_len=length, cpy_lines=lines, cpy_planes=planes)
+        d.set("a_addr", src[0]); d.set("a_res", src[1])
+        d.set("c_addr", dst[0]); d.set("c_res", dst[1])
+        d.set("a_pix", src_line if src_line is not None else length)
+        d.set("a_line", src_plane if src_plane is not None else length * lines)
+        d.set("c_pix", dst_line if dst_line is not None else length)
+        d.set("c_line", dst_plane if dst_plane is not None else length * lines)
+        return d
+
+    def auto_params(self, n, k, fmt, asigned, bsigned, out_bits=8):
+        """Bias, scale and shift that spread the outputs over the format."""
+        lo_a, hi_a = int_range(fmt, asigned)
+        lo_b, hi_b = int_range(fmt, bsigned)
+        spread = np.sqrt(k) * (hi_a - lo_a) * (hi_b - lo_b) / 12 + abs(lo_a + hi_a) * abs(lo_b + hi_b) * k / 4
+        params = []
+        for _ in range(n):
+            scale = int(self.rng.integers(1 << 8, 1 << 16))
+            target = 1 << (out_bits - 2)
+            shift = int(np.clip(np.round(np.log2(max(spread * scale / target, 1))), 0, 47))
+            shift = int(np.clip(shift + self.rng.integers(-1, 2), 0, 47))
+            bias = int(self.rng.integers(-int(spread), int(spread) + 1))
+            params.append((bias, scale, shift))
+        return params
+
+    def gemm_case(self, m, n, k, a_where="dram", b_where="dram", c_where="dram", afmt=INT8,
+                  asigned=1, bsigned=1, a_stride=None, params=None, **kwargs):
+        """Operands placed for one GEMM. Resident operands are loaded by COPY
+        jobs before it and a resident output is copied out after it."""
+        a_vals = self.rand_elems((m, k), afmt, asigned)
+        w_vals = self.rand_elems((n, k), afmt, bsigned)
+        if params is None:
+            params = self.auto_params(n, k, afmt, asigned, bsigned,
+                                      element_bits(kwargs.get("ofmt", INT8)))
+        pixel = chunk_bytes(k, afmt)
+        stride = a_stride or pixel
+        a_dram = self.put_rows(a_vals, afmt, stride)
+        image, group_bytes = self.weight_image(w_vals, params, afmt)
+        b_dram = self.alloc(image.size)
+        self.poke(b_dram, image)
+        pre, post = [], []
+
+        if a_where == "spm":
+            a_spm = self.spm_alloc(m * pixel)
+            pre.append(self.copy((a_dram, 0), (a_spm, 1), pixel, m, src_line=stride, dst_line=pixel))
+            a, stride = (a_spm, 1), pixel
+        else:
+            a = (a_dram, 0)
+        if b_where == "spm":
+            b_spm = self.spm_alloc(image.size)
+            pre.append(self.copy((b_dram, 0), (b_spm, 1), image.size))
+            b = (b_spm, 1)
+        else:
+            b = (b_dram, 0)
+
+        probe = Descriptor(opcode=OP_GEMM, ofmt=kwargs.get("ofmt", INT8), out_c=n)
+        out_pixel = self.engine.out_pixel_bytes(probe)
+        c_dram = self.alloc(m * out_pixel)
+        self.poke(c_dram, self.garbage(m * out_pixel))
+        if c_where == "spm":
+            c_spm = self.spm_alloc(m * out_pixel)
+            c = (c_spm, 1)
+            post.append(self.copy((c_spm, 1), (c_dram, 0), out_pixel * m))
+        else:
+            c = (c_dram, 0)
+        job = self.gemm(m, n, k, a, b, c, afmt=afmt, asigned=asigned, bsigned=bsigned,
+                        a_stride=stride, **kwargs)
+        return {"pre": pre, "job": job, "post": post, "expect": (c_dram, m * out_pixel),
+                "a": a_vals, "w": w_vals, "params": params}
+
+    # ring and CSR
+    def setup(self, ring_size=64, irq_enable=None, check_id=True):
+        if irq_enable is not None:
+            self.irq_enable = irq_enable
+        self.ring_size = ring_size
+        self.ring_base = self.alloc(ring_size * 128, align=128)
+        self.head = self.tail = 0
+        self.descs = {}
+        self.halted = False
+        if check_id:
+            self.rd("ID", ID_VALUE)
+            spm_kib = self.spm_bytes // 1024
+            self.rd("BUILD", self.channels | spm_kib << 8 | STAGE_LATENCY << 24, 0x0FFFFFFF)
+        self.act("POLL", CSR["STATUS"], ST_FILLED, ST_FILLED, 20000, note="zero-fill")
+        self.wr("RING_BASE_LO", self.ring_base & 0xFFFFFF80)
+        self.wr("RING_BASE_HI", (self.ring_base >> 32) & 0xFF)
+        self.wr("RING_SIZE", ring_size)
+        self.wr("IRQ_ENABLE", self.irq_enable)
+        self.wr("CTRL", CTRL_ENABLE)
+        self.enabled = True
+        self.rd("RING_HEAD", 0)
+
+    def desc_addr(self, index):
+        return self.ring_base + 128 * index
+
+    def submit(self, *descs, irq_last=True):
+        """Writes descriptors at the tail; the doorbell is separate."""
+        indices = []
+        for number, d in enumerate(descs):
+            if irq_last:
+                d.set("irq", 1 if number == len(descs) - 1 else 0)
+            index = self.tail
+            if index in self.descs:
+                raise ValueError("ring slot %d used twice; use a larger ring" % index)
+            raw = np.frombuffer(d.pack(), dtype=np.uint8)
+            self.poke(self.desc_addr(index), raw)
+            self.descs[index] = d
+            self.tail = (self.tail + 1) % self.ring_size
+            if self.tail == self.head:
+                raise ValueError("ring overflow")
+            indices.append(index)
+        return indices
+
+    def doorbell(self, tail=None, outcomes=None):
+        """outcomes: index -> cause forced by the test (abort, reset)."""
+        self.act("DOORBELL", self.tail if tail is None else tail)
+        self.advance(outcomes)
+
+    def advance(self, outcomes=None):
+        outcomes = outcomes or {}
+        while self.enabled and not self.halted and self.head != self.tail:
+            index = self.head
+            d = self.descs[index]
+            if outcomes.get(index) == "lost":
+                # still running when the engine is reset
+                self._job_outputs_undef(d)
+                return
+            if index in outcomes:
+                cause = outcomes[index]
+                error = JobError(cause, kind="forced")
+                self._job_outputs_undef(d)
+            else:
+                self.engine.rows_issued = 0
+                cause, error = self.engine.run(d)
+                self.rows += self.engine.rows_issued
+            self.end_job(index, d, cause, error)
+
+    def _job_outputs_undef(self, d):
+        e = self.engine
+        if d.opcode == OP_COPY:
+            for addr in e.copy_plan(d)[1]:
+                e.mark_undef(addr, d.cpy_len, d.c_res)
+        else:
+            g = e.geometry(d)
+            for addr, size in e.c_regions(d, g):
+                e.mark_undef(addr, size, d.c_res)
+            for addr, size in e.staging(d):
+                e.mark_undef(addr, size, True)
+
+    def end_job(self, index, d, cause, error):
+        self.jobs_ended += 1
+        self.last_job = index | d.tag << 16
+        self.last_cause = cause
+        for event in self.engine.events:
+            if event == "ce":
+                self.alarm |= ALM_CE | ALM_ECC_CE
+                self.irq_status |= IRQ_ALARM_CE
+        self.engine.events.clear()
+        if cause == 0:
+            self.head = (self.head + 1) % self.ring_size
+            if d.irq:
+                self.irq_status |= IRQ_DONE
+            return
+        self.halted = True
+        self.irq_status |= IRQ_ERROR
+        if cause == CAUSE["ECC_UE"]:
+            self.alarm |= ALM_UE | ALM_ECC_UE
+            self.irq_status |= IRQ_ALARM_UE
+        if self.err_info & ERRI_VALID:
+            self.err_info |= ERRI_OVERFLOW
+            return
+        self.err_info = cause | ERRI_VALID | index << 16
+        if error.kind == "desc":
+            self.err = ("addr", self.desc_addr(index), None)
+        elif error.kind in ("rd", "wr"):
+            self.err = ("axi", error.kind, error.detail)
+        elif error.kind == "ecc":
+            self.err = ("addr", error.addr, "nonzero")
+        else:
+            self.err = None
+
+    def wait_irq(self, timeout=400000, expect=None):
+        """An alarm can raise the interrupt before its job has ended, so the
+        end of the job is polled for as well."""
+        self.act("WAITIRQ", timeout)
+        if self.halted:
+            self.act("POLL", CSR["STATUS"], ST_HALTED, ST_HALTED, timeout, note="halted")
+        else:
+            self.act("POLL", CSR["RING_HEAD"], 0xFFFF, self.head, timeout, note="head")
+        status = self.irq_status if expect is None else expect
+        self.rd("IRQ_STATUS", status)
+        if status:
+            self.wr("IRQ_STATUS", status, note="clear IRQ_STATUS")
+        self.irq_status &= ~status
+
+    def check_ring(self):
+        self.rd("RING_HEAD", self.head)
+        self.rd("LAST_JOB", self.last_job)
+        self.rd("LAST_CAUSE", self.last_cause, 0x1F)
+        self.rd("STATUS", ST_HALTED if self.halted else 0, ST_HALTED | ST_FATAL)
+        # An uncorrectable error may be logged by the scratchpad and again by
+        # the job it ends, so OVERFLOW is left open after one.
+        mask = 0xFFFF011F if self.err and self.err[2] == "nonzero" else 0xFFFF031F
+        self.rd("ERR_INFO", self.err_info, mask)
+        if self.err_info & ERRI_VALID and not self.err_info & ERRI_OVERFLOW and self.err:
+            kind, value, detail = self.err
+            if kind == "addr":
+                self.rd("ERR_ADDR_LO", value & 0xFFFFFFFF)
+                self.rd("ERR_ADDR_HI", (value >> 32) & 0xFF, 0xFF)
+                if detail == "nonzero":
+                    self.act("RDNZ", CSR["ERR_DETAIL"], 0xFF, note="syndrome")
+            else:
+                self.act("CHKERRADDR", 1 if value == "wr" else 0)
+                self.rd("ERR_DETAIL", detail, 0xFF)
+
+    def clear_err(self):
+        """Cause and index stay readable; VALID and OVERFLOW clear."""
+        self.wr("ERR_INFO", ERRI_VALID, note="clear error log")
+        self.err_info &= ~(ERRI_VALID | ERRI_OVERFLOW)
+        self.err = None
+
+    def skip(self):
+        self.wr("CTRL", CTRL_ENABLE | CTRL_SKIP, note="skip")
+        if self.halted:
+            self.head = (self.head + 1) % self.ring_size
+
+    def resume(self, outcomes=None):
+        self.wr("CTRL", CTRL_ENABLE | CTRL_RESUME, note="resume")
+        self.halted = False
+        self.advance(outcomes)
+
+    def skip_resume(self, outcomes=None):
+        self.wr("CTRL", CTRL_ENABLE | CTRL_SKIP | CTRL_RESUME, note="skip and resume")
+        if self.halted:
+            self.head = (self.head + 1) % self.ring_size
+        self.halted = False
+        self.advance(outcomes)
+
+    def check_alarms(self):
+        self.rd("ALARM", self.alarm, 0x7F03)
+        self.act("ALARMS", 1 if self.alarm & ALM_CE else 0, 1 if self.alarm & ALM_UE else 0)
+
+    def clear_alarms(self):
+        if self.alarm:
+            self.wr("ALARM", self.alarm, note="clear alarms")
+        self.alarm = 0
+        self.act("ALARMS", 0, 0)
+
+    def counter(self, name, low, high=NO_LIMIT):
+        self.act("CNT", COUNTERS.index(name), low, high, note=name)
+
+    def clear_counters(self):
+        self.wr("CTRL", CTRL_ENABLE | CTRL_CNTCLR, note="clear counters")
+        self.rows = 0
+
+    def inject(self, target, addr, bit0, bit1=None):
+        value = 1 | (2 if target == "acc" else 0) | (4 if bit1 is not None else 0)
+        value |= (bit0 & 0x7F) << 8 | ((bit1 or 0) & 0x7F) << 16
+        self.wr("INJ_ADDR", addr)
+        self.wr("INJ_CTRL", value)
+        self.engine.inj = {"target": target == "acc", "addr": addr, "double": bit1 is not None}
+
+    def reset(self, cycles=5, first_read="ID", first_expect=ID_VALUE):
+        """Global reset: the engine's registers and queues, not DRAM."""
+        self.act("RESET", cycles, CSR[first_read], first_expect)
+        e = self.engine
+        e.spm[:] = 0
+        e.spm_undef[:] = False
+        e.spm_poison.clear()
+        e.inj = None
+        self.irq_status = 0
+        self.alarm = 0
+        self.last_job = 0
+        self.last_cause = 0
+        self.err_info = 0
+        self.err = None
+        self.halted = False
+        self.enabled = False
+        self.head = self.tail = 0
+        self.rows = 0
+        self.irq_enable = IRQ_DONE | IRQ_ERROR | IRQ_ALARM_UE | IRQ_FATAL
+        for reg in ("CTRL", "RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "RING_HEAD",
+                    "RING_TAIL", "IRQ_STATUS", "IRQ_ENABLE", "LAST_JOB", "ERR_INFO",
+                    "ALARM", "LAST_CAUSE", "INJ_CTRL"):
+            self.rd(reg, 0)
+        self.act("ALARMS", 0, 0)
+
+    def run_jobs(self, *descs, outcomes=None):
+        """Submit, ring the doorbell, wait for the interrupt and check the ring."""
+        indices = self.submit(*descs)
+        self.doorbell(outcomes=outcomes)
+        self.wait_irq()
+        self.check_ring()
+        return indices
+
+    def expect(self, addr, nbytes):
+        """Final DRAM bytes in [addr, addr + nbytes) are compared."""
+        self.expect_regions.append((addr, nbytes))
+
+    def finish(self):
+        self.act("MEMCHK")
+        self.act("END")
+
+    # output files
+    def write(self, outdir):
+        os.makedirs(outdir, exist_ok=True)
+        write_image(os.path.join(outdir, "dram.hex"), self.init_image)
+        with open(os.path.join(outdir, "actions.hex"), "w") as hexfile, \
+                open(os.path.join(outdir, "actions.txt"), "w") as text:
+            for code, args, op, note in self.actions:
+                hexfile.write("%08x%08x%08x%08x%08x\n" % (code, *args))
+                text.write("%-10s %s  %s\n" % (op, " ".join("%08x" % a for a in args), note))
+        records = 0
+        e = self.engine
+        with open(os.path.join(outdir, "expect.hex"), "w") as out:
+            for addr, nbytes in self.expect_regions:
+                first = (addr - DRAM_BASE) // BEAT
+                last = (addr + nbytes - 1 - DRAM_BASE) // BEAT
+                for beat in range(first, last + 1):
+                    lo = beat * BEAT
+                    mask = 0
+                    for byte in range(BEAT):
+                        a = lo + byte + DRAM_BASE
+                        if addr <= a < addr + nbytes and not e.dram_undef[lo + byte]:
+                            mask |= 1 << byte
+                    if not mask:
+                        continue
+                    data = bytes(e.dram[lo:lo + BEAT])[::-1].hex()
+                    out.write("%08x%04x%s\n" % (beat, mask, data))
+                    records += 1
+            out.write("ffffffff%04x%s\n" % (0, "0" * 32))
+        with open(os.path.join(outdir, "summary.txt"), "w") as out:
+            out.write("test %s build %s actions %d expect_beats %d rows %d\n"
+                      % (self.name, self.build, len(self.actions), records, self.rows))
+        return records
+
+
+def write_image(path, image):
+    beats = image.reshape(-1, BEAT)
+    nonzero = np.flatnonzero(beats.any(axis=1))
+    with open(path, "w") as out:
+        previous = None
+        for beat in nonzero:
+            if previous is None or beat != previous + 1:
+                out.write("@%x\n" % beat)
+            out.write(bytes(beats[beat])[::-1].hex() + "\n")
+            previous = beat
+
+
+def load_case(name, casedir):
+    path = os.path.join(casedir, name + ".py")
+    spec = importlib.util.spec_from_file_location("case_" + name, path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def generate(name, build, outdir, casedir):
+    case = load_case(name, casedir)
+    test = Test(name, build, case.SEED)
+    case.build(test)
+    records = test.write(outdir)
+    return test, records
+
+
+def main():
+    sys.dont_write_bytecode = True
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--build", choices=sorted(BUILDS), default="large")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--cases", default=os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                                        "..", "tests", "cases"))
+    args = parser.parse_args()
+    test, records = generate(args.test, args.build, args.out, args.cases)
+    print("model %s %s: %d actions, %d expected beats" % (args.test, args.build,
+                                                         len(test.actions), records))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,14 @@
+dv/checkers/tad_axi_checker.sv
+dv/checkers/tad_axil_checker.sv
+dv/checkers/tad_acc_checker.sv
+dv/checkers/tad_cmd_checker.sv
+dv/checkers/tad_csr_checker.sv
+dv/checkers/tad_opf_checker.sv
+dv/checkers/tad_ppu_checker.sv
+dv/checkers/tad_spm_checker.sv
+dv/checkers/tad_dma_checker.sv
+dv/checkers/tad_fifo_checker.sv
+dv/tb/tb_binds.sv
+dv/tb/tad_axil_master.sv
+dv/tb/tad_axi_mem.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,570 @@
+// Top-level testbench: runs the model's actions against tad_top
+`timescale 1ns / 1ps
+
+module tb_top;
+
+  localparam int MAX_ACTIONS = 4096;
+  localparam int MAX_EXPECT = 131072;
+  localparam logic [39:0] DRAM_BASE = 40'h40_0000_0000;
+
+  // Action codes, as the model writes them
+  localparam int A_END = 0, A_WR = 1, A_RD = 2, A_POLL = 3, A_WAIT = 4, A_WAITIRQ = 5;
+  localparam int A_IRQPIN = 6, A_ALARMS = 7, A_MEMCFG = 8, A_ERRRANGE = 9, A_ERRCLR = 10;
+  localparam int A_DOORBELL = 11, A_RESET = 12, A_CHKERRADDR = 13, A_WAITARID = 14;
+  localparam int A_RACE = 15, A_MEMCHK = 16, A_CNT = 17, A_MEASURE = 18, A_RDNZ = 19;
+  localparam int A_DESCOUT = 20, A_NOTE = 21, A_MEMBUSY = 22, A_HOLDCOV = 23;
+
+  localparam logic [11:0] CSR_IRQ_STATUS = 12'h024;
+  localparam logic [11:0] CSR_RING_TAIL = 12'h020;
+  localparam logic [11:0] CSR_ERR_ADDR_LO = 12'h034;
+  localparam logic [11:0] CSR_ERR_ADDR_HI = 12'h038;
+  localparam logic [11:0] CSR_CNT_BASE = 12'h100;
+  localparam int CNT_ROWS = 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // Engine ports
+  logic [11:0] s_axil_awaddr;
+  logic [ 2:0] s_axil_awprot;
+  logic s_axil_awvalid, s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [ 3:0] s_axil_wstrb;
+  logic s_axil_wvalid, s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid, s_axil_bready;
+  logic [11:0] s_axil_araddr;
+  logic [ 2:0] s_axil_arprot;
+  logic s_axil_arvalid, s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [ 1:0] s_axil_rresp;
+  logic s_axil_rvalid, s_axil_rready;
+
+  logic [3:0] m_axi_awid;
+  logic [39:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_awlock;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic [3:0] m_axi_awqos;
+  logic m_axi_awvalid, m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [ 15:0] m_axi_wstrb;
+  logic m_axi_wlast, m_axi_wvalid, m_axi_wready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid, m_axi_bready;
+  logic [3:0] m_axi_arid;
+  logic [39:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_arlock;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic [3:0] m_axi_arqos;
+  logic m_axi_arvalid, m_axi_arready;
+  logic [  3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic m_axi_rlast, m_axi_rvalid, m_axi_rready;
+  logic irq, alarm_ce, alarm_ue;
+
+  tad_top dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awqos   (m_axi_awqos),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock  (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arqos   (m_axi_arqos),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .irq           (irq),
+      .alarm_ce      (alarm_ce),
+      .alarm_ue      (alarm_ue)
+  );
+
+  tad_axil_master host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .bresp  (s_axil_bresp),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready)
+  );
+
+  tad_axi_mem #(
+      .BASE(DRAM_BASE)
+  ) mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // Test state
+  string test_name;
+  string case_dir;
+  logic [159:0] actions[MAX_ACTIONS];
+  logic [175:0] expected[MAX_EXPECT];
+  int unsigned checks = 0;
+  int unsigned mismatches = 0;
+  longint unsigned cycle = 0;
+  longint unsigned max_cycles = 20_000_000;
+  longint unsigned doorbell_cycle = 0;
+  longint unsigned irq_cycle = 0;
+  bit race_active = 0;
+  bit race_seen = 0;
+  longint unsigned race_irq_cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (race_active && irq && !race_seen) begin
+      race_seen <= 1'b1;
+      race_irq_cycle <= cycle;
+    end
+    if (cycle == max_cycles) begin
+      $display("ERROR: watchdog: %0d cycles", cycle);
+      $error("FAIL %s: watchdog after %0d cycles, %0d checks, %0d mismatches", test_name, cycle,
+             checks, mismatches);
+      $finish;
+    end
+  end
+
+  // Uncorrectable alarms timed against the last write response
+  localparam int HOLD_CYCLES = 16;
+  int unsigned writes_open = 0;
+  longint unsigned last_b_cycle = 0;
+  logic alarm_ue_q = 1'b0;
+  int unsigned ue_in_hold = 0;
+  bit ue_pending = 0;
+  longint unsigned ue_rise_cycle = 0;
+  longint unsigned ue_lead_min = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= 0;
+      alarm_ue_q  <= 1'b0;
+      ue_pending  <= 0;
+    end else begin
+      bit aw, b;
+      aw = m_axi_awvalid && m_axi_awready;
+      b  = m_axi_bvalid && m_axi_bready;
+      writes_open <= writes_open + int'(aw) - int'(b);
+      if (b) last_b_cycle <= cycle;
+      alarm_ue_q <= alarm_ue;
+      if (alarm_ue && !alarm_ue_q) begin
+        if (writes_open == 0 && last_b_cycle != 0 && cycle - last_b_cycle <= HOLD_CYCLES)
+          ue_in_hold <= ue_in_hold + 1;
+        else if (writes_open != 0) begin
+          ue_pending <= 1;
+          ue_rise_cycle <= cycle;
+        end
+      end else if (ue_pending && b && !aw && writes_open == 1) begin
+        ue_pending <= 0;
+        if (ue_lead_min == 0 || cycle - ue_rise_cycle < ue_lead_min)
+          ue_lead_min <= cycle - ue_rise_cycle;
+      end
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      mismatches++;
+      $display("ERROR: %s", what);
+    end
+  endtask
+
+  task automatic csr_read(input logic [11:0] addr, output logic [31:0] data);
+    host.read(addr, data);
+  endtask
+
+  task automatic counter_read(input int index, output logic [63:0] value);
+    logic [31:0] low, high;
+    host.read(CSR_CNT_BASE + 12'(8 * index), low);
+    host.read(CSR_CNT_BASE + 12'(8 * index + 4), high);
+    value = {high, low};
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic global_reset(input int unsigned cycles, input logic [11:0] addr,
+                              input logic [31:0] expect_value);
+    logic [31:0] data;
+    int unsigned edges;
+    // Assert between edges: the reset is asynchronous
+    @(posedge clk);
+    #0.7;
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    #0.1;
+    rst_n = 1'b1;
+    host.read_now(addr, data, edges);
+    check(edges == 3, $sformatf("first CSR read after reset took %0d edges, expected 3", edges));
+    check(data == expect_value, $sformatf(
+          "first CSR read after reset: %03h = %08h, expected %08h", addr, data, expect_value));
+  endtask
+
+  task automatic check_memory();
+    int unsigned bad = 0;
+    int unsigned beats = 0;
+    int unsigned bad_bytes = 0;
+    int unsigned bad_zero_bytes = 0;
+    for (int i = 0; i < MAX_EXPECT; i++) begin
+      logic [31:0] index = expected[i][175:144];
+      logic [15:0] mask = expected[i][143:128];
+      logic [127:0] want = expected[i][127:0];
+      logic [127:0] seen;
+      bit ok = 1;
+      if (index == 32'hffff_ffff) break;
+      seen = mem.mem[index];
+      for (int b = 0; b < 16; b++)
+      if (mask[b] && seen[8*b+:8] !== want[8*b+:8]) begin
+        ok = 0;
+        bad_bytes++;
+        if (want[8*b+:8] == 8'd0) bad_zero_bytes++;
+      end
+      beats++;
+      checks++;
+      if (!ok) begin
+        bad++;
+        mismatches++;
+        if (bad <= 10)
+          $display(
+              "ERROR: memory %h: seen %h, expected %h (byte mask %h)",
+              DRAM_BASE + {index, 4'd0},
+              seen,
+              want,
+              mask
+          );
+      end
+    end
+    $display("memory check: %0d beats, %0d wrong (%0d bytes, %0d of them expected zero)", beats,
+             bad, bad_bytes, bad_zero_bytes);
+  endtask
+
+  task automatic race_clear(input logic [31:0] bits, input int unsigned offset,
+                            input int unsigned limit);
+    logic [31:0] status;
+    longint unsigned start;
+    longint unsigned last_clear = 0;
+    wait_cycles(offset);
+    race_seen   = 0;
+    race_active = 1;
+    start       = cycle;
+    // Clear back to back until the set has been seen, then once more
+    while (!race_seen && cycle - start < limit) begin
+      host.write(CSR_IRQ_STATUS, bits);
+      if (!race_seen) last_clear = host.write_done_cycle;
+    end
+    host.write(CSR_IRQ_STATUS, bits);
+    race_active = 0;
+    $display("race %0h: last clear before the set was accepted %0d cycles before irq rose", bits,
+             race_irq_cycle - last_clear);
+    host.read(CSR_IRQ_STATUS, status);
+    check(race_seen || (status & bits) != 0, $sformatf(
+          "IRQ_STATUS %08h lost to a clear in the cycle of its set", bits));
+    if (status & bits) host.write(CSR_IRQ_STATUS, status & bits);
+  endtask
+
+  task automatic print_records();
+    string line;
+    $display("memory: read bursts by length (beats:count)");
+    line = "";
+    for (int i = 0; i < 256; i++)
+      if (mem.rd_hist[i] != 0) line = {line, $sformatf(" %0d:%0d", i + 1, mem.rd_hist[i])};
+    $display(" %s", line);
+    $display("memory: write bursts by length (beats:count)");
+    line = "";
+    for (int i = 0; i < 256; i++)
+      if (mem.wr_hist[i] != 0) line = {line, $sformatf(" %0d:%0d", i + 1, mem.wr_hist[i])};
+    $display(" %s", line);
+    $display("memory: at most %0d reads and %0d writes outstanding", mem.rd_outst_max,
+             mem.wr_outst_max);
+  endtask
+
+  task automatic run_actions();
+    for (int i = 0; i < MAX_ACTIONS; i++) begin
+      int unsigned op = actions[i][159:128];
+      logic [31:0] a = actions[i][127:96];
+      logic [31:0] b = actions[i][95:64];
+      logic [31:0] c = actions[i][63:32];
+      logic [31:0] d = actions[i][31:0];
+      logic [31:0] data;
+      logic [63:0] value;
+      case (op)
+        A_END: return;
+        A_WR: host.write(a[11:0], b);
+        A_RD: begin
+          csr_read(a[11:0], data);
+          check((data & c) == (b & c), $sformatf(
+                "action %0d: CSR %03h = %08h, expected %08h (mask %08h)", i, a[11:0], data, b, c));
+        end
+        A_RDNZ: begin
+          csr_read(a[11:0], data);
+          check((data & b) != 0, $sformatf(
+                "action %0d: CSR %03h = %08h, expected nonzero under %08h", i, a[11:0], data, b));
+        end
+        A_POLL: begin
+          longint unsigned start = cycle;
+          do begin
+            csr_read(a[11:0], data);
+          end while ((data & b) != c && cycle - start < d);
+          check((data & b) == c, $sformatf(
+                "action %0d: CSR %03h = %08h never matched %08h under %08h", i, a[11:0], data, c, b
+                ));
+        end
+        A_WAIT: wait_cycles(a);
+        A_WAITIRQ: begin
+          longint unsigned start = cycle;
+          while (!irq && cycle - start < a) @(posedge clk);
+          irq_cycle = cycle;
+          check(irq, $sformatf("action %0d: no interrupt within %0d cycles", i, a));
+        end
+        A_IRQPIN: check(irq == a[0], $sformatf("action %0d: irq %b, expected %b", i, irq, a[0]));
+        A_ALARMS:
+        check(
+            alarm_ce == a[0] && alarm_ue == b[0], $sformatf(
+            "action %0d: alarm_ce %b alarm_ue %b, expected %b %b", i, alarm_ce, alarm_ue, a[0], b[0]
+            ));
+        A_MEMCFG: begin
+          mem.latency = a;
+          mem.bp_aw = b[7:0];
+          mem.bp_w = b[15:8];
+          mem.bp_b = b[23:16];
+          mem.bp_ar = b[31:24];
+          mem.bp_r = c[7:0];
+          mem.lfsr = {32'h9e37_79b9, d} | 64'h1;
+        end
+        A_ERRRANGE: begin
+          mem.range_valid[a] = 1;
+          mem.range_write[a] = b[0];
+          mem.range_resp[a] = b[5:4];
+          mem.range_lo[a] = {b[15:8], c};
+          mem.range_hi[a] = {b[15:8], c} + 40'(d);
+        end
+        A_ERRCLR: mem.clear_ranges();
+        A_DOORBELL: begin
+          host.write(CSR_RING_TAIL, a);
+          doorbell_cycle = host.write_done_cycle;
+        end
+        A_RESET: global_reset(a, b[11:0], c);
+        A_CHKERRADDR: begin
+          logic [31:0] low, high;
+          logic [39:0] want = a[0] ? mem.wr_err_addr : mem.rd_err_addr;
+          bit seen = a[0] ? mem.wr_err_seen : mem.rd_err_seen;
+          csr_read(CSR_ERR_ADDR_LO, low);
+          csr_read(CSR_ERR_ADDR_HI, high);
+          check(seen && {high[7:0], low} == want, $sformatf(
+                "action %0d: ERR_ADDR %h, first failing burst %h (seen %b)",
+                i,
+                {
+                  high[7:0], low
+                },
+                want,
+                seen
+                ));
+          mem.rd_err_seen = 0;
+          mem.wr_err_seen = 0;
+        end
+        A_WAITARID: begin
+          longint unsigned start = cycle;
+          while (mem.ar_outst[a[3:0]] == 0 && cycle - start < b) @(posedge clk);
+          check(mem.ar_outst[a[3:0]] != 0, $sformatf("action %0d: no read with ID %0d", i, a));
+        end
+        A_DESCOUT:
+        check(mem.ar_outst[1] != 0, $sformatf(
+              "action %0d: descriptor fetch no longer outstanding", i));
+        A_MEMBUSY:
+        check((a[0] && mem.rd_outst != 0) || (a[1] && mem.wr_outst != 0), $sformatf(
+              "action %0d: no burst outstanding (%0d reads, %0d writes)",
+              i,
+              mem.rd_outst,
+              mem.wr_outst
+              ));
+        A_RACE: race_clear(a, b, c);
+        A_MEMCHK: check_memory();
+        A_CNT: begin
+          counter_read(a, value);
+          $display("counter %0d = %0d", a, value);
+          check(value >= 64'(b) && (c == 32'hffff_ffff || value <= 64'(c)), $sformatf(
+                "action %0d: counter %0d = %0d, expected %0d to %0d", i, a, value, b, c));
+        end
+        A_MEASURE: begin
+          longint unsigned cycles = irq_cycle - doorbell_cycle;
+          real percent;
+          string label = c[31] ? $sformatf(" case %0d", c[30:0]) : "";
+          string target = b != 0 ? $sformatf(", target %0d%%", b) : "";
+          counter_read(CNT_ROWS, value);
+          percent = cycles == 0 ? 0.0 : 100.0 * real'(value) / real'(cycles);
+          $display(
+              "MEASURED %s%s: utilization %0.1f%% (rows %0d, cycles %0d from doorbell to interrupt%s)",
+              test_name, label, percent, value, cycles, target);
+          if (a != 0) check(value == 64'(a), $sformatf("ROWS %0d, expected %0d", value, a));
+        end
+        A_NOTE: $display("note %0d at cycle %0d", a, cycle);
+        A_HOLDCOV:
+        $display(
+            "MEASURED %s: %0d uncorrectable alarms inside the %0d-cycle hold after the last write response, the closest other one %0d cycles before that response",
+            test_name,
+            ue_in_hold,
+            HOLD_CYCLES,
+            ue_lead_min
+        );
+        default: begin
+          $display("ERROR: action %0d: unknown code %0d", i, op);
+          mismatches++;
+          return;
+        end
+      endcase
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "unnamed";
+    if (!$value$plusargs("CASEDIR=%s", case_dir)) case_dir = ".";
+    void'($value$plusargs("MAXCYCLES=%d", max_cycles));
+    for (int i = 0; i < MAX_ACTIONS; i++) actions[i] = '0;
+    for (int i = 0; i < MAX_EXPECT; i++) expected[i] = '1;
+    mem.clear_memory();
+    mem.clear_ranges();
+    mem.clear_records();
+    mem.load({case_dir, "/dram.hex"});
+    $readmemh({case_dir, "/actions.hex"}, actions);
+    $readmemh({case_dir, "/expect.hex"}, expected);
+
+    // Power-on reset: rst_n rises and falls before the first clock edge, so
+    // that both edges reach the random start state of the design
+    #0.2;
+    rst_n = 1'b1;
+    #0.2;
+    rst_n = 1'b0;
+    wait_cycles(10);
+    #0.1;
+    rst_n = 1'b1;
+    run_actions();
+
+    check(mem.rd_outst == 0 && mem.wr_outst == 0, $sformatf(
+          "%0d reads and %0d writes still outstanding at the end", mem.rd_outst, mem.wr_outst));
+    print_records();
+    mismatches += host.errors + mem.errors;
+    if (mismatches == 0) begin
+      $display("PASS %s: %0d checks", test_name, checks);
+    end else begin
+      $error("FAIL %s: %0d of %0d checks failed (%0d BFM errors)", test_name, mismatches, checks,
+             host.errors + mem.errors);
+      $display("FAIL %s: %0d checks, %0d mismatches", test_name, checks, mismatches);
+    end
+    $finish;
+  end
+
+endmodule
+
+bind tad_top tad_axi_checker u_axi_checker (.*);
+bind tad_top tad_axil_checker u_axil_checker (.*);

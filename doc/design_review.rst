@@ -83,8 +83,8 @@ First review
        issue cycle.
      - medium
      - 128 entries.
-     - ``gemm_resident_util``; ``gemm_wb_conflict`` (planned: C tile on the
-       A stream's bank pairs)
+     - ``gemm_resident_util``; ``gemm_wb_conflict`` (C tile on the A
+       stream's bank pairs)
    * - 9
      - A B half frees only when the previous pass leaves stage 7, so passes
        shorter than about 8L + CHANNELS + 10 rows stall.
@@ -192,7 +192,11 @@ Second review
      - high
      - Completion, interrupt and head update wait a fixed 16 cycles after the
        last response; any safety event in that window fails the job.
-     - ``ecc_ue_midjob``; ``end_hold_alarm`` (planned)
+     - ``end_hold_alarm`` sweeps double-bit errors over the last words a job
+       reads and checks that no job reports success after its alarm. No
+       event it can place lands inside the window itself (the closest is four
+       cycles before the last write response), so no test yet puts an event
+       inside the window; this is a known issue.
    * - S5
      - After an error, resume could mean repeat or skip the failed
        descriptor, and each reading breaks a driver written for the other.

@@ -1,0 +1,93 @@
+# Tadcaster-NPU
+
+Tadcaster-NPU is the matrix engine of an automotive vision SoC: a
+weight-stationary systolic array of eight dot-product-accumulate stages per
+channel (32 channels, or 16 in the small build), with its own SECDED
+scratchpad, DMA and command processor, and residue-checked arithmetic. It is
+written in Verilog-2005 and verified with a SystemVerilog testbench and a
+Python reference model.
+
+```
+            s_axil                                     m_axi
+              |                                          |
+          +-------+     ring, doorbell      +-------+  +-------+
+          |tad_csr|<----------------------->|tad_cmd|->|tad_dma|
+          +-------+                         +-------+  +-------+
+              ^                       tile cmds |  ^        |
+              |                                 v  | release|
+          +--------+    abort          +-------+    |   +-------+
+          |tad_safe|<----------------->|tad_opf|<-------|tad_spm|<--+
+          +--------+                   +-------+  A, B  +-------+   |
+              ^                     A words |  B words              |
+              |                             v                       |
+              |   +---------+        +-------+      +-------+  write-back
+              +---|tad_array|------->|tad_acc|----->|tad_ppu|------+
+                  +---------+        +-------+      +-------+
+```
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the design; `tad_large.f` and `tad_small.f` select the two builds, `include/` holds the shared localparams, `macros/` the behavioural models of the RAM macros |
+| `dv/` | reference model, top-level testbench and tests, unit testbenches of `tad_spm`, `tad_dma`, `tad_mac` and `tad_opf`, assertion checkers, mutants |
+| `doc/` | `interface.rst` (ports, registers, descriptors: what software and the SoC see), `architecture.rst` (the units), `design_review.rst` |
+| `sw/` | `tad_regs.h`, the register and descriptor header, and its check against the RTL |
+| `model/` | Murphi models of the slot semaphores and the pass pipeline |
+| `formal/` | the proof that a fault-free integer stage never raises its residue alarm |
+| `syn/` | timing constraints |
+| `tools/` | the commands of the simulation, synthesis, layout and equivalence tools, with their versions (`tools/README.rst`) |
+
+## Running
+
+`make lint elab test` is the test command; `.ci/run` installs what it needs
+and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal`
+the stage proof (needs SymbiYosys) and `make synth` the synthesis of both
+builds.
+
+## Features that work
+
+- GEMM and COPY jobs from a descriptor ring, with INT8 and INT4 operands of
+  either signedness, INT8, INT4 or INT32 outputs, requantization with a
+  per-channel bias, scale and shift, ReLU and clamp.
+- Every operand resident in the scratchpad or in DRAM through staging slots,
+  with loads, compute and stores overlapped by counting semaphores; B loaded
+  once per job when it fits; K split into runs for long reductions.
+- The 2-D convolution addressing of the operand stager (stride, padding,
+  dilation, pad value) and the convolution tiling of the command processor.
+- SECDED scratchpad with correction, write-back and error injection; SECDED
+  accumulator buffer; mod-3 transport and arithmetic residue checks on the
+  integer stage, the accumulator read-modify-write and the requantization
+  multiply; alarms, error log, abort, halt, resume and skip, the abort
+  watchdog and fatal state; performance and safety counters.
+
+## Measured results
+
+| figure | value | target | measured by |
+|---|---|---|---|
+| INT8 GEMM M=256, N=K=128, resident, large build | 91.3% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
+| safety logic share of standard-cell area | 19.6% large, 18.3% small | under 15% | `make synth` |
+| worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate (+16 ps large, +23 ps small); raw netlist -83 ps and -268 ps | no negative slack | `make synth` |
+
+## Known issues
+
+- Floating-point formats are not built; descriptors that use them end with
+  UNSUPPORTED. The stage rules and the error bound are specified.
+- Depthwise convolution, element-wise jobs, the start-up self-test and the
+  lockstep copies of the command processor and DMA control are not built.
+- The safety logic is 19.6% of standard-cell area on the large build (18.3%
+  on the small), against the target of under 15%.
+- Raw netlist timing at the slow corner is negative on a few paths (PPU
+  requantization multiply, scratchpad grant into the operand stager's
+  counters) although the synthesis tool's layout estimate meets the clock;
+  `make pnr` has not been run.
+- Not yet run: the coverage, control-property formal and full mutant
+  stages, `make pnr`, equivalence checking and gate-level simulation.
+- Faults in the operand, accumulator and write-back address logic are not
+  covered by any mechanism yet (lockstep of that logic and address-folded
+  check bits are specified, not built).
+- No top-level test places a safety event inside the 16-cycle window
+  between a job's last write response and its completion; the nearest an
+  injected error lands is four cycles before the response.
+- In the fatal state, bursts already accepted on `m_axi` are not completed by
+  an independent tracker (specified, not built).

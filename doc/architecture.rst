@@ -396,6 +396,60 @@ During an abort every done, release and ``c_done`` is expected and dropped.
 The abort ends only when ``tad_opf``, ``tad_ppu`` and the DMA are all idle,
 so nothing from the aborted job reaches the next one.
 
+Minimum full-rate pass length
+-----------------------------
+
+A B half can be reloaded only once the last row of the pass before the
+previous one has left stage 7, and the reload takes ``TAD_CHANNELS`` reads
+plus the scratchpad latency. A pass therefore runs at one row per cycle only
+when it has at least ``TAD_ARRAY_OUT + TAD_CHANNELS + 6`` rows: 89 on the
+large build and 73 on the small. Shorter passes are correct but stall on B
+(and, below ``TAD_PASS_SPACING`` rows, on the pass spacing). We accept this
+rather than pay for a third weight buffer, because the layers we target have
+passes of a hundred rows or more.
+
+Safety mechanisms
+-----------------
+
+Every mechanism reports into ``tad_safe``. A corrected ECC error raises
+``alarm_ce``; anything uncorrectable raises ``alarm_ue`` and aborts the
+running job.
+
+=====================================  =====================================================
+mechanism                              covers
+=====================================  =====================================================
+SECDED (72,64) per scratchpad word     scratchpad storage
+SECDED (39,32) per accumulator value   accumulator storage
+mod-3 transport residue per word       words in flight between ECC decode and use: DMA
+                                       FIFOs, A FIFO, skew and broadcast registers, B
+                                       buffers, stage input registers, accumulator seed,
+                                       PPU input, write-back data
+mod-3 residue of each integer stage    the untruncated sum (products and incoming value),
+                                       predicted from the operand words and the carried
+                                       residue only
+accumulator read-modify-write residue  the path from the accumulator read through the
+                                       array to the accumulator write and the PPU input
+PPU multiplier residue                 the requantization product
+abort watchdog                         an abort drain that never ends (fatal state)
+=====================================  =====================================================
+
+No mechanism covers, in this release:
+
+- ``tad_cmd`` and ``tad_dma_ctrl``, whose delayed lockstep copies are not
+  built yet;
+- the address and issue control of ``tad_opf`` and the write address control
+  of ``tad_acc`` and ``tad_ppu``, and the RAM address decoders: a wrong
+  address reads or writes a valid code word. The planned fix extends the
+  lockstep to this logic and folds the word address into the check bits of
+  both RAMs;
+- the PPU shift, rounding, zero point, saturation and activation after the
+  checked multiply;
+- the floating-point alignment, addition, normalization and rounding (the
+  floating-point path is not built);
+- the CSR block, the reset synchronizer and ``tad_safe`` itself;
+- in the fatal state, the completion of bursts already accepted on
+  ``m_axi``: the planned independent burst tracker is not built.
+
 Model checking
 --------------
 

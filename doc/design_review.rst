@@ -27,8 +27,8 @@ First review
      - high
      - Pixel tile outer, channel group inside; a C tile holds whole pixels
        and leaves in 32-beat bursts. B is loaded once per job when it fits.
-     - ``conv_util`` (planned; convolution jobs are not built). The GEMM
-       tests already run the pixel-outer loop (``gemm_dram_bp``).
+     - ``conv_util`` (150-cycle memory, random backpressure, checks that at
+       least 90% of the write bursts are 32 beats long)
    * - 2
      - At a group change the first rows of group n+1 take their bias while
        about 60 rows of group n still need group n's scale and shift. One
@@ -43,7 +43,7 @@ First review
        zeros is off by 128 per padded tap at the corners.
      - high
      - Per-job pad value (the input zero point) for spatial padding.
-     - ``conv_pad_zp`` (planned); the pad value path is in ``tb_opf``.
+     - ``conv_pad_zp``
    * - 4
      - 3x3 depthwise: nothing predicts the lane product's residue, so either
        every depthwise job raises ``alarm_ue`` or a stuck lane multiplier
@@ -108,8 +108,8 @@ First review
      - high
      - ``tad_opf`` forces A elements beyond the channel count and B elements
        beyond K to zero.
-     - ``tb_opf`` (masking), ``gemm_ragged`` (INT8); ``conv_fp8_nan_pad``
-       (planned)
+     - ``tb_opf`` (masking), ``gemm_ragged`` and ``conv_small`` (INT8);
+       ``conv_fp8_nan_pad`` (planned)
    * - 12
      - Abort while a C tile waits for a C slot: STORE is stopped and never
        frees the slot, so the drain never ends.

@@ -255,7 +255,8 @@ CONV is a 2-D convolution. Output pixel ``(oh, ow)`` of channel ``n`` is the
 sum over kernel taps ``(kr, kc)`` and input channels ``c`` of
 ``A[ih][iw][c] x B[n][kr][kc][c]``, with ``ih = oh x sh - pt + kr x dh`` and
 ``iw = ow x sw - pl + kc x dw``. A tap outside the input reads the pad value
-in every channel. The descriptor gives the output size; the bottom and right
+in every channel (for INT4 input, bits 3:0 of the pad value). The
+descriptor gives the output size; the bottom and right
 padding only bound it (``(out_h - 1) x sh + (kh - 1) x dh + 1`` must not exceed
 ``in_h + pt + pb``, and likewise for the width).
 

@@ -71,7 +71,7 @@ ACTIONS = {
     "IRQPIN": 6, "ALARMS": 7, "MEMCFG": 8, "ERRRANGE": 9, "ERRCLR": 10,
     "DOORBELL": 11, "RESET": 12, "CHKERRADDR": 13, "WAITARID": 14,
     "RACE": 15, "MEMCHK": 16, "CNT": 17, "MEASURE": 18, "RDNZ": 19,
-    "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23,
+    "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
 }
 NO_LIMIT = 0xFFFFFFFF
 
@@ -184,6 +184,14 @@ def wrap32(x):
 def as_byte(value, signed):
     value &= 0xFF
     return value - 256 if signed and value > 127 else value
+
+
+def pad_element(d):
+    """Pad value of one input element: INT4 takes bits 3:0 of the field."""
+    if d.afmt == INT8:
+        return as_byte(d.padv, d.asigned)
+    nibble = d.padv & 0xF
+    return nibble - 16 if d.asigned and nibble > 7 else nibble
 
 
 def chunk_bytes(channels, fmt):
@@ -313,7 +321,9 @@ class Engine:
         g["group_bytes"] = self.channels * g["kb"] + g["params"]
         g["out_pixel"] = self.out_pixel_bytes(d) if d.opcode != OP_DWCONV else round_up(
             g["groups"] * self.channels * (4 if d.ofmt == INT32 else 1), 32)
-        g["tile_pixels"] = d.tile * g["out_w"]
+        # the tile is the smaller of the tile field and the output height
+        g["tile_rows"] = min(d.tile, g["out_h"])
+        g["tile_pixels"] = g["tile_rows"] * g["out_w"]
         return g
 
     def check(self, d):
@@ -385,7 +395,7 @@ class Engine:
                      g["kh"], g["kw"], g["sh"], g["sw"], g["dh"], g["dw"], d.tile]
             if 0 in sizes:
                 return CAUSE["SHAPE"]
-            if g["tile_pixels"] > 256:
+            if d.tile > 256 or g["tile_pixels"] > 256:
                 return CAUSE["SHAPE"]
             if (g["out_h"] - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1 > g["in_h"] + g["pt"] + g["pb"]:
                 return CAUSE["SHAPE"]
@@ -411,10 +421,10 @@ class Engine:
 
     def slot_needs(self, d, g):
         if d.opcode == OP_GEMM:
-            band_rows = min(d.tile, g["in_h"])
+            band_rows = min(g["tile_rows"], g["in_h"])
             a_need = band_rows * g["a_pixel"]
         else:
-            band_rows = min((d.tile - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1, g["in_h"])
+            band_rows = min((g["tile_rows"] - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1, g["in_h"])
             a_need = band_rows * g["in_w"] * g["a_pixel"]
         run = d.brun if d.brun else g["passes"]
         run = min(run, g["passes"])
@@ -706,7 +716,7 @@ def tap_view(padded, g, kr, kc):
 
 def conv_sums(acts, weights, g, d):
     """INT32 sums without bias: im2col and one int64 matmul."""
-    padded = pad_input(acts, g, as_byte(d.padv, d.asigned) if d.afmt == INT8 else 0)
+    padded = pad_input(acts, g, pad_element(d))
     taps = []
     for kr in range(g["kh"]):
         for kc in range(g["kw"]):

@@ -13,6 +13,7 @@ module tb_top;
   localparam int A_DOORBELL = 11, A_RESET = 12, A_CHKERRADDR = 13, A_WAITARID = 14;
   localparam int A_RACE = 15, A_MEMCHK = 16, A_CNT = 17, A_MEASURE = 18, A_RDNZ = 19;
   localparam int A_DESCOUT = 20, A_NOTE = 21, A_MEMBUSY = 22, A_HOLDCOV = 23;
+  localparam int A_WRBURSTS = 24;
 
   localparam logic [11:0] CSR_IRQ_STATUS = 12'h024;
   localparam logic [11:0] CSR_RING_TAIL = 12'h020;
@@ -507,6 +508,14 @@ module tb_top;
               "MEASURED %s%s: utilization %0.1f%% (rows %0d, cycles %0d from doorbell to interrupt%s)",
               test_name, label, percent, value, cycles, target);
           if (a != 0) check(value == 64'(a), $sformatf("ROWS %0d, expected %0d", value, a));
+        end
+        A_WRBURSTS: begin
+          int unsigned total = 0;
+          int unsigned hits = a >= 1 && a <= 256 ? mem.wr_hist[a-1] : 0;
+          for (int n = 0; n < 256; n++) total += mem.wr_hist[n];
+          check(total != 0 && 100 * hits >= b * total, $sformatf(
+                "action %0d: %0d of %0d write bursts are %0d beats long, expected at least %0d%%",
+                i, hits, total, a, b));
         end
         A_NOTE: $display("note %0d at cycle %0d", a, cycle);
         A_HOLDCOV:

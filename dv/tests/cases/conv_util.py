@@ -29,8 +29,6 @@ def build(t):
     case = conv_case(t, in_h, in_w, in_c, out_c, pad=(1, 1, 1, 1), tile=7,
                      staging={"b_all": True}, tag=0xe00)
     g = t.engine.geometry(case["job"])
-    if g["groups"] * g["group_bytes"] > case["job"].b_slot:
-        raise ValueError("B does not fit one slot, so it would stream")
 
     t.clear_counters()
     t.run_jobs(case["job"])

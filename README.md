@@ -47,14 +47,13 @@ builds.
 
 ## Features that work
 
-- GEMM and COPY jobs from a descriptor ring, with INT8 and INT4 operands of
+- GEMM, 2-D convolution (stride, padding with a pad value, dilation) and
+  COPY jobs from a descriptor ring, with INT8 and INT4 operands of
   either signedness, INT8, INT4 or INT32 outputs, requantization with a
   per-channel bias, scale and shift, ReLU and clamp.
 - Every operand resident in the scratchpad or in DRAM through staging slots,
   with loads, compute and stores overlapped by counting semaphores; B loaded
   once per job when it fits; K split into runs for long reductions.
-- The 2-D convolution addressing of the operand stager (stride, padding,
-  dilation, pad value) and the convolution tiling of the command processor.
 - SECDED scratchpad with correction, write-back and error injection; SECDED
   accumulator buffer; mod-3 transport and arithmetic residue checks on the
   integer stage, the accumulator read-modify-write and the requantization
@@ -65,7 +64,8 @@ builds.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| INT8 GEMM M=256, N=K=128, resident, large build | 91.3% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
+| INT8 GEMM M=256, N=K=128, resident, large build | 91.8% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
+| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.9% | at least 75% | `make test` (conv_util) |
 | safety logic share of standard-cell area | 19.6% large, 18.3% small | under 15% | `make synth` |
 | worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate (+16 ps large, +23 ps small); raw netlist -83 ps and -268 ps | no negative slack | `make synth` |
 

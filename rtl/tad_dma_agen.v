@@ -2,7 +2,9 @@
 // and bytes of the command at the head of its queue and hands out INCR bursts
 // of at most TAD_AXI_MAX_BEATS beats that stay inside one 4 KiB page, one
 // burst per cycle. Lines whose strides equal the length on both sides are
-// walked as one run.
+// walked as one run. The run length of such a command is multiplied over
+// the load and setup cycles: the load reduces the partial products to a sum
+// and a carry word, and setup adds the two.
 module tad_dma_agen (
     clk,
     rst_n,
@@ -59,6 +61,7 @@ module tad_dma_agen (
   output wire busy;
 
   reg [1:0] tad_dma_agen_state;
+  reg tad_dma_agen_setup;
 
   // Command held for the walk
   reg [15:0] tad_dma_agen_len_beats;
@@ -69,6 +72,8 @@ module tad_dma_agen (
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_spm_lstride;
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_spm_pstride;
   reg tad_dma_agen_merge;
+  reg [RUN_BITS-1:0] tad_dma_agen_run_sum;
+  reg [RUN_BITS-1:0] tad_dma_agen_run_carry;
 
   // Walk position
   reg [TAD_AXI_AW-1:0] tad_dma_agen_addr;
@@ -96,9 +101,9 @@ module tad_dma_agen (
   wire tad_dma_agen_page_short;
   wire tad_dma_agen_line_end;
   wire [TAD_AXI_AW-1:0] tad_dma_agen_next_addr;
-  wire [RUN_BITS-1:0] tad_dma_agen_left_page;
-  wire [RUN_BITS-1:0] tad_dma_agen_left_full;
-  wire [RUN_BITS-1:0] tad_dma_agen_next_left;
+  wire [RUN_BITS-1:0] tad_dma_agen_sum_a;
+  wire [RUN_BITS-1:0] tad_dma_agen_sum_b;
+  wire [RUN_BITS-1:0] tad_dma_agen_sum;
   wire [BEATS_BITS-1:0] tad_dma_agen_beats;
   wire tad_dma_agen_last_line;
   wire tad_dma_agen_last_plane;
@@ -107,6 +112,14 @@ module tad_dma_agen (
   wire [TAD_AXI_AW-1:0] tad_dma_agen_next_plane_addr;
   wire [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_next_plane_spm;
   wire tad_dma_agen_cmd_merge;
+  reg [RUN_BITS-1:0] tad_dma_agen_pp_sum;
+  reg [RUN_BITS-1:0] tad_dma_agen_pp_carry;
+  reg [RUN_BITS-1:0] tad_dma_agen_pp[0:15];
+  reg [RUN_BITS-1:0] tad_dma_agen_pp_next[0:15];
+  integer i;
+  integer level;
+  integer rows;
+  integer groups;
 
   // Beat-aligned addresses, and scratchpad bits above its size wrap
   wire [TAD_SADDR_BITS-TAD_SPM_BEAT_AW-1:0] tad_dma_agen_spm_unused = {
@@ -138,9 +151,49 @@ module tad_dma_agen (
   // known, so that the wide adders stay off the size compare
   assign tad_dma_agen_next_addr = tad_dma_agen_page_short ? {tad_dma_agen_addr[TAD_AXI_AW-1:12] + 1'b1, 12'd0}
                                                           : tad_dma_agen_addr + (TAD_AXI_MAX_BEATS * 16);
-  assign tad_dma_agen_left_page = tad_dma_agen_left - {{(RUN_BITS - BEATS_BITS) {1'b0}}, tad_dma_agen_page_left[BEATS_BITS-1:0]};
-  assign tad_dma_agen_left_full = tad_dma_agen_left - TAD_AXI_MAX_BEATS;
-  assign tad_dma_agen_next_left = tad_dma_agen_page_short ? tad_dma_agen_left_page : tad_dma_agen_left_full;
+
+  // Run length partial products in carry-save form
+  // The command word comes late out of the queue, so the load cycle has no
+  // carry chain. A tree of full-adder rows takes the 16 shifted lengths down
+  // to two words in six levels.
+  always @* begin
+    for (i = 0; i < 16; i = i + 1) begin
+      tad_dma_agen_pp[i] = cmd_lines[i] ? ({16'd0, cmd_len[TAD_SADDR_BITS-1:4]} << i) : {RUN_BITS{1'b0}};
+    end
+    rows = 16;
+    for (level = 0; level < 6; level = level + 1) begin
+      groups = rows / 3;
+      for (i = 0; i < 16; i = i + 1) begin
+        tad_dma_agen_pp_next[i] = {RUN_BITS{1'b0}};
+      end
+      for (i = 0; i < 16; i = i + 1) begin
+        if (i < groups) begin
+          tad_dma_agen_pp_next[2*i] = tad_dma_agen_pp[3*i] ^ tad_dma_agen_pp[3*i+1] ^ tad_dma_agen_pp[3*i+2];
+          tad_dma_agen_pp_next[2*i+1] = ((tad_dma_agen_pp[3*i] & tad_dma_agen_pp[3*i+1])
+              | (tad_dma_agen_pp[3*i] & tad_dma_agen_pp[3*i+2])
+              | (tad_dma_agen_pp[3*i+1] & tad_dma_agen_pp[3*i+2])) << 1;
+        end else if (i < groups + rows - 3 * groups) begin
+          tad_dma_agen_pp_next[groups+i] = tad_dma_agen_pp[2*groups+i];
+        end
+      end
+      rows = 2 * groups + rows - 3 * groups;
+      for (i = 0; i < 16; i = i + 1) begin
+        tad_dma_agen_pp[i] = (i < rows) ? tad_dma_agen_pp_next[i] : {RUN_BITS{1'b0}};
+      end
+    end
+    tad_dma_agen_pp_sum   = tad_dma_agen_pp[0];
+    tad_dma_agen_pp_carry = tad_dma_agen_pp[1];
+  end
+
+  // One adder serves the setup and the walk, with its operands chosen by the
+  // state alone. Setup adds the sum and carry words of the run length, the
+  // walk takes the burst size off what is left of the run, so a late
+  // burst_ready only selects the result.
+  assign tad_dma_agen_sum_a = tad_dma_agen_setup ? tad_dma_agen_run_sum : tad_dma_agen_left;
+  assign tad_dma_agen_sum_b = tad_dma_agen_setup ? tad_dma_agen_run_carry
+                                                                  : {{(RUN_BITS - BEATS_BITS) {1'b1}}, -tad_dma_agen_limit};
+  assign tad_dma_agen_sum = tad_dma_agen_sum_a + tad_dma_agen_sum_b;
+
   assign tad_dma_agen_last_line = (tad_dma_agen_lines_left == 16'd1);
   assign tad_dma_agen_last_plane = (tad_dma_agen_planes_left == 16'd1);
 
@@ -174,6 +227,15 @@ module tad_dma_agen (
           tad_dma_agen_state <= STATE_IDLE;
         end
       endcase
+    end
+  end
+
+  // A copy of the setup state that drives the adder operands directly
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_dma_agen_setup <= 1'b0;
+    end else begin
+      tad_dma_agen_setup <= tad_dma_agen_load;
     end
   end
 
@@ -220,11 +282,11 @@ module tad_dma_agen (
       tad_dma_agen_line_spm   <= cmd_spm[4+:TAD_SPM_BEAT_AW];
       tad_dma_agen_plane_addr <= cmd_dram;
       tad_dma_agen_plane_spm  <= cmd_spm[4+:TAD_SPM_BEAT_AW];
-    end else if (tad_dma_agen_state == STATE_SETUP) begin
-      // The run length takes its own cycle for the multiply
+    end else if (tad_dma_agen_setup) begin
+      // The run length was reduced to two words at the load
       if (tad_dma_agen_merge) begin
-        tad_dma_agen_run_beats  <= tad_dma_agen_len_beats * tad_dma_agen_lines;
-        tad_dma_agen_left       <= tad_dma_agen_len_beats * tad_dma_agen_lines;
+        tad_dma_agen_run_beats  <= tad_dma_agen_sum;
+        tad_dma_agen_left       <= tad_dma_agen_sum;
         tad_dma_agen_lines_left <= 16'd1;
       end else begin
         tad_dma_agen_run_beats  <= {16'd0, tad_dma_agen_len_beats};
@@ -236,7 +298,7 @@ module tad_dma_agen (
       if (!tad_dma_agen_line_end) begin
         tad_dma_agen_addr <= tad_dma_agen_next_addr;
         tad_dma_agen_spm  <= tad_dma_agen_spm + {{(TAD_SPM_BEAT_AW - BEATS_BITS) {1'b0}}, tad_dma_agen_limit};
-        tad_dma_agen_left <= tad_dma_agen_next_left;
+        tad_dma_agen_left <= tad_dma_agen_sum;
       end else if (!tad_dma_agen_last_line) begin
         tad_dma_agen_addr       <= tad_dma_agen_next_line_addr;
         tad_dma_agen_spm        <= tad_dma_agen_next_line_spm;
@@ -268,6 +330,13 @@ module tad_dma_agen (
       tad_dma_agen_out_valid <= 1'b1;
     end else if (burst_ready) begin
       tad_dma_agen_out_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tad_dma_agen_load) begin
+      tad_dma_agen_run_sum   <= tad_dma_agen_pp_sum;
+      tad_dma_agen_run_carry <= tad_dma_agen_pp_carry;
     end
   end
 

@@ -1,7 +1,8 @@
 // A row address generator for implicit im2col. Each tile command is set up
 // over a few cycles (the only multiplies), then every pixel of every pass is
 // walked with counters and added strides, one row per cycle. A row that falls
-// outside the input becomes a padding entry with no scratchpad read.
+// outside the input becomes a padding entry with no scratchpad read. The
+// walk keeps a copy one row ahead, so the scratchpad grant only selects it.
 module tad_opf_agen (
     clk,
     rst_n,
@@ -112,19 +113,32 @@ module tad_opf_agen (
   reg [19:0] tad_opf_agen_kr_inc;
 
   // Walk state
-  reg [19:0] tad_opf_agen_pass_addr;
   reg signed [21:0] tad_opf_agen_pass_ih;
   reg signed [17:0] tad_opf_agen_pass_iw;
   reg signed [19:0] tad_opf_agen_left;
-  reg [19:0] tad_opf_agen_row_addr;
-  reg signed [21:0] tad_opf_agen_row_ih;
-  reg [19:0] tad_opf_agen_cur_addr;
-  reg signed [17:0] tad_opf_agen_cur_iw;
-  reg [8:0] tad_opf_agen_q;
-  reg [8:0] tad_opf_agen_ow;
-  reg [15:0] tad_opf_agen_pass;
-  reg [11:0] tad_opf_agen_chunk;
-  reg [3:0] tad_opf_agen_kc;
+
+  // Current row, as the slot will take it
+  reg tad_opf_agen_row_inside;
+  reg [TAD_SPM_ROW_AW-1:0] tad_opf_agen_row_spm;
+  reg [6:0] tad_opf_agen_row_nibbles;
+  reg tad_opf_agen_last_q;
+  reg tad_opf_agen_last_pass;
+
+  // Walk state one row ahead
+  reg tad_opf_agen_ahead_same;
+  reg [19:0] tad_opf_agen_ahead_pass_addr;
+  reg signed [21:0] tad_opf_agen_ahead_pass_ih;
+  reg signed [17:0] tad_opf_agen_ahead_pass_iw;
+  reg signed [19:0] tad_opf_agen_ahead_left;
+  reg [19:0] tad_opf_agen_ahead_row_addr;
+  reg signed [21:0] tad_opf_agen_ahead_row_ih;
+  reg [19:0] tad_opf_agen_ahead_cur_addr;
+  reg signed [17:0] tad_opf_agen_ahead_cur_iw;
+  reg [8:0] tad_opf_agen_ahead_q;
+  reg [8:0] tad_opf_agen_ahead_ow;
+  reg [15:0] tad_opf_agen_ahead_pass;
+  reg [11:0] tad_opf_agen_ahead_chunk;
+  reg [3:0] tad_opf_agen_ahead_kc;
 
   // Request slot
   reg tad_opf_agen_pad_pending;
@@ -134,44 +148,73 @@ module tad_opf_agen (
 
   wire [4:0] tad_opf_agen_elem_shift;
   wire [19:0] tad_opf_agen_elems;
-  wire tad_opf_agen_last_q;
-  wire tad_opf_agen_last_ow;
-  wire tad_opf_agen_last_pass;
-  wire tad_opf_agen_last_chunk;
-  wire tad_opf_agen_last_kc;
-  wire tad_opf_agen_h_in;
-  wire tad_opf_agen_w_in;
+  wire [19:0] tad_opf_agen_first_addr;
+  wire tad_opf_agen_first_inside;
+  wire [6:0] tad_opf_agen_first_nibbles;
+  wire tad_opf_agen_adv_inside;
+  wire [6:0] tad_opf_agen_adv_nibbles;
   wire tad_opf_agen_slot_free;
   wire tad_opf_agen_load;
-  wire [6:0] tad_opf_agen_nibbles;
   wire [19:0] tad_opf_agen_rel_h;
   wire [19:0] tad_opf_agen_pass_iw_ext;
   wire [19:0] tad_opf_agen_oh0_sh;
+  wire tad_opf_agen_ahead_last_q;
+  wire tad_opf_agen_ahead_last_ow;
+  wire tad_opf_agen_ahead_last_chunk;
+  wire tad_opf_agen_ahead_last_kc;
   reg [19:0] tad_opf_agen_next_addr;
   reg signed [21:0] tad_opf_agen_next_ih;
   reg signed [17:0] tad_opf_agen_next_iw;
+  reg [19:0] tad_opf_agen_adv_pass_addr;
+  reg signed [21:0] tad_opf_agen_adv_pass_ih;
+  reg signed [17:0] tad_opf_agen_adv_pass_iw;
+  reg signed [19:0] tad_opf_agen_adv_left;
+  reg [19:0] tad_opf_agen_adv_row_addr;
+  reg signed [21:0] tad_opf_agen_adv_row_ih;
+  reg [19:0] tad_opf_agen_adv_cur_addr;
+  reg signed [17:0] tad_opf_agen_adv_cur_iw;
+  reg [8:0] tad_opf_agen_adv_q;
+  reg [8:0] tad_opf_agen_adv_ow;
+  reg [15:0] tad_opf_agen_adv_pass;
+  reg [11:0] tad_opf_agen_adv_chunk;
+  reg [3:0] tad_opf_agen_adv_kc;
 
   assign tad_opf_agen_elem_shift = (tad_cmd_cfg_afmt == TAD_FMT_INT4) ? 5'd6
       : ((tad_cmd_cfg_afmt == TAD_FMT_BF16) || (tad_cmd_cfg_afmt == TAD_FMT_FP16)) ? 5'd4 : 5'd5;
   assign tad_opf_agen_elems = 20'd1 << tad_opf_agen_elem_shift;
 
-  assign tad_opf_agen_last_q = (tad_opf_agen_q == tad_opf_agen_pixels - 9'd1);
-  assign tad_opf_agen_last_ow = (tad_opf_agen_ow == tad_opf_agen_out_w - 9'd1);
-  assign tad_opf_agen_last_pass = (tad_opf_agen_pass == tad_opf_agen_pass_count - 16'd1);
-  assign tad_opf_agen_last_chunk = (tad_opf_agen_chunk == tad_opf_agen_chunks - 12'd1);
-  assign tad_opf_agen_last_kc = (tad_opf_agen_kc == tad_opf_agen_kw - 4'd1);
+  assign tad_opf_agen_first_addr = tad_opf_agen_a_base + tad_opf_agen_line_offset
+      + tad_opf_agen_pix_offset + {3'd0, tad_opf_agen_chunk0, 5'd0};
 
-  assign tad_opf_agen_h_in = (tad_opf_agen_row_ih >= 22'sd0) && (tad_opf_agen_row_ih < $signed(
-      {6'd0, tad_opf_agen_in_h}
-  ));
-  assign tad_opf_agen_w_in = (tad_opf_agen_cur_iw >= 18'sd0) && (tad_opf_agen_cur_iw < $signed(
-      {2'd0, tad_opf_agen_in_w}
-  ));
+  // Row inside the input
+  function within_input;
+    input signed [21:0] ih;
+    input signed [17:0] iw;
+    input [15:0] in_h;
+    input [15:0] in_w;
+    begin
+      within_input = (ih >= 22'sd0) && (ih < $signed({6'd0, in_h})) && (iw >= 18'sd0) &&
+          (iw < $signed({2'd0, in_w}));
+    end
+  endfunction
 
-  tad_opf_nibbles u_nibbles (
+  assign tad_opf_agen_first_inside = within_input(
+      tad_opf_agen_pass_ih, tad_opf_agen_pass_iw, tad_opf_agen_in_h, tad_opf_agen_in_w
+  );
+  assign tad_opf_agen_adv_inside = within_input(
+      tad_opf_agen_adv_row_ih, tad_opf_agen_adv_cur_iw, tad_opf_agen_in_h, tad_opf_agen_in_w
+  );
+
+  tad_opf_nibbles u_first_nibbles (
       .tad_cmd_cfg_afmt     (tad_cmd_cfg_afmt),
       .tad_opf_nibbles_left (tad_opf_agen_left),
-      .tad_opf_nibbles_count(tad_opf_agen_nibbles)
+      .tad_opf_nibbles_count(tad_opf_agen_first_nibbles)
+  );
+
+  tad_opf_nibbles u_adv_nibbles (
+      .tad_cmd_cfg_afmt     (tad_cmd_cfg_afmt),
+      .tad_opf_nibbles_left (tad_opf_agen_adv_left),
+      .tad_opf_nibbles_count(tad_opf_agen_adv_nibbles)
   );
 
   // Slot handshake
@@ -193,19 +236,78 @@ module tad_opf_agen (
   assign tad_opf_agen_rel_h = tad_opf_agen_pass_ih[19:0] - {4'd0, tad_opf_agen_band_row0};
   assign tad_opf_agen_pass_iw_ext = {{2{tad_opf_agen_pass_iw[17]}}, tad_opf_agen_pass_iw};
 
-  // Next pass
+  // Next row, worked out from the ahead copy
+  // The ahead copy holds either the current row (ahead_same, right after a
+  // step or setup) or the row after it. Building the step from the copy, and
+  // never from the registers it replaces, keeps the late grant out of the
+  // adders and counters.
+  assign tad_opf_agen_ahead_last_q = (tad_opf_agen_ahead_q == tad_opf_agen_pixels - 9'd1);
+  assign tad_opf_agen_ahead_last_ow = (tad_opf_agen_ahead_ow == tad_opf_agen_out_w - 9'd1);
+  assign tad_opf_agen_ahead_last_chunk = (tad_opf_agen_ahead_chunk == tad_opf_agen_chunks - 12'd1);
+  assign tad_opf_agen_ahead_last_kc = (tad_opf_agen_ahead_kc == tad_opf_agen_kw - 4'd1);
+
   always @* begin
-    tad_opf_agen_next_addr = tad_opf_agen_pass_addr + 20'd32;
-    tad_opf_agen_next_ih   = tad_opf_agen_pass_ih;
-    tad_opf_agen_next_iw   = tad_opf_agen_pass_iw;
-    if (tad_opf_agen_last_chunk) begin
-      if (tad_opf_agen_last_kc) begin
-        tad_opf_agen_next_addr = tad_opf_agen_pass_addr + tad_opf_agen_kr_inc;
-        tad_opf_agen_next_ih   = tad_opf_agen_pass_ih + $signed({18'd0, tad_opf_agen_dh});
+    tad_opf_agen_next_addr = tad_opf_agen_ahead_pass_addr + 20'd32;
+    tad_opf_agen_next_ih   = tad_opf_agen_ahead_pass_ih;
+    tad_opf_agen_next_iw   = tad_opf_agen_ahead_pass_iw;
+    if (tad_opf_agen_ahead_last_chunk) begin
+      if (tad_opf_agen_ahead_last_kc) begin
+        tad_opf_agen_next_addr = tad_opf_agen_ahead_pass_addr + tad_opf_agen_kr_inc;
+        tad_opf_agen_next_ih   = tad_opf_agen_ahead_pass_ih + $signed({18'd0, tad_opf_agen_dh});
         tad_opf_agen_next_iw   = -$signed({14'd0, tad_opf_agen_pl});
       end else begin
-        tad_opf_agen_next_addr = tad_opf_agen_pass_addr + tad_opf_agen_kc_inc;
-        tad_opf_agen_next_iw   = tad_opf_agen_pass_iw + $signed({14'd0, tad_opf_agen_dw});
+        tad_opf_agen_next_addr = tad_opf_agen_ahead_pass_addr + tad_opf_agen_kc_inc;
+        tad_opf_agen_next_iw   = tad_opf_agen_ahead_pass_iw + $signed({14'd0, tad_opf_agen_dw});
+      end
+    end
+  end
+
+  always @* begin
+    tad_opf_agen_adv_pass_addr = tad_opf_agen_ahead_pass_addr;
+    tad_opf_agen_adv_pass_ih = tad_opf_agen_ahead_pass_ih;
+    tad_opf_agen_adv_pass_iw = tad_opf_agen_ahead_pass_iw;
+    tad_opf_agen_adv_left = tad_opf_agen_ahead_left;
+    tad_opf_agen_adv_row_addr = tad_opf_agen_ahead_row_addr;
+    tad_opf_agen_adv_row_ih = tad_opf_agen_ahead_row_ih;
+    tad_opf_agen_adv_cur_addr = tad_opf_agen_ahead_cur_addr;
+    tad_opf_agen_adv_cur_iw = tad_opf_agen_ahead_cur_iw;
+    tad_opf_agen_adv_q = tad_opf_agen_ahead_q;
+    tad_opf_agen_adv_ow = tad_opf_agen_ahead_ow;
+    tad_opf_agen_adv_pass = tad_opf_agen_ahead_pass;
+    tad_opf_agen_adv_chunk = tad_opf_agen_ahead_chunk;
+    tad_opf_agen_adv_kc = tad_opf_agen_ahead_kc;
+    if (tad_opf_agen_ahead_same) begin
+      if (tad_opf_agen_ahead_last_q) begin
+        tad_opf_agen_adv_q = 9'd0;
+        tad_opf_agen_adv_ow = 9'd0;
+        tad_opf_agen_adv_pass = tad_opf_agen_ahead_pass + 16'd1;
+        if (tad_opf_agen_ahead_last_chunk) begin
+          tad_opf_agen_adv_chunk = 12'd0;
+          tad_opf_agen_adv_kc = tad_opf_agen_ahead_last_kc ? 4'd0 : tad_opf_agen_ahead_kc + 4'd1;
+        end else begin
+          tad_opf_agen_adv_chunk = tad_opf_agen_ahead_chunk + 12'd1;
+        end
+        tad_opf_agen_adv_pass_addr = tad_opf_agen_next_addr;
+        tad_opf_agen_adv_pass_ih = tad_opf_agen_next_ih;
+        tad_opf_agen_adv_pass_iw = tad_opf_agen_next_iw;
+        tad_opf_agen_adv_row_addr = tad_opf_agen_next_addr;
+        tad_opf_agen_adv_cur_addr = tad_opf_agen_next_addr;
+        tad_opf_agen_adv_row_ih = tad_opf_agen_next_ih;
+        tad_opf_agen_adv_cur_iw = tad_opf_agen_next_iw;
+        tad_opf_agen_adv_left = tad_opf_agen_ahead_last_chunk ? $signed({4'd0, tad_opf_agen_in_c}) :
+            tad_opf_agen_ahead_left - $signed(tad_opf_agen_elems);
+      end else if (tad_opf_agen_ahead_last_ow) begin
+        tad_opf_agen_adv_q = tad_opf_agen_ahead_q + 9'd1;
+        tad_opf_agen_adv_ow = 9'd0;
+        tad_opf_agen_adv_row_ih = tad_opf_agen_ahead_row_ih + $signed({18'd0, tad_opf_agen_sh});
+        tad_opf_agen_adv_row_addr = tad_opf_agen_ahead_row_addr + tad_opf_agen_sh_step;
+        tad_opf_agen_adv_cur_addr = tad_opf_agen_ahead_row_addr + tad_opf_agen_sh_step;
+        tad_opf_agen_adv_cur_iw = tad_opf_agen_ahead_pass_iw;
+      end else begin
+        tad_opf_agen_adv_q = tad_opf_agen_ahead_q + 9'd1;
+        tad_opf_agen_adv_ow = tad_opf_agen_ahead_ow + 9'd1;
+        tad_opf_agen_adv_cur_iw = tad_opf_agen_ahead_cur_iw + $signed({14'd0, tad_opf_agen_sw});
+        tad_opf_agen_adv_cur_addr = tad_opf_agen_ahead_cur_addr + tad_opf_agen_sw_step;
       end
     end
   end
@@ -215,11 +317,8 @@ module tad_opf_agen (
     if (!rst_n) begin
       tad_opf_agen_state <= AGEN_IDLE;
       tad_opf_agen_cmd_done <= 1'b0;
-      tad_opf_agen_q <= 9'd0;
-      tad_opf_agen_ow <= 9'd0;
-      tad_opf_agen_pass <= 16'd0;
-      tad_opf_agen_chunk <= 12'd0;
-      tad_opf_agen_kc <= 4'd0;
+      tad_opf_agen_last_q <= 1'b0;
+      tad_opf_agen_last_pass <= 1'b0;
     end else begin
       tad_opf_agen_cmd_done <= 1'b0;
       if (tad_cmd_flush) begin
@@ -235,32 +334,16 @@ module tad_opf_agen (
           AGEN_SCALE: tad_opf_agen_state <= AGEN_BASE;
           AGEN_BASE: begin
             tad_opf_agen_state <= AGEN_RUN;
-            tad_opf_agen_q <= 9'd0;
-            tad_opf_agen_ow <= 9'd0;
-            tad_opf_agen_pass <= 16'd0;
-            tad_opf_agen_chunk <= tad_opf_agen_chunk0;
-            tad_opf_agen_kc <= tad_opf_agen_kc0;
+            tad_opf_agen_last_q <= (tad_opf_agen_pixels == 9'd1);
+            tad_opf_agen_last_pass <= (tad_opf_agen_pass_count == 16'd1);
           end
           AGEN_RUN: begin
             if (tad_opf_agen_load) begin
-              if (tad_opf_agen_last_q) begin
-                tad_opf_agen_q  <= 9'd0;
-                tad_opf_agen_ow <= 9'd0;
-                if (tad_opf_agen_last_pass) begin
-                  tad_opf_agen_state <= AGEN_IDLE;
-                  tad_opf_agen_cmd_done <= 1'b1;
-                end else begin
-                  tad_opf_agen_pass <= tad_opf_agen_pass + 16'd1;
-                  if (tad_opf_agen_last_chunk) begin
-                    tad_opf_agen_chunk <= 12'd0;
-                    tad_opf_agen_kc <= tad_opf_agen_last_kc ? 4'd0 : tad_opf_agen_kc + 4'd1;
-                  end else begin
-                    tad_opf_agen_chunk <= tad_opf_agen_chunk + 12'd1;
-                  end
-                end
-              end else begin
-                tad_opf_agen_q  <= tad_opf_agen_q + 9'd1;
-                tad_opf_agen_ow <= tad_opf_agen_last_ow ? 9'd0 : tad_opf_agen_ow + 9'd1;
+              tad_opf_agen_last_q <= (tad_opf_agen_adv_q == tad_opf_agen_pixels - 9'd1);
+              tad_opf_agen_last_pass <= (tad_opf_agen_adv_pass == tad_opf_agen_pass_count - 16'd1);
+              if (tad_opf_agen_last_q && tad_opf_agen_last_pass) begin
+                tad_opf_agen_state <= AGEN_IDLE;
+                tad_opf_agen_cmd_done <= 1'b1;
               end
             end
           end
@@ -310,43 +393,69 @@ module tad_opf_agen (
             - tad_opf_agen_chunk_span;
       end
       AGEN_BASE: begin
-        tad_opf_agen_pass_addr <= tad_opf_agen_a_base + tad_opf_agen_line_offset
-            + tad_opf_agen_pix_offset + {3'd0, tad_opf_agen_chunk0, 5'd0};
-        tad_opf_agen_row_addr <= tad_opf_agen_a_base + tad_opf_agen_line_offset
-            + tad_opf_agen_pix_offset + {3'd0, tad_opf_agen_chunk0, 5'd0};
-        tad_opf_agen_cur_addr <= tad_opf_agen_a_base + tad_opf_agen_line_offset
-            + tad_opf_agen_pix_offset + {3'd0, tad_opf_agen_chunk0, 5'd0};
-        tad_opf_agen_row_ih <= tad_opf_agen_pass_ih;
-        tad_opf_agen_cur_iw <= tad_opf_agen_pass_iw;
+        tad_opf_agen_row_inside <= tad_opf_agen_first_inside;
+        tad_opf_agen_row_spm <= tad_opf_agen_first_addr[TAD_SPM_BYTE_AW-1:5];
+        tad_opf_agen_row_nibbles <= tad_opf_agen_first_nibbles;
       end
       AGEN_RUN: begin
         if (tad_opf_agen_load) begin
-          if (tad_opf_agen_last_q) begin
-            tad_opf_agen_pass_addr <= tad_opf_agen_next_addr;
-            tad_opf_agen_pass_ih <= tad_opf_agen_next_ih;
-            tad_opf_agen_pass_iw <= tad_opf_agen_next_iw;
-            tad_opf_agen_row_addr <= tad_opf_agen_next_addr;
-            tad_opf_agen_cur_addr <= tad_opf_agen_next_addr;
-            tad_opf_agen_row_ih <= tad_opf_agen_next_ih;
-            tad_opf_agen_cur_iw <= tad_opf_agen_next_iw;
-            tad_opf_agen_left <= tad_opf_agen_last_chunk ? $signed(
-                {4'd0, tad_opf_agen_in_c}
-            ) : tad_opf_agen_left - $signed(
-                tad_opf_agen_elems
-            );
-          end else if (tad_opf_agen_last_ow) begin
-            tad_opf_agen_row_ih   <= tad_opf_agen_row_ih + $signed({18'd0, tad_opf_agen_sh});
-            tad_opf_agen_row_addr <= tad_opf_agen_row_addr + tad_opf_agen_sh_step;
-            tad_opf_agen_cur_addr <= tad_opf_agen_row_addr + tad_opf_agen_sh_step;
-            tad_opf_agen_cur_iw   <= tad_opf_agen_pass_iw;
-          end else begin
-            tad_opf_agen_cur_iw   <= tad_opf_agen_cur_iw + $signed({14'd0, tad_opf_agen_sw});
-            tad_opf_agen_cur_addr <= tad_opf_agen_cur_addr + tad_opf_agen_sw_step;
-          end
+          tad_opf_agen_row_inside <= tad_opf_agen_adv_inside;
+          tad_opf_agen_row_spm <= tad_opf_agen_adv_cur_addr[TAD_SPM_BYTE_AW-1:5];
+          tad_opf_agen_row_nibbles <= tad_opf_agen_adv_nibbles;
         end
       end
       default: ;
     endcase
+  end
+
+  // Ahead copy
+  // Setup leaves it equal to the first row. In the walk it moves to the
+  // next row on the cycle after a step, whether or not the grant comes.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_opf_agen_ahead_same <= 1'b1;
+      tad_opf_agen_ahead_q <= 9'd0;
+      tad_opf_agen_ahead_ow <= 9'd0;
+      tad_opf_agen_ahead_pass <= 16'd0;
+      tad_opf_agen_ahead_chunk <= 12'd0;
+      tad_opf_agen_ahead_kc <= 4'd0;
+    end else if (tad_opf_agen_state == AGEN_RUN) begin
+      tad_opf_agen_ahead_same <= tad_opf_agen_load;
+      tad_opf_agen_ahead_q <= tad_opf_agen_adv_q;
+      tad_opf_agen_ahead_ow <= tad_opf_agen_adv_ow;
+      tad_opf_agen_ahead_pass <= tad_opf_agen_adv_pass;
+      tad_opf_agen_ahead_chunk <= tad_opf_agen_adv_chunk;
+      tad_opf_agen_ahead_kc <= tad_opf_agen_adv_kc;
+    end else begin
+      tad_opf_agen_ahead_same <= 1'b1;
+      tad_opf_agen_ahead_q <= 9'd0;
+      tad_opf_agen_ahead_ow <= 9'd0;
+      tad_opf_agen_ahead_pass <= 16'd0;
+      tad_opf_agen_ahead_chunk <= tad_opf_agen_chunk0;
+      tad_opf_agen_ahead_kc <= tad_opf_agen_kc0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tad_opf_agen_state == AGEN_RUN) begin
+      tad_opf_agen_ahead_pass_addr <= tad_opf_agen_adv_pass_addr;
+      tad_opf_agen_ahead_pass_ih <= tad_opf_agen_adv_pass_ih;
+      tad_opf_agen_ahead_pass_iw <= tad_opf_agen_adv_pass_iw;
+      tad_opf_agen_ahead_left <= tad_opf_agen_adv_left;
+      tad_opf_agen_ahead_row_addr <= tad_opf_agen_adv_row_addr;
+      tad_opf_agen_ahead_row_ih <= tad_opf_agen_adv_row_ih;
+      tad_opf_agen_ahead_cur_addr <= tad_opf_agen_adv_cur_addr;
+      tad_opf_agen_ahead_cur_iw <= tad_opf_agen_adv_cur_iw;
+    end else if (tad_opf_agen_state == AGEN_BASE) begin
+      tad_opf_agen_ahead_pass_addr <= tad_opf_agen_first_addr;
+      tad_opf_agen_ahead_pass_ih <= tad_opf_agen_pass_ih;
+      tad_opf_agen_ahead_pass_iw <= tad_opf_agen_pass_iw;
+      tad_opf_agen_ahead_left <= tad_opf_agen_left;
+      tad_opf_agen_ahead_row_addr <= tad_opf_agen_first_addr;
+      tad_opf_agen_ahead_row_ih <= tad_opf_agen_pass_ih;
+      tad_opf_agen_ahead_cur_addr <= tad_opf_agen_first_addr;
+      tad_opf_agen_ahead_cur_iw <= tad_opf_agen_pass_iw;
+    end
   end
 
   // Request slot
@@ -360,11 +469,11 @@ module tad_opf_agen (
       tad_opf_agen_slot_release <= 1'b0;
     end else begin
       if (tad_opf_agen_load) begin
-        tad_opf_spma_req <= tad_opf_agen_h_in && tad_opf_agen_w_in;
-        tad_opf_agen_pad_pending <= !(tad_opf_agen_h_in && tad_opf_agen_w_in);
+        tad_opf_spma_req <= tad_opf_agen_row_inside;
+        tad_opf_agen_pad_pending <= !tad_opf_agen_row_inside;
         tad_opf_agen_drop <= 1'b0;
-        tad_opf_spma_addr <= tad_opf_agen_cur_addr[TAD_SPM_BYTE_AW-1:5];
-        tad_opf_agen_slot_nibbles <= tad_opf_agen_nibbles;
+        tad_opf_spma_addr <= tad_opf_agen_row_spm;
+        tad_opf_agen_slot_nibbles <= tad_opf_agen_row_nibbles;
         tad_opf_agen_slot_release <= tad_opf_agen_release && tad_opf_agen_last_q
             && tad_opf_agen_last_pass;
       end else begin

@@ -2,7 +2,9 @@
 // into the idle post-processor half (with load_params), then for each pass
 // reads one 32-byte B row per channel into the idle half of the B buffer.
 // A half is claimed only once its last row has left the array (B) or the
-// post-processor (parameters), which the issue side reports.
+// post-processor (parameters), which the issue side reports. Values that
+// move on a scratchpad grant are worked out a cycle early, so the grant only
+// selects them.
 module tad_opf_bload (
     clk,
     rst_n,
@@ -107,12 +109,20 @@ module tad_opf_bload (
 
   reg [2:0] tad_opf_bload_state;
   reg [19:0] tad_opf_bload_pass_addr;
-  reg [19:0] tad_opf_bload_read_addr;
+  reg [TAD_SPM_ROW_AW-1:0] tad_opf_bload_read_row;
   reg [TAD_CH_BITS:0] tad_opf_bload_index;
   reg [15:0] tad_opf_bload_pass;
   reg [11:0] tad_opf_bload_chunk;
   reg signed [19:0] tad_opf_bload_left;
   reg tad_opf_bload_half;
+
+  // Precomputed steps
+  reg [19:0] tad_opf_bload_read_ahead;
+  reg tad_opf_bload_read_same;
+  reg [19:0] tad_opf_bload_pass_addr_next;
+  reg [15:0] tad_opf_bload_pass_next;
+  reg [11:0] tad_opf_bload_chunk_next;
+  reg signed [19:0] tad_opf_bload_left_next;
 
   // Half ownership
   reg [1:0] tad_opf_bload_b_claimed;
@@ -151,6 +161,8 @@ module tad_opf_bload (
   reg [15:0] tad_opf_bload_res_s1;
 
   wire [4:0] tad_opf_bload_elem_shift;
+  wire [19:0] tad_opf_bload_read_step;
+  wire tad_opf_bload_last_chunk;
   wire [6:0] tad_opf_bload_nibbles;
   wire tad_opf_bload_target;
   wire [1:0] tad_opf_bload_b_free;
@@ -257,10 +269,9 @@ module tad_opf_bload (
             if (tad_opf_bload_load) begin
               tad_opf_bload_index <= tad_opf_bload_index + 1'b1;
               if (tad_opf_bload_last_read) begin
-                tad_opf_bload_half <= !tad_opf_bload_half;
-                tad_opf_bload_pass <= tad_opf_bload_pass + 16'd1;
-                tad_opf_bload_chunk <= (tad_opf_bload_chunk == tad_opf_bload_chunks - 12'd1) ? 12'd0
-                    : tad_opf_bload_chunk + 12'd1;
+                tad_opf_bload_half  <= !tad_opf_bload_half;
+                tad_opf_bload_pass  <= tad_opf_bload_pass_next;
+                tad_opf_bload_chunk <= tad_opf_bload_chunk_next;
                 if (tad_opf_bload_last_pass) begin
                   tad_opf_bload_cmd_done <= 1'b1;
                   tad_opf_bload_state <= BLOAD_IDLE;
@@ -287,26 +298,60 @@ module tad_opf_bload (
             {8'd0, tad_opf_bload_chunk0} << tad_opf_bload_elem_shift
         );
       end
-      BLOAD_PARAM_WAIT: tad_opf_bload_read_addr <= tad_opf_bload_param_addr;
-      BLOAD_PASS_WAIT: tad_opf_bload_read_addr <= tad_opf_bload_pass_addr;
+      BLOAD_PARAM_WAIT: begin
+        tad_opf_bload_read_row   <= tad_opf_bload_param_addr[TAD_SPM_BYTE_AW-1:5];
+        tad_opf_bload_read_ahead <= tad_opf_bload_param_addr;
+      end
+      BLOAD_PASS_WAIT: begin
+        tad_opf_bload_read_row   <= tad_opf_bload_pass_addr[TAD_SPM_BYTE_AW-1:5];
+        tad_opf_bload_read_ahead <= tad_opf_bload_pass_addr;
+      end
       BLOAD_PARAM_READ: begin
-        if (tad_opf_bload_load) tad_opf_bload_read_addr <= tad_opf_bload_read_addr + 20'd32;
+        tad_opf_bload_read_ahead <= tad_opf_bload_read_step;
+        if (tad_opf_bload_load)
+          tad_opf_bload_read_row <= tad_opf_bload_read_step[TAD_SPM_BYTE_AW-1:5];
       end
       BLOAD_PASS_READ: begin
+        tad_opf_bload_read_ahead <= tad_opf_bload_read_step;
         if (tad_opf_bload_load) begin
-          tad_opf_bload_read_addr <= tad_opf_bload_read_addr + tad_opf_bload_ch_stride;
+          tad_opf_bload_read_row <= tad_opf_bload_read_step[TAD_SPM_BYTE_AW-1:5];
           if (tad_opf_bload_last_read) begin
-            tad_opf_bload_pass_addr <= tad_opf_bload_pass_addr + 20'd32;
-            tad_opf_bload_left <= (tad_opf_bload_chunk == tad_opf_bload_chunks - 12'd1) ? $signed(
-                {4'd0, tad_opf_bload_in_c}
-            ) : tad_opf_bload_left - $signed(
-                20'd1 << tad_opf_bload_elem_shift
-            );
+            tad_opf_bload_pass_addr <= tad_opf_bload_pass_addr_next;
+            tad_opf_bload_left <= tad_opf_bload_left_next;
           end
         end
       end
       default: ;
     endcase
+  end
+
+  // Steps taken on a grant
+  // The read address keeps a copy one step ahead, or equal to it right after
+  // a step. The end-of-pass values change at most once in two cycles, so a
+  // copy a cycle old is always current when it is used.
+  assign tad_opf_bload_read_step = tad_opf_bload_read_ahead + (tad_opf_bload_read_same ? (
+      (tad_opf_bload_state == BLOAD_PARAM_READ) ? 20'd32 : tad_opf_bload_ch_stride) : 20'd0);
+  assign tad_opf_bload_last_chunk = (tad_opf_bload_chunk == tad_opf_bload_chunks - 12'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_opf_bload_read_same  <= 1'b1;
+      tad_opf_bload_pass_next  <= 16'd0;
+      tad_opf_bload_chunk_next <= 12'd0;
+    end else begin
+      tad_opf_bload_read_same  <= !tad_opf_bload_reading || tad_opf_bload_load;
+      tad_opf_bload_pass_next  <= tad_opf_bload_pass + 16'd1;
+      tad_opf_bload_chunk_next <= tad_opf_bload_last_chunk ? 12'd0 : tad_opf_bload_chunk + 12'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tad_opf_bload_pass_addr_next <= tad_opf_bload_pass_addr + 20'd32;
+    tad_opf_bload_left_next <= tad_opf_bload_last_chunk ? $signed(
+        {4'd0, tad_opf_bload_in_c}
+    ) : tad_opf_bload_left - $signed(
+        20'd1 << tad_opf_bload_elem_shift
+    );
   end
 
   // Half ownership and hold timers
@@ -379,7 +424,7 @@ module tad_opf_bload (
     end else begin
       if (tad_opf_bload_load) begin
         tad_opf_spmb_req <= 1'b1;
-        tad_opf_spmb_addr <= tad_opf_bload_read_addr[TAD_SPM_BYTE_AW-1:5];
+        tad_opf_spmb_addr <= tad_opf_bload_read_row;
         tad_opf_bload_drop <= 1'b0;
         tad_opf_bload_slot_param <= (tad_opf_bload_state == BLOAD_PARAM_READ);
         tad_opf_bload_slot_half <= (tad_opf_bload_state == BLOAD_PARAM_READ) ? tad_opf_bload_psel

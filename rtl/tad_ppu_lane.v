@@ -1,6 +1,8 @@
-// One requantization lane of the post-processor. The 32x16 product is split
-// into two 32x8 partial products, then the rounding add, the arithmetic
-// shift and the zero point, saturation and activation each take a cycle.
+// One requantization lane of the post-processor. The 32x16 product is formed
+// from three slices of x, which are added in the next cycle. Rounding is
+// folded into the shift: the product is shifted one place short of h, and a
+// 13-bit increment then halves it, so no wide add follows the product. The
+// last cycle adds the zero point, saturates and applies the activation.
 // INT32 output runs the same pipe with a scale of one and no shift, so the
 // product residue check covers both paths.
 module tad_ppu_lane (
@@ -24,10 +26,13 @@ module tad_ppu_lane (
 
   `include "tad_defs.vh"
 
-  localparam PARTIAL_BITS = 41;
+  localparam PART0_BITS = 28;
+  localparam PART1_BITS = 26;
+  localparam PART2_BITS = 26;
   localparam PRODUCT_BITS = 48;
-  localparam ROUND_BITS = 49;
+  localparam SCALED_BITS = 49;
   localparam NARROW_BITS = 12;
+  localparam WINDOW_BITS = 13;
   localparam OUT_BITS = 13;
 
   input wire clk;
@@ -106,44 +111,37 @@ module tad_ppu_lane (
 
   assign tad_ppu_lane_bad_s1 = tad_ppu_lane_bad_q_s1;
 
-  // s2 partial products
-  reg signed [PARTIAL_BITS-1:0] tad_ppu_lane_pp_lo_s2;
-  reg signed [PARTIAL_BITS-1:0] tad_ppu_lane_pp_hi_s2;
+  // s2 products of three slices of x
+  reg [PART0_BITS-1:0] tad_ppu_lane_part0_s2;
+  reg [PART1_BITS-1:0] tad_ppu_lane_part1_s2;
+  reg signed [PART2_BITS-1:0] tad_ppu_lane_part2_s2;
   reg [5:0] tad_ppu_lane_shift_s2;
   reg [1:0] tad_ppu_lane_pred_s2;
 
   always @(posedge clk) begin
-    tad_ppu_lane_pp_lo_s2 <= $signed(
-        tad_ppu_lane_x_s1
+    tad_ppu_lane_part0_s2 <= tad_ppu_lane_x_s1[11:0] * tad_ppu_lane_scale_s1;
+    tad_ppu_lane_part1_s2 <= tad_ppu_lane_x_s1[21:12] * tad_ppu_lane_scale_s1;
+    tad_ppu_lane_part2_s2 <= $signed(
+        tad_ppu_lane_x_s1[31:22]
     ) * $signed(
-        {1'b0, tad_ppu_lane_scale_s1[7:0]}
-    );
-    tad_ppu_lane_pp_hi_s2 <= $signed(
-        tad_ppu_lane_x_s1
-    ) * $signed(
-        {1'b0, tad_ppu_lane_scale_s1[15:8]}
+        {1'b0, tad_ppu_lane_scale_s1}
     );
     tad_ppu_lane_shift_s2 <= tad_ppu_lane_shift_s1;
     tad_ppu_lane_pred_s2 <= tad_ppu_lane_pred_s1;
   end
 
   // s3 product
-  wire signed [PRODUCT_BITS-1:0] tad_ppu_lane_pp_lo_ext;
-  wire signed [PRODUCT_BITS-1:0] tad_ppu_lane_pp_hi_ext;
-
-  assign tad_ppu_lane_pp_lo_ext = {
-    {(PRODUCT_BITS - PARTIAL_BITS) {tad_ppu_lane_pp_lo_s2[PARTIAL_BITS-1]}}, tad_ppu_lane_pp_lo_s2
-  };
-  assign tad_ppu_lane_pp_hi_ext = {
-    {(PRODUCT_BITS - PARTIAL_BITS) {tad_ppu_lane_pp_hi_s2[PARTIAL_BITS-1]}}, tad_ppu_lane_pp_hi_s2
-  };
-
+  wire [PRODUCT_BITS-13:0] tad_ppu_lane_p_upper;
   reg signed [PRODUCT_BITS-1:0] tad_ppu_lane_p_s3;
   reg [5:0] tad_ppu_lane_shift_s3;
   reg [1:0] tad_ppu_lane_pred_s3;
 
+  assign tad_ppu_lane_p_upper = {20'd0, tad_ppu_lane_part0_s2[PART0_BITS-1:12]}
+      + {10'd0, tad_ppu_lane_part1_s2}
+      + {tad_ppu_lane_part2_s2, 10'd0};
+
   always @(posedge clk) begin
-    tad_ppu_lane_p_s3 <= tad_ppu_lane_pp_lo_ext + (tad_ppu_lane_pp_hi_ext <<< 8);
+    tad_ppu_lane_p_s3 <= {tad_ppu_lane_p_upper, tad_ppu_lane_part0_s2[11:0]};
     tad_ppu_lane_shift_s3 <= tad_ppu_lane_shift_s2;
     tad_ppu_lane_pred_s3 <= tad_ppu_lane_pred_s2;
   end
@@ -167,46 +165,55 @@ module tad_ppu_lane (
       mod3_add(tad_ppu_lane_p_lo_res, tad_ppu_lane_p_hi_res), tad_ppu_lane_p_s3[47] ? 2'd2 : 2'd0
   );
 
-  // s4 rounding add
-  wire signed [ROUND_BITS-1:0] tad_ppu_lane_round;
-  reg signed [ROUND_BITS-1:0] tad_ppu_lane_q_s4;
-  reg [5:0] tad_ppu_lane_shift_s4;
+  // s4 shift by h - 1
+  // The product gets one extra low bit before the shift, so a shift of zero
+  // leaves twice the product and the halving in s5 undoes it without rounding.
+  reg signed [SCALED_BITS-1:0] tad_ppu_lane_scaled_s4;
+  reg tad_ppu_lane_round_s4;
   reg tad_ppu_lane_mul_bad_q_s4;
 
-  assign tad_ppu_lane_round = (tad_ppu_lane_shift_s3 == 6'd0) ? {ROUND_BITS{1'b0}}
-      : {{(ROUND_BITS - 1) {1'b0}}, 1'b1} << (tad_ppu_lane_shift_s3 - 6'd1);
-
   always @(posedge clk) begin
-    tad_ppu_lane_q_s4 <= tad_ppu_lane_p_s3 + tad_ppu_lane_round;
-    tad_ppu_lane_shift_s4 <= tad_ppu_lane_shift_s3;
+    tad_ppu_lane_scaled_s4 <= $signed({tad_ppu_lane_p_s3, 1'b0}) >>> tad_ppu_lane_shift_s3;
+    tad_ppu_lane_round_s4 <= tad_ppu_lane_shift_s3 != 6'd0;
     tad_ppu_lane_mul_bad_q_s4 <= tad_ppu_lane_p_res != tad_ppu_lane_pred_s3;
   end
 
   assign tad_ppu_lane_mul_bad_s4 = tad_ppu_lane_mul_bad_q_s4;
 
-  // s5 shift, and a clamp to 12 bits that keeps every saturation result
-  // because the zero point lies within [-128, 255]
-  wire signed [ROUND_BITS-1:0] tad_ppu_lane_r;
+  // s5 round, halve and clamp to 12 bits
+  // The clamp keeps every saturation result because the zero point lies
+  // within [-128, 255]. Only the low 13 bits are added. The value fits the
+  // window when the bits above it, plus the carry out, match the window sign.
+  wire [WINDOW_BITS:0] tad_ppu_lane_window;
+  wire tad_ppu_lane_window_carry;
+  wire tad_ppu_lane_upper_zero;
+  wire tad_ppu_lane_upper_ones;
+  wire tad_ppu_lane_fits;
   wire tad_ppu_lane_r_high;
   wire tad_ppu_lane_r_low;
   reg [31:0] tad_ppu_lane_r_s5;
 
-  assign tad_ppu_lane_r = tad_ppu_lane_q_s4 >>> tad_ppu_lane_shift_s4;
-  assign tad_ppu_lane_r_high = !tad_ppu_lane_r[ROUND_BITS-1]
-      && (tad_ppu_lane_r[ROUND_BITS-2:NARROW_BITS-1] != {(ROUND_BITS - NARROW_BITS) {1'b0}});
-  assign tad_ppu_lane_r_low = tad_ppu_lane_r[ROUND_BITS-1]
-      && (tad_ppu_lane_r[ROUND_BITS-2:NARROW_BITS-1] != {(ROUND_BITS - NARROW_BITS) {1'b1}});
+  assign tad_ppu_lane_window = {1'b0, tad_ppu_lane_scaled_s4[WINDOW_BITS-1:0]}
+      + {{WINDOW_BITS{1'b0}}, tad_ppu_lane_round_s4};
+  assign tad_ppu_lane_window_carry = tad_ppu_lane_window[WINDOW_BITS];
+  assign tad_ppu_lane_upper_zero = ~|tad_ppu_lane_scaled_s4[SCALED_BITS-1:WINDOW_BITS];
+  assign tad_ppu_lane_upper_ones = &tad_ppu_lane_scaled_s4[SCALED_BITS-1:WINDOW_BITS];
+  assign tad_ppu_lane_fits = tad_ppu_lane_window_carry ? tad_ppu_lane_upper_ones
+      : tad_ppu_lane_window[WINDOW_BITS-1] ? tad_ppu_lane_upper_ones : tad_ppu_lane_upper_zero;
+  assign tad_ppu_lane_r_high = !tad_ppu_lane_fits && !tad_ppu_lane_scaled_s4[SCALED_BITS-1];
+  assign tad_ppu_lane_r_low = !tad_ppu_lane_fits && tad_ppu_lane_scaled_s4[SCALED_BITS-1];
 
   always @(posedge clk) begin
     if (tad_ppu_cfg_pass) begin
-      tad_ppu_lane_r_s5 <= tad_ppu_lane_r[31:0];
+      tad_ppu_lane_r_s5 <= tad_ppu_lane_scaled_s4[32:1];
     end else if (tad_ppu_lane_r_high) begin
       tad_ppu_lane_r_s5 <= 32'd2047;
     end else if (tad_ppu_lane_r_low) begin
       tad_ppu_lane_r_s5 <= -32'sd2048;
     end else begin
       tad_ppu_lane_r_s5 <= {
-        {(32 - NARROW_BITS) {tad_ppu_lane_r[NARROW_BITS-1]}}, tad_ppu_lane_r[NARROW_BITS-1:0]
+        {(32 - NARROW_BITS) {tad_ppu_lane_window[WINDOW_BITS-1]}},
+        tad_ppu_lane_window[WINDOW_BITS-1:1]
       };
     end
   end

@@ -1,8 +1,10 @@
 // Systolic array of TAD_CHANNELS chains of eight stages.
 // Stage s of every channel takes A word s and its own B word, and adds its
 // products to the output of stage s-1 (the seed for stage 0). The operand
-// skew is applied upstream, so each stage takes its A word and valid straight
-// from the bus. The result of every channel is the output of its stage 7.
+// skew is applied upstream, so each stage column registers its A word
+// straight from the bus, checks it once and broadcasts it with its element
+// residues to the stages of every channel. The result of every channel is the
+// output of its stage 7.
 module tad_array (
     clk,
     rst_n,
@@ -59,9 +61,41 @@ module tad_array (
   wire [TAD_ARRAY_MACS-1:0] tad_mac_alm_residue;
   wire [TAD_ARRAY_MACS-1:0] tad_mac_alm_transport;
 
+  // Column A registers and checks
+  wire [TAD_ROW_BITS-1:0] tad_array_a_s1;
+  wire [TAD_STAGES*16-1:0] tad_array_a_elem_res_s1;
+  wire [TAD_STAGES-1:0] tad_array_a_bad_s1;
+
   genvar n;
   genvar s;
   generate
+    for (s = 0; s < TAD_STAGES; s = s + 1) begin : g_column
+      reg [31:0] tad_array_a_word_s1;
+      reg [ 1:0] tad_array_a_res_s1;
+      reg        tad_array_int4_s1;
+      reg        tad_array_asigned_s1;
+
+      always @(posedge clk) begin
+        if (tad_opf_stage_valid[s]) begin
+          tad_array_a_word_s1  <= tad_opf_a_word[32*s+:32];
+          tad_array_a_res_s1   <= tad_opf_a_res[2*s+:2];
+          tad_array_int4_s1    <= (tad_cmd_cfg_afmt == TAD_FMT_INT4);
+          tad_array_asigned_s1 <= tad_cmd_cfg_asigned;
+        end
+      end
+
+      tad_res_chk u_chk_a (
+          .tad_res_chk_word    (tad_array_a_word_s1),
+          .tad_res_chk_res     (tad_array_a_res_s1),
+          .tad_res_chk_int4    (tad_array_int4_s1),
+          .tad_res_chk_signed  (tad_array_asigned_s1),
+          .tad_res_chk_mismatch(tad_array_a_bad_s1[s]),
+          .tad_res_chk_elem_res(tad_array_a_elem_res_s1[16*s+:16])
+      );
+
+      assign tad_array_a_s1[32*s+:32] = tad_array_a_word_s1;
+    end
+
     for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_channel
       for (s = 0; s < TAD_STAGES; s = s + 1) begin : g_stage
         wire [31:0] tad_array_acc_in;
@@ -82,8 +116,9 @@ module tad_array (
             .tad_cmd_cfg_asigned  (tad_cmd_cfg_asigned),
             .tad_cmd_cfg_bsigned  (tad_cmd_cfg_bsigned),
             .tad_mac_in_valid     (tad_opf_stage_valid[s]),
-            .tad_mac_a            (tad_opf_a_word[32*s+:32]),
-            .tad_mac_a_res        (tad_opf_a_res[2*s+:2]),
+            .tad_mac_a_s1         (tad_array_a_s1[32*s+:32]),
+            .tad_mac_a_elem_res_s1(tad_array_a_elem_res_s1[16*s+:16]),
+            .tad_mac_a_bad_s1     (tad_array_a_bad_s1[s]),
             .tad_mac_b            (tad_opf_b_word[32*(TAD_STAGES*n+s)+:32]),
             .tad_mac_b_res        (tad_opf_b_res[2*(TAD_STAGES*n+s)+:2]),
             .tad_mac_acc          (tad_array_acc_in),

@@ -1,9 +1,10 @@
 // One dot-product-accumulate stage of the array.
-// The operand words and the incoming sum are registered and their transport
-// residues checked in s1. The packed products are formed in s2 from 5x5
-// signed sub-products shared by INT8 and INT4, reduced in s3 and added
-// untruncated to the incoming sum in s4. s5 and s6 pad the integer path to
-// TAD_L while the residue of the sum is checked beside it.
+// The B word and the incoming sum are registered in s1, where the A word
+// arrives already registered and checked by its column. The packed products
+// are formed in s2 from 5x5 signed sub-products shared by INT8 and INT4,
+// reduced in s3 and added untruncated to the incoming sum in s4. s5 and s6
+// pad the integer path to TAD_L while the residue of the sum is checked
+// beside it.
 module tad_mac (
     clk,
     rst_n,
@@ -11,8 +12,9 @@ module tad_mac (
     tad_cmd_cfg_asigned,
     tad_cmd_cfg_bsigned,
     tad_mac_in_valid,
-    tad_mac_a,
-    tad_mac_a_res,
+    tad_mac_a_s1,
+    tad_mac_a_elem_res_s1,
+    tad_mac_a_bad_s1,
     tad_mac_b,
     tad_mac_b_res,
     tad_mac_acc,
@@ -39,8 +41,9 @@ module tad_mac (
   input wire tad_cmd_cfg_asigned;
   input wire tad_cmd_cfg_bsigned;
   input wire tad_mac_in_valid;
-  input wire [31:0] tad_mac_a;
-  input wire [1:0] tad_mac_a_res;
+  input wire [31:0] tad_mac_a_s1;
+  input wire [15:0] tad_mac_a_elem_res_s1;
+  input wire tad_mac_a_bad_s1;
   input wire [31:0] tad_mac_b;
   input wire [1:0] tad_mac_b_res;
   input wire [31:0] tad_mac_acc;
@@ -79,8 +82,6 @@ module tad_mac (
   end
 
   // s1 input registers
-  reg [31:0] tad_mac_a_s1;
-  reg [1:0] tad_mac_a_res_s1;
   reg [31:0] tad_mac_b_s1;
   reg [1:0] tad_mac_b_res_s1;
   reg [31:0] tad_mac_acc_s1;
@@ -91,8 +92,6 @@ module tad_mac (
 
   always @(posedge clk) begin
     if (tad_mac_in_valid) begin
-      tad_mac_a_s1       <= tad_mac_a;
-      tad_mac_a_res_s1   <= tad_mac_a_res;
       tad_mac_b_s1       <= tad_mac_b;
       tad_mac_b_res_s1   <= tad_mac_b_res;
       tad_mac_acc_s1     <= tad_mac_acc;
@@ -106,27 +105,17 @@ module tad_mac (
   wire tad_mac_int4_s1 = (tad_mac_fmt_s1 == TAD_FMT_INT4);
   wire tad_mac_int_s1 = tad_mac_int4_s1 | (tad_mac_fmt_s1 == TAD_FMT_INT8);
 
-  // Transport checks on the input registers
-  wire tad_mac_a_bad_s1;
+  // B transport check and element residues
   wire tad_mac_b_bad_s1;
-  wire tad_mac_acc_bad_s1;
-
-  tad_res_chk u_chk_a (
-      .tad_res_chk_word    (tad_mac_a_s1),
-      .tad_res_chk_res     (tad_mac_a_res_s1),
-      .tad_res_chk_mismatch(tad_mac_a_bad_s1)
-  );
+  wire [15:0] tad_mac_b_elem_res_s1;
 
   tad_res_chk u_chk_b (
       .tad_res_chk_word    (tad_mac_b_s1),
       .tad_res_chk_res     (tad_mac_b_res_s1),
-      .tad_res_chk_mismatch(tad_mac_b_bad_s1)
-  );
-
-  tad_res_chk u_chk_acc (
-      .tad_res_chk_word    (tad_mac_acc_s1),
-      .tad_res_chk_res     (tad_mac_acc_res_s1),
-      .tad_res_chk_mismatch(tad_mac_acc_bad_s1)
+      .tad_res_chk_int4    (tad_mac_int4_s1),
+      .tad_res_chk_signed  (tad_mac_bsigned_s1),
+      .tad_res_chk_mismatch(tad_mac_b_bad_s1),
+      .tad_res_chk_elem_res(tad_mac_b_elem_res_s1)
   );
 
   // s2 packed products
@@ -273,6 +262,10 @@ module tad_mac (
   end
 
   // Residue prediction and alarms
+  // The prediction takes the A element residues of the column register,
+  // while the products use this stage's own branch of the broadcast word. A
+  // fault on that branch shows as a mismatch unless it moves the sum by a
+  // multiple of 3.
   wire [1:0] tad_res_stage_sum_res;
   wire tad_res_stage_alm_residue;
   wire tad_res_stage_alm_transport;
@@ -285,14 +278,11 @@ module tad_mac (
       .tad_mac_valid_s3           (tad_mac_valid_s3),
       .tad_mac_valid_s4           (tad_mac_valid_s4),
       .tad_mac_valid_s5           (tad_mac_valid_s5),
-      .tad_mac_int4_s1            (tad_mac_int4_s1),
-      .tad_mac_asigned_s1         (tad_mac_asigned_s1),
-      .tad_mac_bsigned_s1         (tad_mac_bsigned_s1),
-      .tad_mac_a_s1               (tad_mac_a_s1),
-      .tad_mac_b_s1               (tad_mac_b_s1),
+      .tad_mac_a_elem_res_s1      (tad_mac_a_elem_res_s1),
+      .tad_mac_b_elem_res_s1      (tad_mac_b_elem_res_s1),
       .tad_mac_acc_sign_s1        (tad_mac_acc_s1[31]),
       .tad_mac_acc_res_s1         (tad_mac_acc_res_s1),
-      .tad_mac_transport_s1       (tad_mac_a_bad_s1 | tad_mac_b_bad_s1 | tad_mac_acc_bad_s1),
+      .tad_mac_transport_s1       (tad_mac_a_bad_s1 | tad_mac_b_bad_s1),
       .tad_mac_int_s4             (tad_mac_int_s4),
       .tad_mac_sum_s4             (tad_mac_sum_s4),
       .tad_res_stage_sum_res      (tad_res_stage_sum_res),

@@ -1,10 +1,10 @@
 // Residue predictor and checker of one integer stage.
-// We predict the mod-3 residue of the untruncated stage sum from the operand
-// words and the carried residue of the incoming sum, compare it with the
-// residue of the sum the datapath built, and hand on the prediction with the
-// wrap correction as the carried residue of the 32-bit output. Transport
-// mismatches found at the stage input travel along so both alarms leave with
-// the row.
+// We predict the mod-3 residue of the untruncated stage sum from the element
+// residues of both operands and the carried residue of the incoming sum,
+// compare it with the residue of the sum the datapath built, and hand on the
+// prediction with the wrap correction as the carried residue of the 32-bit
+// output. Transport mismatches found at the stage input travel along so both
+// alarms leave with the row.
 module tad_res_stage (
     clk,
     rst_n,
@@ -13,11 +13,8 @@ module tad_res_stage (
     tad_mac_valid_s3,
     tad_mac_valid_s4,
     tad_mac_valid_s5,
-    tad_mac_int4_s1,
-    tad_mac_asigned_s1,
-    tad_mac_bsigned_s1,
-    tad_mac_a_s1,
-    tad_mac_b_s1,
+    tad_mac_a_elem_res_s1,
+    tad_mac_b_elem_res_s1,
     tad_mac_acc_sign_s1,
     tad_mac_acc_res_s1,
     tad_mac_transport_s1,
@@ -30,7 +27,6 @@ module tad_res_stage (
 
   localparam TAD_RES_SUM_BITS = 35;
   localparam TAD_RES_NIBBLES = 8;
-  localparam TAD_RES_BYTES = 4;
 
   input wire clk;
   input wire rst_n;
@@ -39,11 +35,8 @@ module tad_res_stage (
   input wire tad_mac_valid_s3;
   input wire tad_mac_valid_s4;
   input wire tad_mac_valid_s5;
-  input wire tad_mac_int4_s1;
-  input wire tad_mac_asigned_s1;
-  input wire tad_mac_bsigned_s1;
-  input wire [31:0] tad_mac_a_s1;
-  input wire [31:0] tad_mac_b_s1;
+  input wire [2*TAD_RES_NIBBLES-1:0] tad_mac_a_elem_res_s1;
+  input wire [2*TAD_RES_NIBBLES-1:0] tad_mac_b_elem_res_s1;
   input wire tad_mac_acc_sign_s1;
   input wire [1:0] tad_mac_acc_res_s1;
   input wire tad_mac_transport_s1;
@@ -90,49 +83,24 @@ module tad_res_stage (
     end
   endfunction
 
-  // Element residues
-  reg [1:0] tad_res_a_nib[0:TAD_RES_NIBBLES-1];
-  reg [1:0] tad_res_b_nib[0:TAD_RES_NIBBLES-1];
-  reg [1:0] tad_res_a_elem4[0:TAD_RES_NIBBLES-1];
-  reg [1:0] tad_res_b_elem4[0:TAD_RES_NIBBLES-1];
-  reg [1:0] tad_res_a_byte[0:TAD_RES_BYTES-1];
-  reg [1:0] tad_res_b_byte[0:TAD_RES_BYTES-1];
-  reg [1:0] tad_res_low4[0:TAD_RES_BYTES-1];
-  reg [1:0] tad_res_high4[0:TAD_RES_BYTES-1];
-  reg [1:0] tad_res_a_elem8[0:TAD_RES_BYTES-1];
-  reg [1:0] tad_res_b_elem8[0:TAD_RES_BYTES-1];
-  reg [1:0] tad_res_term[0:TAD_RES_BYTES-1];
+  // Prediction
+  // An INT8 word has zeros in its odd element slots, so one sum of eight
+  // products covers both formats
+  reg [1:0] tad_res_term[0:TAD_RES_NIBBLES-1];
+  reg [1:0] tad_res_pair[0:TAD_RES_NIBBLES/2-1];
   reg [1:0] tad_res_dot;
   reg [1:0] tad_res_predict;
   integer i;
 
   always @(*) begin
     for (i = 0; i < TAD_RES_NIBBLES; i = i + 1) begin
-      tad_res_a_nib[i] = tad_res_add(tad_mac_a_s1[4*i+:2], tad_mac_a_s1[4*i+2+:2]);
-      tad_res_b_nib[i] = tad_res_add(tad_mac_b_s1[4*i+:2], tad_mac_b_s1[4*i+2+:2]);
-      tad_res_a_elem4[i] =
-          tad_res_signed(tad_res_a_nib[i], tad_mac_asigned_s1 & tad_mac_a_s1[4*i+3]);
-      tad_res_b_elem4[i] =
-          tad_res_signed(tad_res_b_nib[i], tad_mac_bsigned_s1 & tad_mac_b_s1[4*i+3]);
+      tad_res_term[i] = tad_res_mul(tad_mac_a_elem_res_s1[2*i+:2], tad_mac_b_elem_res_s1[2*i+:2]);
     end
-
-    // 16 and 256 are 1 mod 3, so a byte's residue is the sum of its
-    // nibbles' and a signed element subtracts its sign bit
-    for (i = 0; i < TAD_RES_BYTES; i = i + 1) begin
-      tad_res_a_byte[i] = tad_res_add(tad_res_a_nib[2*i], tad_res_a_nib[2*i+1]);
-      tad_res_b_byte[i] = tad_res_add(tad_res_b_nib[2*i], tad_res_b_nib[2*i+1]);
-      tad_res_a_elem8[i] =
-          tad_res_signed(tad_res_a_byte[i], tad_mac_asigned_s1 & tad_mac_a_s1[8*i+7]);
-      tad_res_b_elem8[i] =
-          tad_res_signed(tad_res_b_byte[i], tad_mac_bsigned_s1 & tad_mac_b_s1[8*i+7]);
-      tad_res_low4[i] = tad_res_mul(tad_res_a_elem4[2*i], tad_res_b_elem4[2*i]);
-      tad_res_high4[i] = tad_res_mul(tad_res_a_elem4[2*i+1], tad_res_b_elem4[2*i+1]);
-      tad_res_term[i] = tad_mac_int4_s1 ? tad_res_add(tad_res_low4[i], tad_res_high4[i]) :
-          tad_res_mul(tad_res_a_elem8[i], tad_res_b_elem8[i]);
+    for (i = 0; i < TAD_RES_NIBBLES / 2; i = i + 1) begin
+      tad_res_pair[i] = tad_res_add(tad_res_term[2*i], tad_res_term[2*i+1]);
     end
-
-    tad_res_dot = tad_res_add(tad_res_add(tad_res_term[0], tad_res_term[1]),
-                              tad_res_add(tad_res_term[2], tad_res_term[3]));
+    tad_res_dot = tad_res_add(tad_res_add(tad_res_pair[0], tad_res_pair[1]),
+                              tad_res_add(tad_res_pair[2], tad_res_pair[3]));
     tad_res_predict =
         tad_res_add(tad_res_dot, tad_res_signed(tad_mac_acc_res_s1, tad_mac_acc_sign_s1));
   end
@@ -210,6 +178,9 @@ module tad_res_stage (
   end
 
   // Transport alarm pipe
+  // The incoming sum has no word check of its own, because a wrong word
+  // already skews the prediction. Only the code 3, which the prediction reads
+  // as 0, is flagged here.
   reg tad_res_transport_s2;
   reg tad_res_transport_s3;
   reg tad_res_transport_s4;
@@ -224,7 +195,7 @@ module tad_res_stage (
       tad_res_transport_s5 <= 1'b0;
       tad_res_transport_s6 <= 1'b0;
     end else begin
-      tad_res_transport_s2 <= tad_mac_valid_s1 & tad_mac_transport_s1;
+      tad_res_transport_s2 <= tad_mac_valid_s1 & (tad_mac_transport_s1 | (&tad_mac_acc_res_s1));
       tad_res_transport_s3 <= tad_res_transport_s2;
       tad_res_transport_s4 <= tad_res_transport_s3;
       tad_res_transport_s5 <= tad_res_transport_s4;

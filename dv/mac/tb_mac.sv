@@ -55,6 +55,23 @@ module tb_mac;
     return 2'(word % 3);
   endfunction
 
+  function automatic int mod3(longint value);
+    return int'(((value % 3) + 3) % 3);
+  endfunction
+
+  // Element residues as the column hands them to its stages: INT4 element j
+  // in bits 2j+1:2j, INT8 element i in bits 4i+1:4i with the odd slots zero
+  function automatic logic [15:0] elem_res(logic [31:0] word, logic [3:0] fmt, bit is_signed);
+    logic [15:0] packed_res;
+    packed_res = '0;
+    if (fmt == TAD_FMT_INT4) begin
+      for (int j = 0; j < 8; j++) packed_res[2*j+:2] = 2'(mod3(element(word, j, 4, is_signed)));
+    end else begin
+      for (int i = 0; i < 4; i++) packed_res[4*i+:2] = 2'(mod3(element(word, i, 8, is_signed)));
+    end
+    return packed_res;
+  endfunction
+
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -116,6 +133,7 @@ module tb_mac;
   logic mac_in_valid = 1'b0;
   logic [31:0] mac_a = '0;
   logic [1:0] mac_a_res = '0;
+  logic [31:0] mac_a_flip = '0;
   logic [31:0] mac_b = '0;
   logic [1:0] mac_b_res = '0;
   logic [31:0] mac_acc = '0;
@@ -127,6 +145,37 @@ module tb_mac;
   wire mac_alm_residue;
   wire mac_alm_transport;
 
+  // Column of the single stage, built as the array builds it. The flip mask
+  // stands for a fault on the stage's branch of the broadcast A word.
+  logic [31:0] col_a_s1;
+  logic [1:0] col_a_res_s1;
+  logic [31:0] col_flip_s1;
+  logic [3:0] col_fmt_s1;
+  logic col_asigned_s1;
+  logic col_valid_s1 = 1'b0;
+  wire col_a_bad_s1;
+  wire [15:0] col_a_elem_res_s1;
+
+  always @(posedge clk) begin
+    col_valid_s1 <= mac_in_valid;
+    if (mac_in_valid) begin
+      col_a_s1 <= mac_a;
+      col_a_res_s1 <= mac_a_res;
+      col_flip_s1 <= mac_a_flip;
+      col_fmt_s1 <= mac_fmt;
+      col_asigned_s1 <= mac_asigned;
+    end
+  end
+
+  tad_res_chk u_col_chk (
+      .tad_res_chk_word    (col_a_s1),
+      .tad_res_chk_res     (col_a_res_s1),
+      .tad_res_chk_int4    (col_fmt_s1 == TAD_FMT_INT4),
+      .tad_res_chk_signed  (col_asigned_s1),
+      .tad_res_chk_mismatch(col_a_bad_s1),
+      .tad_res_chk_elem_res(col_a_elem_res_s1)
+  );
+
   tad_mac u_mac (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -134,8 +183,9 @@ module tb_mac;
       .tad_cmd_cfg_asigned  (mac_asigned),
       .tad_cmd_cfg_bsigned  (mac_bsigned),
       .tad_mac_in_valid     (mac_in_valid),
-      .tad_mac_a            (mac_a),
-      .tad_mac_a_res        (mac_a_res),
+      .tad_mac_a_s1         (col_a_s1 ^ col_flip_s1),
+      .tad_mac_a_elem_res_s1(col_a_elem_res_s1),
+      .tad_mac_a_bad_s1     (col_a_bad_s1),
       .tad_mac_b            (mac_b),
       .tad_mac_b_res        (mac_b_res),
       .tad_mac_acc          (mac_acc),
@@ -166,8 +216,27 @@ module tb_mac;
   int mac_unsigned_wraps = 0;
   int mac_negative_sums = 0;
   int mac_transport_faults = 0;
-  int mac_fault_kinds[4] = '{0, 0, 0, 0};
+  int mac_fault_kinds[6] = '{0, 0, 0, 0, 0, 0};
   int mac_residue_faults = 0;
+  int mac_word_faults = 0;
+  int mac_branch_caught = 0;
+  int mac_branch_harmless = 0;
+  int mac_branch_silent = 0;
+  int mac_elem_rows = 0;
+
+  // Element residues of both operands against the model, one row in s1
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && col_valid_s1 && is_int(col_fmt_s1)) begin
+      mac_elem_rows++;
+      check(col_a_elem_res_s1 === elem_res(col_a_s1, col_fmt_s1, col_asigned_s1), $sformatf(
+            "A element residues %h of %h, expected %h", col_a_elem_res_s1, col_a_s1,
+            elem_res(col_a_s1, col_fmt_s1, col_asigned_s1)));
+      check(u_mac.tad_mac_b_elem_res_s1 === elem_res(u_mac.tad_mac_b_s1, col_fmt_s1,
+                                                     u_mac.tad_mac_bsigned_s1), $sformatf(
+            "B element residues %h of %h", u_mac.tad_mac_b_elem_res_s1, u_mac.tad_mac_b_s1));
+    end
+  end
 
   // Output monitor, one cycle at a time
   always @(posedge clk) begin
@@ -205,22 +274,33 @@ module tb_mac;
     #1;
   endtask
 
-  // Drive one row in the current cycle; fault 0 none, 1 A, 2 B, 3 incoming sum
+  // Drive one row in the current cycle. Faults: 1, 2 and 3 carry a wrong
+  // residue of A, B or the incoming sum; 4 flips bits of the incoming sum
+  // under its right residue; 5 flips bits of the stage's A branch behind the
+  // column check.
   task automatic mac_drive(logic [3:0] fmt, bit asigned, bit bsigned, logic [31:0] a,
-                           logic [31:0] b, logic [31:0] acc, int fault, logic [1:0] fault_res);
+                           logic [31:0] b, logic [31:0] acc, int fault, logic [1:0] fault_res,
+                           logic [31:0] fault_mask = '0);
     mac_expect_t expect_row;
     longint product_sum;
     longint full_sum;
+    longint true_sum;
     bit all_zero;
+    bit true_zero;
     logic [1:0] acc_res;
+    logic [31:0] acc_seen;
+    logic [31:0] a_seen;
 
     mac_fmt = fmt;
     mac_asigned = asigned;
     mac_bsigned = bsigned;
     mac_in_valid = 1'b1;
+    acc_seen = (fault == 4) ? acc ^ fault_mask : acc;
+    a_seen = (fault == 5) ? a ^ fault_mask : a;
     mac_a = a;
+    mac_a_flip = (fault == 5) ? fault_mask : '0;
     mac_b = b;
-    mac_acc = acc;
+    mac_acc = acc_seen;
     mac_a_res = (fault == 1) ? fault_res : residue(a);
     mac_b_res = (fault == 2) ? fault_res : residue(b);
     acc_res = residue(acc);
@@ -230,11 +310,11 @@ module tb_mac;
     expect_row.check_sum = 1'b1;
     expect_row.check_res = 1'b1;
     expect_row.check_residue_alarm = 1'b1;
-    expect_row.transport = (fault != 0);
+    expect_row.transport = (fault == 1) || (fault == 2) || (fault == 3 && fault_res == 2'd3);
     expect_row.residue_alarm = 1'b0;
     if (is_int(fmt)) begin
-      product_sum = dot(a, b, fmt, asigned, bsigned, all_zero);
-      full_sum = longint'($signed(acc)) + product_sum;
+      product_sum = dot(a_seen, b, fmt, asigned, bsigned, all_zero);
+      full_sum = longint'($signed(acc_seen)) + product_sum;
       expect_row.sum = full_sum[31:0];
       expect_row.flags = {2'b00, all_zero};
       expect_row.sum_res = residue(expect_row.sum);
@@ -246,7 +326,26 @@ module tb_mac;
       end
       if (full_sum < 0) mac_negative_sums++;
       // A wrong carried residue of the incoming sum skews the prediction, so
-      // the stage flags it and hands the skew on; code 3 is only a transport fault
+      // the stage flags it and hands the skew on. Code 3 is a transport fault.
+      // A wrong word under a right residue skews the datapath sum instead.
+      if (fault == 4 && residue(acc_seen) != acc_res) begin
+        expect_row.residue_alarm = 1'b1;
+        expect_row.sum_res = 2'((expect_row.sum_res + acc_res + 3 - residue(acc_seen)) % 3);
+      end
+      // The prediction has the column's residues, so a branch fault shows
+      // whenever it moves the sum by other than a multiple of 3
+      if (fault == 5) begin
+        true_sum = longint'($signed(acc)) + dot(a, b, fmt, asigned, bsigned, true_zero);
+        if (mod3(true_sum) != mod3(full_sum)) begin
+          expect_row.residue_alarm = 1'b1;
+          expect_row.sum_res = 2'(mod3(longint'(expect_row.sum_res) + true_sum - full_sum));
+          mac_branch_caught++;
+        end else if (true_sum == full_sum) begin
+          mac_branch_harmless++;
+        end else begin
+          mac_branch_silent++;
+        end
+      end
       if (fault == 3) begin
         if (fault_res == 2'd3) begin
           expect_row.check_res = 1'b0;
@@ -272,6 +371,7 @@ module tb_mac;
     mac_b = $urandom;
     mac_acc = $urandom;
     mac_a_res = 2'($urandom);
+    mac_a_flip = $urandom;
     mac_b_res = 2'($urandom);
     mac_acc_res = 2'($urandom);
   endtask
@@ -290,6 +390,7 @@ module tb_mac;
     int fault;
     logic [1:0] fault_res;
     logic [1:0] good_res;
+    logic [31:0] fault_mask;
     logic [3:0] row_fmt;
     logic [31:0] a;
     logic [31:0] b;
@@ -309,14 +410,19 @@ module tb_mac;
         acc = random_acc();
         fault = 0;
         fault_res = '0;
+        fault_mask = '0;
         if ($urandom_range(99) < fault_percent) begin
-          fault = $urandom_range(1, 3);
+          fault = $urandom_range(1, 5);
           good_res = residue(fault == 1 ? a : fault == 2 ? b : acc);
           fault_res = ($urandom_range(1) == 0) ? 2'd3 : 2'((good_res + $urandom_range(1, 2)) % 3);
-          mac_transport_faults++;
+          // Mostly one bit, sometimes a few
+          fault_mask = 32'd1 << $urandom_range(31);
+          if ($urandom_range(3) == 0) fault_mask |= $urandom & $urandom & $urandom;
+          if (fault <= 3) mac_transport_faults++;
           mac_fault_kinds[fault]++;
+          if (fault == 4 && is_int(row_fmt) && $countones(fault_mask) == 1) mac_word_faults++;
         end
-        mac_drive(row_fmt, asigned, bsigned, a, b, acc, fault, fault_res);
+        mac_drive(row_fmt, asigned, bsigned, a, b, acc, fault, fault_res, fault_mask);
         sent++;
         tick();
       end
@@ -403,7 +509,7 @@ module tb_mac;
     end
 
     // Configuration changing row by row, float codes and residue faults mixed in
-    mac_random(TAD_FMT_INT8, 1'b0, 1'b0, 3000, 1'b1, 6);
+    mac_random(TAD_FMT_INT8, 1'b0, 1'b0, 3000, 1'b1, 8);
     mac_drain();
 
     // Datapath faults behind the input registers
@@ -416,12 +522,19 @@ module tb_mac;
     check(mac_signed_wraps > 0, "no stage sum wrapped past 2^31");
     check(mac_unsigned_wraps > 0, "no stage sum wrapped past 2^32");
     check(mac_negative_sums > 0, "no negative stage sum");
-    check(mac_fault_kinds[1] > 0 && mac_fault_kinds[2] > 0 && mac_fault_kinds[3] > 0,
-          "a transport fault kind was never injected");
+    for (int kind = 1; kind < 6; kind++) begin
+      check(mac_fault_kinds[kind] > 0, $sformatf("fault kind %0d was never injected", kind));
+    end
+    check(mac_word_faults > 0, "no one-bit fault of an incoming word");
+    check(mac_branch_caught > 0, "no A branch fault was caught");
     $display("tb_mac: stage rows %0d, signed wraps %0d, unsigned wraps %0d, negative sums %0d",
              mac_rows, mac_signed_wraps, mac_unsigned_wraps, mac_negative_sums);
     $display("tb_mac: transport faults %0d, datapath faults %0d", mac_transport_faults,
              mac_residue_faults);
+    $display("tb_mac: incoming word faults %0d, one-bit %0d", mac_fault_kinds[4], mac_word_faults);
+    $display("tb_mac: A branch faults %0d, caught %0d, harmless %0d, silent %0d",
+             mac_fault_kinds[5], mac_branch_caught, mac_branch_harmless, mac_branch_silent);
+    $display("tb_mac: element residues checked on %0d rows", mac_elem_rows);
   endtask
 
   // Array
@@ -472,15 +585,21 @@ module tb_mac;
     logic [31:0] a[TAD_STAGES];
     logic [31:0] b[TAD_CHANNELS][TAD_STAGES];
     logic [31:0] seed[TAD_CHANNELS];
+    logic [31:0] seed_flip;
     logic [31:0] sum[TAD_CHANNELS];
+    logic [1:0] sum_res[TAD_CHANNELS];
     logic [2:0] flags[TAD_CHANNELS];
+    int fault;
     int bad_stage;
+    int bad_channel;
   } array_row_t;
 
   // Rows keyed by the cycle their seed enters stage 0
   array_row_t array_rows[int];
   bit array_transport_due[int];
+  bit array_residue_due[int];
   int array_row_count = 0;
+  int array_fault_kinds[4] = '{0, 0, 0, 0};
 
   // Present every stage's operands for the rows in flight this cycle
   task automatic array_present();
@@ -498,9 +617,14 @@ module tb_mac;
           array_b_word[32*(TAD_STAGES*n+s)+:32] = row.b[n][s];
           array_b_res[2*(TAD_STAGES*n+s)+:2] = residue(row.b[n][s]);
         end
-        // One B residue of a faulted row is wrong on channel 0
-        if (row.bad_stage == s) begin
+        // Fault 1 puts a wrong B residue on channel 0, fault 2 a wrong A
+        // residue on the column
+        if (row.fault == 1 && row.bad_stage == s) begin
           array_b_res[2*s+:2] = 2'((residue(row.b[0][s]) + 1) % 3);
+          array_transport_due[cycle+TAD_L+1] = 1'b1;
+        end
+        if (row.fault == 2 && row.bad_stage == s) begin
+          array_a_res[2*s+:2] = 2'((residue(row.a[s]) + 2) % 3);
           array_transport_due[cycle+TAD_L+1] = 1'b1;
         end
       end else begin
@@ -509,20 +633,33 @@ module tb_mac;
         end
       end
     end
+    // Fault 3 flips seed bits under the right residue. Every stage of the
+    // channel then sees a carried residue off by the same amount.
     if (array_rows.exists(cycle)) begin
       for (int n = 0; n < TAD_CHANNELS; n++) begin
         array_seed[32*n+:32] = array_rows[cycle].seed[n];
         array_seed_res[2*n+:2] = residue(array_rows[cycle].seed[n]);
+        if (array_rows[cycle].fault == 3 && array_rows[cycle].bad_channel == n) begin
+          array_seed[32*n+:32] ^= array_rows[cycle].seed_flip;
+          if (is_int(array_fmt)) begin
+            for (int s = 0; s < TAD_STAGES; s++) array_residue_due[cycle+(s+1)*TAD_L+1] = 1'b1;
+          end
+        end
       end
     end else begin
       array_seed = {TAD_CHANNELS{$urandom}};
     end
   endtask
 
-  function automatic array_row_t array_new_row(bit fault);
+  function automatic array_row_t array_new_row(int fault);
     array_row_t row;
     longint total;
     bit all_zero;
+    logic [31:0] seed_seen;
+    row.fault = fault;
+    row.bad_stage = $urandom_range(TAD_STAGES - 1);
+    row.bad_channel = $urandom_range(TAD_CHANNELS - 1);
+    row.seed_flip = 32'd1 << $urandom_range(31);
     for (int s = 0; s < TAD_STAGES; s++) begin
       row.a[s] = random_word(array_fmt);
     end
@@ -530,7 +667,9 @@ module tb_mac;
     if ($urandom_range(7) == 0) row.a[TAD_STAGES-1] = '0;
     for (int n = 0; n < TAD_CHANNELS; n++) begin
       row.seed[n] = random_acc();
-      total = longint'($signed(row.seed[n]));
+      seed_seen = row.seed[n];
+      if (fault == 3 && row.bad_channel == n) seed_seen ^= row.seed_flip;
+      total = longint'($signed(seed_seen));
       for (int s = 0; s < TAD_STAGES; s++) begin
         row.b[n][s] = random_word(array_fmt);
         if (is_int(array_fmt)) begin
@@ -540,9 +679,12 @@ module tb_mac;
         end
       end
       row.sum[n] = is_int(array_fmt) ? total[31:0] : 32'h0;
+      row.sum_res[n] = residue(row.sum[n]);
+      if (is_int(array_fmt)) begin
+        row.sum_res[n] = 2'((row.sum_res[n] + residue(row.seed[n]) + 3 - residue(seed_seen)) % 3);
+      end
       row.flags[n] = {2'b00, all_zero};
     end
-    row.bad_stage = fault ? $urandom_range(TAD_STAGES - 1) : -1;
     return row;
   endfunction
 
@@ -557,8 +699,9 @@ module tb_mac;
         for (int n = 0; n < TAD_CHANNELS; n++) begin
           check(array_sum[32*n+:32] === row.sum[n], $sformatf(
                 "array channel %0d sum %h, expected %h", n, array_sum[32*n+:32], row.sum[n]));
-          check(array_sum_res[2*n+:2] === residue(row.sum[n]), $sformatf(
-                "array channel %0d residue %0d", n, array_sum_res[2*n+:2]));
+          check(array_sum_res[2*n+:2] === row.sum_res[n], $sformatf(
+                "array channel %0d residue %0d, expected %0d", n, array_sum_res[2*n+:2],
+                row.sum_res[n]));
           check(array_flags[3*n+:3] === row.flags[n], $sformatf(
                 "array channel %0d flags %b, expected %b", n, array_flags[3*n+:3], row.flags[n]));
         end
@@ -566,7 +709,12 @@ module tb_mac;
       end else begin
         check(array_valid === 1'b0, "array valid without a row");
       end
-      check(array_alm_residue === 1'b0, "array residue alarm");
+      if (array_residue_due.exists(cycle)) begin
+        array_residue_due.delete(cycle);
+        check(array_alm_residue === 1'b1, "array residue alarm missing");
+      end else begin
+        check(array_alm_residue === 1'b0, "array residue alarm without a fault");
+      end
       if (array_transport_due.exists(cycle)) begin
         array_transport_due.delete(cycle);
         check(array_alm_transport === 1'b1, "array transport alarm missing");
@@ -584,7 +732,8 @@ module tb_mac;
     issued = 0;
     while (issued < rows || array_rows.size() > 0) begin
       if (issued < rows && $urandom_range(3) != 0) begin
-        array_rows[cycle] = array_new_row(issued < fault_rows);
+        array_rows[cycle] = array_new_row(issued < fault_rows ? issued % 3 + 1 : 0);
+        array_fault_kinds[array_rows[cycle].fault]++;
         issued++;
         array_row_count++;
       end
@@ -600,10 +749,14 @@ module tb_mac;
     array_clock_on = 1'b1;
     tick();
     for (int cfg = 0; cfg < 8; cfg++) begin
-      array_block(cfg[2] ? TAD_FMT_INT4 : TAD_FMT_INT8, cfg[0], cfg[1], 40, cfg < 2 ? 2 : 0);
+      array_block(cfg[2] ? TAD_FMT_INT4 : TAD_FMT_INT8, cfg[0], cfg[1], 40, cfg[1] ? 0 : 3);
     end
     array_block(TAD_FMT_BF16, 1'b0, 1'b0, 8, 0);
     check(array_transport_due.size() == 0, "array transport alarms outstanding");
+    check(array_residue_due.size() == 0, "array residue alarms outstanding");
+    for (int kind = 1; kind < 4; kind++) begin
+      check(array_fault_kinds[kind] > 0, $sformatf("array fault kind %0d never injected", kind));
+    end
     $display("tb_mac: array rows %0d on %0d channels", array_row_count, TAD_CHANNELS);
   endtask
 

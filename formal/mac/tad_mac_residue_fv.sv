@@ -1,4 +1,5 @@
-// Formal harness: one fault-free INT8 stage never raises its residue alarm
+// Formal harness: one fault-free INT8 stage never raises an alarm, and a
+// wrong incoming word under its right residue always raises the residue alarm
 module tad_mac_residue_fv (
     input logic clk,
     input logic rst_n,
@@ -7,7 +8,9 @@ module tad_mac_residue_fv (
     input logic in_valid,
     input logic [31:0] a,
     input logic [31:0] b,
-    input logic [31:0] acc
+    input logic [31:0] acc,
+    input logic acc_flip,
+    input logic [4:0] acc_flip_bit
 );
 
   // Bit j of a word weighs 2^j, which is 1 mod 3 for even j and 2 for odd j
@@ -18,6 +21,8 @@ module tad_mac_residue_fv (
     return 2'(weight % 6'd3);
   endfunction
 
+  localparam int TAD_FV_LAT = 6;
+
   logic out_valid;
   logic [31:0] sum;
   logic [1:0] sum_res;
@@ -25,7 +30,43 @@ module tad_mac_residue_fv (
   logic alm_residue;
   logic alm_transport;
 
-  // Carried residues are right, so the stage is fault-free at its inputs
+  // Column register and check, as the array builds them
+  logic [31:0] col_a_s1;
+  logic [1:0] col_a_res_s1;
+  logic col_asigned_s1;
+  logic col_a_bad_s1;
+  logic [15:0] col_a_elem_res_s1;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      col_a_s1 <= a;
+      col_a_res_s1 <= residue(a);
+      col_asigned_s1 <= asigned;
+    end
+  end
+
+  tad_res_chk u_col_chk (
+      .tad_res_chk_word    (col_a_s1),
+      .tad_res_chk_res     (col_a_res_s1),
+      .tad_res_chk_int4    (1'b0),
+      .tad_res_chk_signed  (col_asigned_s1),
+      .tad_res_chk_mismatch(col_a_bad_s1),
+      .tad_res_chk_elem_res(col_a_elem_res_s1)
+  );
+
+  // Carried residues are right. Only the acc_word task flips a bit of the
+  // incoming word behind its residue.
+  logic [31:0] acc_seen;
+  logic flip_row;
+
+`ifdef FV_ACC_WORD
+  assign flip_row = in_valid & acc_flip;
+  assign acc_seen = acc_flip ? acc ^ (32'd1 << acc_flip_bit) : acc;
+`else
+  assign flip_row = 1'b0;
+  assign acc_seen = acc;
+`endif
+
   tad_mac u_mac (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -33,11 +74,12 @@ module tad_mac_residue_fv (
       .tad_cmd_cfg_asigned  (asigned),
       .tad_cmd_cfg_bsigned  (bsigned),
       .tad_mac_in_valid     (in_valid),
-      .tad_mac_a            (a),
-      .tad_mac_a_res        (residue(a)),
+      .tad_mac_a_s1         (col_a_s1),
+      .tad_mac_a_elem_res_s1(col_a_elem_res_s1),
+      .tad_mac_a_bad_s1     (col_a_bad_s1),
       .tad_mac_b            (b),
       .tad_mac_b_res        (residue(b)),
-      .tad_mac_acc          (acc),
+      .tad_mac_acc          (acc_seen),
       .tad_mac_acc_res      (residue(acc)),
       .tad_mac_out_valid    (out_valid),
       .tad_mac_sum          (sum),
@@ -84,9 +126,18 @@ module tad_mac_residue_fv (
     else assume (rst_n);
   end
 
+  // Rows with a flipped incoming bit, aligned with the stage output
+  logic [TAD_FV_LAT-1:0] flipped_rows;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flipped_rows <= '0;
+    else flipped_rows <= {flipped_rows[TAD_FV_LAT-2:0], flip_row};
+  end
+
   always @(posedge clk) begin
     if (started) begin
-      assert (!alm_residue);
+      assert (alm_residue == flipped_rows[TAD_FV_LAT-1]);
+      assert (!alm_transport);
     end
   end
 

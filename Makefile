@@ -45,7 +45,7 @@ unit-%:
 test-top:
 	TAD_SIM="$(SIM)" TAD_SIM_RANDOM="$(call SIM_RANDOM,$(SEED))" $(PYTHON) dv/run_test.py --list dv/tests/list.txt --out $(OUT)/top
 
-# Stage residue proof, outside CI for now (about three minutes on eight cores)
+# Stage residue proofs, outside CI (about eleven minutes on eight cores)
 formal:
 	@mkdir -p $(OUT)/formal
 	cd formal/mac && sby -f --prefix $(abspath $(OUT))/formal/mac tad_mac_residue.sby

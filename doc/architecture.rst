@@ -296,11 +296,28 @@ as configured, adds the products and the incoming value with no truncation
 (at least 35 bits) and wraps to 32 bits at the output. It outputs a zero
 bypass flag when every product is zero.
 
-Each stage checks the transport residues of its A, B and incoming sum words
-as it registers them, predicts the residue of its untruncated sum from the
-operand words and the incoming residue, and compares it with the residue of
-its own sum. The carried residue of its output is derived from the
-prediction with the wrap correction, never from the output itself.
+Each stage column registers its A word once, checks that register's
+transport residue once, and computes the residues of its elements once; the
+registered word goes to the multipliers of every channel and the element
+residues to every channel's predictor. Each stage checks the transport
+residue of its own B word as it registers it. It predicts the residue of its
+untruncated sum from the column's A element residues, its B element residues
+and the carried residue of the incoming sum, and compares the prediction
+with the residue of its own sum. A wrong incoming word under a right carried
+residue therefore shows as a residue mismatch, and the stage needs no
+transport check of its own on that word. The carried residue of its output
+is derived from the prediction with the wrap correction, never from the
+output itself. A stage's residue and transport alarms pulse in the cycle its
+row leaves the stage; ``tad_array`` ORs them and registers the result, one
+cycle after ``tad_array_valid``.
+
+Note the limit of the shared A check. A fault on the broadcast wires between
+the column register and one channel's multipliers changes that channel's
+product, and the residue check catches it only when the paired B element is
+not a nonzero multiple of 3. The unit testbench measures this: of the
+injected single-wire faults that changed a sum, about 30% raised no alarm. A
+parity check of each stage's A word against the column would close it for
+about 0.6% of standard-cell area; it is not built.
 
 Accumulator
 -----------
@@ -421,9 +438,10 @@ mechanism                              covers
 SECDED (72,64) per scratchpad word     scratchpad storage
 SECDED (39,32) per accumulator value   accumulator storage
 mod-3 transport residue per word       words in flight between ECC decode and use: DMA
-                                       FIFOs, A FIFO, skew and broadcast registers, B
-                                       buffers, stage input registers, accumulator seed,
-                                       PPU input, write-back data
+                                       FIFOs, A FIFO, skew registers, the A register of
+                                       each stage column, B buffers and stage B
+                                       registers, accumulator seed, PPU input,
+                                       write-back data
 mod-3 residue of each integer stage    the untruncated sum (products and incoming value),
                                        predicted from the operand words and the carried
                                        residue only
@@ -444,6 +462,8 @@ No mechanism covers, in this release:
   both RAMs;
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
+- part of the A broadcast wires after the column register (see Array and
+  stage);
 - the floating-point alignment, addition, normalization and rounding (the
   floating-point path is not built);
 - the CSR block, the reset synchronizer and ``tad_safe`` itself;

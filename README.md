@@ -66,8 +66,8 @@ builds.
 |---|---|---|---|
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.8% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.9% | at least 75% | `make test` (conv_util) |
-| safety logic share of standard-cell area | 19.6% large, 18.3% small | under 15% | `make synth` |
-| worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate (+16 ps large, +23 ps small); raw netlist -83 ps and -268 ps | no negative slack | `make synth` |
+| safety logic share of standard-cell area | 12.9% large, 12.3% small | under 15% | `make synth` |
+| worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
 
 ## Known issues
 
@@ -75,12 +75,17 @@ builds.
   UNSUPPORTED. The stage rules and the error bound are specified.
 - Depthwise convolution, element-wise jobs, the start-up self-test and the
   lockstep copies of the command processor and DMA control are not built.
-- The safety logic is 19.6% of standard-cell area on the large build (18.3%
-  on the small), against the target of under 15%.
-- Raw netlist timing at the slow corner is negative on a few paths (PPU
-  requantization multiply, scratchpad grant into the operand stager's
-  counters) although the synthesis tool's layout estimate meets the clock;
-  `make pnr` has not been run.
+- Raw netlist timing at the slow corner is still negative on a few paths in
+  the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
+  small), although the synthesis tool's layout estimate meets the clock. The
+  raw slack moves by up to about 250 ps between synthesis runs. `make pnr`
+  has not been run.
+- A fault on the A broadcast wires after a stage column's register escapes
+  the residue check when the paired B element is a nonzero multiple of 3
+  (about 30% of such faults in the `tad_mac` testbench); a per-stage parity
+  check that would close it is not built.
+- `tad_opf_bload` computes its end-of-pass values a cycle early, which relies
+  on them changing at most every second cycle; no assertion checks that yet.
 - Not yet run: the coverage, control-property formal and full mutant
   stages, `make pnr`, equivalence checking and gate-level simulation.
 - Faults in the operand, accumulator and write-back address logic are not

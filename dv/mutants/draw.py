@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Draw the mutant lines once and write the table. Rows are deliberate test bugs."""
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+SEED = "tadcaster-mutants-1"
+PER_CLASS = 15
+
+# Fixed operator list, tried in order; the first that occurs on the line is applied once
+OPERATORS = [
+    (" == ", " != "), (" != ", " == "), (" && ", " || "), (" || ", " && "),
+    (" >= ", " > "), (" > ", " >= "), (" < ", " <= "), (" + 1", " - 1"),
+    (" + ", " - "), (" - ", " + "), (" & ", " | "), (" | ", " & "), (" ^ ", " | "),
+    ("1'b1", "1'b0"), ("1'b0", "1'b1"), ("~", ""), ("!", ""),
+]
+
+# Control logic: sequencing, arbitration, handshakes and counters
+CONTROL = re.compile(r"tad_(cmd|csr|safe|dma_ctrl|dma_agen|spm_arb|spm_cwb|opf_issue|opf_agen|ppu_wb|res_alarm)")
+
+# The test that should catch a fault in each unit
+TESTS = [
+    ("tad_spm", "unit-spm-large"), ("tad_secded72", "unit-spm-large"), ("tad_ram_sp", "unit-spm-large"),
+    ("tad_dma", "unit-dma-large"), ("tad_fifo", "unit-dma-large"),
+    ("tad_opf", "unit-opf-large"),
+    ("tad_mac", "unit-mac-large"), ("tad_res_stage", "unit-mac-large"), ("tad_res_chk", "unit-mac-large"),
+    ("tad_array", "unit-mac-large"), ("tad_res_gen", "unit-mac-large"),
+    ("tad_csr", "top:desc_checks"), ("tad_safe", "top:ecc_ue_midjob"), ("tad_res_alarm", "top:ecc_ue_midjob"),
+    ("tad_cmd", "top:gemm_dram_bp"), ("tad_acc", "top:gemm_groups"), ("tad_secded39", "top:ecc_ce_corrected"),
+    ("tad_ppu", "top:gemm_groups"), ("tad_ram_1r1w", "top:gemm_groups"),
+]
+
+SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|endmodule|`|\.\w+\s*\(|integer|genvar)")
+
+
+def test_for(name):
+    for prefix, test in TESTS:
+        if name.startswith(prefix):
+            return test
+    return None
+
+
+def candidates():
+    rows = []
+    for path in sorted((ROOT / "rtl").glob("tad_*.v")):
+        if path.name == "tad_top.v" or test_for(path.stem) is None:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//")[0]
+            if not code.strip() or SKIP.match(code):
+                continue
+            for old, new in OPERATORS:
+                if old in code:
+                    rows.append((path.stem, number, text, old, new))
+                    break
+    return rows
+
+
+def shuf(lines, count):
+    source = (SEED * 4096).encode()
+    Path("/tmp/tad_mutant_seed").write_bytes(source)
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/tad_mutant_seed"],
+                         input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return out.stdout.splitlines()
+
+
+def main():
+    if TABLE.exists():
+        sys.exit("mutants.tsv exists: the draw is done once, later draws only add rows")
+    rows = candidates()
+    keys = {f"{r[0]}:{r[1]}": r for r in rows}
+    control = [k for k, r in keys.items() if CONTROL.match(r[0])]
+    data = [k for k, r in keys.items() if not CONTROL.match(r[0])]
+    picked = [(k, "control") for k in shuf(control, PER_CLASS)] + [(k, "data") for k in shuf(data, PER_CLASS)]
+    with TABLE.open("w") as table:
+        table.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product.\n")
+        table.write("# id\tclass\tfile\tline\told text\tnew text\ttest\n")
+        for index, (key, kind) in enumerate(picked, 1):
+            unit, number, text, old, new = keys[key]
+            mutated = text.replace(old, new, 1)
+            table.write(f"m{index:02d}\t{kind}\trtl/{unit}.v\t{number}\t{text.strip()}\t{mutated.strip()}\t{test_for(unit)}\n")
+    print(f"{len(picked)} rows from {len(control)} control and {len(data)} data lines")
+
+
+if __name__ == "__main__":
+    main()

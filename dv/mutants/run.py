@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the enabled units to a copy of the RTL and run its test.
+
+A row is killed when its test fails. A row whose line no longer matches, or
+whose copy does not build, is reported and fails the run, because the table
+must then be edited by hand. A wall-clock time-out is no kill.
+"""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+def rows(table):
+    for line in table.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        ident, kind, path, number, old, new, test = line.split("\t")
+        yield ident, path, int(number), old, new, test
+
+
+def make_copy(work, path, number, old, new):
+    rtl = work / "rtl"
+    if rtl.exists():
+        shutil.rmtree(rtl)
+    shutil.copytree(ROOT / "rtl", rtl)
+    target = work / path
+    lines = target.read_text().splitlines(keepends=True)
+    if lines[number - 1].strip() != old:
+        return "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + new + "\n"
+    target.write_text("".join(lines))
+    for build in ("large", "small"):
+        text = (ROOT / f"rtl/tad_{build}.f").read_text()
+        (work / f"tad_{build}.f").write_text(re.sub(r"(^|\+incdir\+)rtl/", rf"\g<1>{rtl}/", text, flags=re.M))
+    return None
+
+
+BUILD_ERROR = re.compile(r"^\S+:\d+:(\d+:)? error:", re.M)
+
+
+def run_test(work, test, timeout):
+    sim = os.environ["TAD_SIM"]
+    env = dict(os.environ)
+    if test.startswith("top:"):
+        env["TAD_SIM"] = f"{sim} -f {work}/tad_{{build}}.f -f dv/tb/tb.f --top tb_top --seed 1"
+        cmd = [sys.executable, str(ROOT / "dv/run_test.py"), test[4:], "--build", "large",
+               "--out", str(work / "top"), "--jobs", "1"]
+    else:
+        unit, build = re.match(r"unit-(\w+)-(\w+)", test).groups()
+        cmd = sim.split() + ["-f", str(work / f"tad_{build}.f"), "-f", f"dv/{unit}/tb_{unit}.f",
+                             "--top", f"tb_{unit}", "--seed", "1"]
+    try:
+        done = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout, env=env)
+    except subprocess.TimeoutExpired:
+        return "survived (wall-clock time-out, no kill)"
+    log = done.stdout + done.stderr
+    for sim_log in (work / "top").glob("*/*/sim.log") if test.startswith("top:") else []:
+        log += sim_log.read_text(errors="replace")
+    (work / "test.log").write_text(log)
+    if BUILD_ERROR.search(log):
+        return "does not build"
+    if done.returncode != 0:
+        return "killed"
+    return "survived"
+
+
+def one(args, row):
+    ident, path, number, old, new, test = row
+    work = Path(args.out) / ident
+    work.mkdir(parents=True, exist_ok=True)
+    result = make_copy(work, path, number, old, new) or run_test(work, test, args.timeout)
+    return f"{ident} {path}:{number} {test}: {result}", result == "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    parser.add_argument("--units", required=True, help="space-separated tests whose rows run")
+    parser.add_argument("--out", default=str(ROOT / "build/mutants"))
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+    enabled = set(args.units.split())
+    todo = [row for row in rows(Path(args.table)) if row[5] in enabled]
+    if not todo:
+        sys.exit("no mutant ran")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: one(args, row), todo))
+    for line, _ in results:
+        print(line)
+    killed = sum(1 for _, ok in results if ok)
+    print(f"{killed} passed, {len(results) - killed} failed")
+    sys.exit(0 if killed == len(results) else 1)
+
+
+if __name__ == "__main__":
+    main()

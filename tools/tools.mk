@@ -2,7 +2,7 @@
 # The Makefile includes this file and uses only the variables below.
 
 # Compile-and-run of a file list; exits non-zero on $error or a failed assertion
-SIM        := poppy sim
+SIM        := poppy sim --stop-after-errors 20
 # Random two-state start of every register of the design under test
 SIM_RANDOM  = --two-state=random:$(1) --two-state-module tad_top
 

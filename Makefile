@@ -10,8 +10,8 @@ SEED     ?= 1
 VERILATOR ?= verilator
 SLANG    ?= slang
 
-.PHONY: all lint elab test test-unit test-top test-sw formal model clean
-all: lint elab test
+.PHONY: all lint elab test test-unit test-top test-sw mutants formal model clean
+all: lint elab test mutants
 
 # Lint: Verilator -Wall and slang on each build, waivers in rtl/lint.vlt
 lint: $(addprefix lint-,$(BUILDS))
@@ -44,6 +44,13 @@ unit-%:
 
 test-top:
 	TAD_SIM="$(SIM)" TAD_SIM_RANDOM="$(call SIM_RANDOM,$(SEED))" $(PYTHON) dv/run_test.py --list dv/tests/list.txt --out $(OUT)/top
+
+# Mutants: every row of the table whose unit's own tests pass runs against its test
+MUTANT_TESTS := unit-spm-large unit-dma-large unit-opf-large unit-mac-large \
+	top:gemm_dram_bp top:gemm_groups top:gemm_ragged top:desc_checks top:ecc_ue_midjob \
+	top:axi_err_read top:abort_midjob top:err_overflow top:reset_midjob
+mutants:
+	TAD_SIM="$(SIM)" $(PYTHON) dv/mutants/run.py --units "$(MUTANT_TESTS)" --out $(OUT)/mutants
 
 # Stage residue proofs, outside CI (about eleven minutes on eight cores)
 formal:

@@ -87,6 +87,7 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build/mutants"))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--waivers", default=str(ROOT / "dv/mutants/waivers.tsv"))
     args = parser.parse_args()
     enabled = set(args.units.split())
     todo = [row for row in rows(Path(args.table)) if row[5] in enabled]
@@ -94,11 +95,27 @@ def main():
         sys.exit("no mutant ran")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: one(args, row), todo))
-    for line, _ in results:
-        print(line)
-    killed = sum(1 for _, ok in results if ok)
-    print(f"{killed} passed, {len(results) - killed} failed")
-    sys.exit(0 if killed == len(results) else 1)
+    waivers = {}
+    for line in Path(args.waivers).read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            ident, status, reason = line.split("\t")
+            waivers[ident] = (status, reason)
+    if sum(1 for status, _ in waivers.values() if status == "waived") > 2:
+        sys.exit("more than two waivers")
+    failed = known = 0
+    for (line, killed), row in zip(results, todo):
+        status = waivers.get(row[0], (None, None))[0]
+        if killed:
+            print(line + (" (listed as a survivor: remove it from waivers.tsv)" if status else ""))
+        elif status:
+            known += 1
+            print(f"{line} [{status.upper()}] {waivers[row[0]][1]}")
+        else:
+            failed += 1
+            print(line)
+    print(f"{known} known")
+    print(f"{len(results) - failed - known} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":

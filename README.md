@@ -40,7 +40,7 @@ Python reference model.
 
 ## Running
 
-`make lint elab test` is the test command; `.ci/run` installs what it needs
+`make lint elab test mutants` is the test command; `.ci/run` installs what it needs
 and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal`
 the stage proof (needs SymbiYosys) and `make synth` the synthesis of both
 builds.
@@ -69,6 +69,12 @@ builds.
 | safety logic share of standard-cell area | 12.9% large, 12.3% small | under 15% | `make synth` |
 | worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
 
+Mutants: 26 of the 30 rows in `dv/mutants/mutants.tsv` are killed by their
+tests, two are waived as equivalent and two are known survivors (`make
+mutants`). The Murphi models pass (`make model`), and so do the stage residue
+proofs (`make formal`, k-induction at depth 10 over restricted operand sets,
+stated in `formal/mac/tad_mac_residue.sby`).
+
 ## Known issues
 
 - Floating-point formats are not built; descriptors that use them end with
@@ -86,8 +92,13 @@ builds.
   check that would close it is not built.
 - `tad_opf_bload` computes its end-of-pass values a cycle early, which relies
   on them changing at most every second cycle; no assertion checks that yet.
-- Not yet run: the coverage, control-property formal and full mutant
-  stages, `make pnr`, equivalence checking and gate-level simulation.
+- Not yet run: line and branch coverage, formal proofs of the control
+  properties, `make pnr`, equivalence checking of netlists and gate-level
+  simulation.
+- Mutants: two of the 30 rows (m02 in `tad_cmd_store`, m04 in `tad_dma_agen`)
+  survive their tests and are equivalent by reasoning, but no proof has
+  finished; they are listed in `dv/mutants/waivers.tsv` as known, beside the
+  two waived equivalent rows.
 - Faults in the operand, accumulator and write-back address logic are not
   covered by any mechanism yet (lockstep of that logic and address-folded
   check bits are specified, not built).

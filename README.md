@@ -92,8 +92,12 @@ stated in `formal/mac/tad_mac_residue.sby`).
   check that would close it is not built.
 - `tad_opf_bload` computes its end-of-pass values a cycle early, which relies
   on them changing at most every second cycle; no assertion checks that yet.
-- Not yet run: line and branch coverage, formal proofs of the control
-  properties, `make pnr`, equivalence checking of netlists and gate-level
+- The requirement that every normal floating-point result be within one ulp
+  cannot hold when terms inside the alignment window cancel exactly; the
+  specification states the condition and the example, and the test comes
+  with the floating-point stage.
+- Not yet run: line and branch coverage, the stuck-at fault grading of the
+  residue checkers (target 90%), formal proofs of the control properties, `make pnr`, equivalence checking of netlists and gate-level
   simulation.
 - Mutants: two of the 30 rows (m02 in `tad_cmd_store`, m04 in `tad_dma_agen`)
   survive their tests and are equivalent by reasoning, but no proof has

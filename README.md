@@ -4,7 +4,7 @@ Tadcaster-NPU is the matrix engine of an automotive vision SoC: a
 weight-stationary systolic array of eight dot-product-accumulate stages per
 channel (32 channels, or 16 in the small build), with its own SECDED
 scratchpad, DMA and command processor, and residue-checked arithmetic. It is
-written in Verilog-2005 and verified with a SystemVerilog testbench and a
+written in Verilog-2005 and tested with a SystemVerilog testbench and a
 Python reference model.
 
 ```

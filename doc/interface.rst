@@ -157,7 +157,7 @@ word   bits       field
 11     31:28      padding left
 12     3:0        padding bottom
 12     7:4        padding right
-12     15:8       pad value (input zero point; zero for float formats)
+12     15:8       pad value (input zero point; float jobs ignore it and pad with +0)
 12     24:16      tile height in output rows (GEMM: pixels per tile)
 13     31:0       A pixel stride in bytes (GEMM: A row stride; COPY: source line stride)
 14     31:0       A line stride in bytes (COPY: source plane stride)
@@ -205,12 +205,18 @@ or the same float format (E4M3, E5M2, BF16 or FP16). Integer inputs give
 INT4, INT8 or INT32 outputs; float inputs give BF16, FP16, E4M3, E5M2 or FP32
 outputs.
 
+FP8 elements take one byte each, like INT8. BF16 and FP16 elements take two
+little-endian bytes, so element ``2i`` of a 32-bit word is in bits 15:0 and a
+32-byte chunk holds 16 of them. The element size ``size`` below is half a
+byte for INT4, one byte for INT8 and FP8, two bytes for BF16 and FP16 and four
+bytes for INT32 and FP32.
+
 Tensor layout and alignment
 ---------------------------
 
 Activations are NHWC. A pixel holds its channels contiguously, padded to a
-multiple of 32 bytes (one A row), so a pixel of C INT8 channels takes
-``32 x ceil(C / 32)`` bytes and each 32-byte piece is a channel chunk. The
+multiple of 32 bytes (one A row), so a pixel of C channels takes
+``32 x ceil(C x size / 32)`` bytes and each 32-byte piece is a channel chunk. The
 pixel stride and line stride are given by the descriptor and are at least the
 padded pixel size and ``width x pixel stride``.
 
@@ -218,7 +224,7 @@ Weights are stored per channel group of ``TAD_CHANNELS`` output channels (32
 on the large build, 16 on the small). Group ``g`` holds, for each of its
 channels in order, ``Kb`` bytes of weights in kernel-row, kernel-column,
 channel order (OHWI with K contiguous, where
-``Kb = kh x kw x 32 x ceil(C / 32)`` for INT8), followed by the group's
+``Kb = kh x kw x 32 x ceil(C x size / 32)``), followed by the group's
 parameter block of ``TAD_CHANNELS`` x 8 bytes. Groups follow each other
 without gaps. Output channels beyond N in the last group must be present,
 and their outputs are written as zero. For GEMM, K plays the role of C with
@@ -255,7 +261,10 @@ CONV is a 2-D convolution. Output pixel ``(oh, ow)`` of channel ``n`` is the
 sum over kernel taps ``(kr, kc)`` and input channels ``c`` of
 ``A[ih][iw][c] x B[n][kr][kc][c]``, with ``ih = oh x sh - pt + kr x dh`` and
 ``iw = ow x sw - pl + kc x dw``. A tap outside the input reads the pad value
-in every channel (for INT4 input, bits 3:0 of the pad value). The
+in every channel (for INT4 input, bits 3:0 of the pad value; for float
+input, +0). Elements of a chunk beyond the channel count C, and weights
+beyond K, are read as zero whatever the memory holds, so a stale NaN pattern
+in a pixel's padding bytes never reaches the sum. The
 descriptor gives the output size; the bottom and right
 padding only bound it (``(out_h - 1) x sh + (kh - 1) x dh + 1`` must not exceed
 ``in_h + pt + pb``, and likewise for the width).
@@ -307,10 +316,33 @@ signedness. ReLU then gives ``max(y, zp)`` and clamp gives
 signed for signed output. INT32 output passes ``x`` unchanged, ReLU gives
 ``max(x, 0)`` and clamp does not apply.
 
-Float jobs convert the FP32 sum to the output format with rounding to nearest
-even. With the saturate bit set, a value beyond the format's largest finite
-number becomes that number; otherwise it becomes infinity (E4M3, which has no
-infinity, always saturates). NaN stays NaN.
+Float jobs seed the first K pass with the channel's FP32 bias and ignore the
+scale, shift and zero points. The activation acts on the FP32 sum ``x``:
+ReLU gives ``x`` for ``x > 0`` and +0 otherwise, and clamp gives
+``min(max(x, cmin), cmax)`` with ``cmin`` and ``cmax`` the signed 8-bit
+integers of word 23 taken as exact values (clamp 0 to 6 gives ReLU6). A NaN
+passes both unchanged.
+
+The result is then converted to the output format with rounding to nearest
+even, as IEEE 754 converts between binary formats, so a value below the
+output's normal range becomes a subnormal of that format or zero. FP32 output
+passes the result unchanged. With the saturate bit set, a value whose rounded
+magnitude is beyond the format's largest finite number, and an infinity,
+become that number with the sign kept; otherwise they become infinity. E4M3
+has no infinity and always saturates (largest finite 448). NaN stays NaN, in
+the format's canonical code:
+
+======  =============  ==============  ===========
+format  largest        infinity        NaN
+======  =============  ==============  ===========
+BF16    0x7F7F         0x7F80          0x7FC0
+FP16    0x7BFF         0x7C00          0x7E00
+E4M3    0x7E (448)     none            0x7F
+E5M2    0x7B (57344)   0x7C            0x7E
+FP32    0x7F7FFFFF     0x7F800000      0x7FC00000
+======  =============  ==============  ===========
+
+Channels at or beyond N are written as +0 (all bits zero) in every format.
 
 Descriptor checks
 -----------------
@@ -546,9 +578,9 @@ tensor                                      and new values, with no alarm and
 Floating-point stage
 --------------------
 
-The floating-point path of the stage follows the rules below. It is not built
-in this release, and the descriptor checks report float formats as
-UNSUPPORTED.
+The floating-point path of the stage follows the rules below. Every float job
+runs at one row per cycle like INT8, so the large build does 1,024 FP8 or 512
+BF16 or FP16 multiply-accumulates per cycle.
 
 - Denormal inputs (A, B and the incoming FP32 value) are flushed to zero.
 - Products are exact. A product's exponent is kept in a wide signed field, so

@@ -73,6 +73,19 @@ localparam [3:0] TAD_FMT_FP16  = 4'd5;
 localparam [3:0] TAD_FMT_INT32 = 4'd6;
 localparam [3:0] TAD_FMT_FP32  = 4'd7;
 
+// Floating point
+localparam TAD_FP_WINDOW          = 49;
+localparam [31:0] TAD_FP32_QNAN   = 32'h7FC0_0000;
+localparam [15:0] TAD_BF16_QNAN   = 16'h7FC0;
+localparam [15:0] TAD_FP16_QNAN   = 16'h7E00;
+localparam [7:0] TAD_E4M3_QNAN    = 8'h7F;
+localparam [7:0] TAD_E5M2_QNAN    = 8'h7E;
+
+// Stage bypass flags, bit positions of tad_mac_flags
+localparam TAD_FLAG_ZERO = 0;
+localparam TAD_FLAG_INF  = 1;
+localparam TAD_FLAG_NAN  = 2;
+
 // Job types
 localparam [7:0] TAD_OP_GEMM    = 8'h01;
 localparam [7:0] TAD_OP_CONV    = 8'h02;

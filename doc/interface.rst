@@ -600,6 +600,15 @@ BF16 or FP16 multiply-accumulates per cycle.
 - The stage outputs zero, infinity and NaN bypass flags computed from the
   exponent fields.
 
+A float sum depends on the order of its terms, so the order is fixed. The
+sum of one output starts from the bias and takes the passes in weight order
+(kernel row, kernel column, channel chunk), each pass through stages 0 to 7
+in turn. Stage ``s`` adds the two or four products of word ``s`` of the
+chunk (bytes ``4s`` to ``4s+3``) to the value from stage ``s-1`` and rounds
+once. Between K passes the FP32 value is held in the accumulator buffer
+unchanged, so the result does not depend on how the passes are split into K
+runs or tiles.
+
 Error bound. When no term has a bit below the window, the stage result is the
 exact sum correctly rounded. Otherwise the bits dropped are less than
 ``5 x 2^(E-44)`` in total, and the result is within one ulp of the exactly

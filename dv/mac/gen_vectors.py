@@ -1,0 +1,272 @@
+#!/usr/bin/env python3
+"""Writes the float stage vectors of tb_mac and checks the model against the exact sum."""
+
+import argparse
+import importlib.util
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.dont_write_bytecode = True
+
+import tad_fp as fp  # noqa: E402
+
+BOUND_NONE, BOUND_ULP, BOUND_EXACT, BOUND_KNOWN = 0, 1, 2, 3
+STAGES = 8
+
+
+def load(name):
+    spec = importlib.util.spec_from_file_location(name, os.path.join(CASES, name + ".py"))
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def element_code(fmt, item):
+    return item if isinstance(item, int) else fp.encode(fmt, item)
+
+
+def acc_word(item):
+    return item if isinstance(item, int) else fp.fp32_word(item)
+
+
+def named(cases):
+    for name, fmt, a_items, b_items, acc in cases:
+        a_word = fp.pack(fmt, [element_code(fmt, x) for x in a_items])
+        b_word = fp.pack(fmt, [element_code(fmt, x) for x in b_items])
+        yield name, fmt, a_word, b_word, acc_word(acc)
+
+
+# Random operands
+class Drawer:
+    def __init__(self, fmt, seed):
+        self.fmt = fmt
+        self.rng = np.random.default_rng(seed)
+        self.exp_bits, self.man_bits, self.bias, self.bits = fp.LAYOUT[fmt]
+        self.count = 32 // self.bits
+        self.top_field = (1 << self.exp_bits) - 1 if fmt == fp.E4M3 else (1 << self.exp_bits) - 2
+
+    def integer(self, low, high):
+        return int(self.rng.integers(low, high + 1))
+
+    def element(self, field):
+        field = min(max(field, 1), self.top_field)
+        mantissa = self.integer(0, (1 << self.man_bits) - 1)
+        if self.fmt == fp.E4M3 and field == 15:
+            mantissa = min(mantissa, 6)
+        sign = self.integer(0, 1)
+        return (sign << (self.bits - 1)) | (field << self.man_bits) | mantissa
+
+    def negate(self, code):
+        return code ^ (1 << (self.bits - 1))
+
+    def fp32(self, exponent):
+        exponent = min(max(exponent, -126), 127)
+        return (self.integer(0, 1) << 31) | ((exponent + 127) << 23) | self.integer(0, (1 << 23) - 1)
+
+    def fields(self, kind):
+        if kind == "near":
+            base = self.integer(1, self.top_field)
+            return [base + self.integer(-2, 2) for _ in range(self.count)]
+        if kind == "tiny":
+            return [self.integer(1, 3) for _ in range(self.count)]
+        if kind == "large":
+            return [self.integer(self.top_field - 2, self.top_field) for _ in range(self.count)]
+        return [self.integer(1, self.top_field) for _ in range(self.count)]
+
+    def acc_near(self, a_codes, b_codes):
+        """An incoming value placed relative to the largest product exponent."""
+        exponents = []
+        for x, y in zip(a_codes, b_codes):
+            kind_a, _, _, exp_a = fp.decode(self.fmt, x)
+            kind_b, _, _, exp_b = fp.decode(self.fmt, y)
+            if kind_a == kind_b == "normal":
+                exponents.append(exp_a + exp_b)
+        top = max(exponents) if exponents else self.integer(-126, 127)
+        pick = self.rng.random()
+        if pick < 0.1:
+            return 0
+        if pick < 0.45:
+            return self.fp32(top + self.integer(-3, 3))
+        if pick < 0.65:
+            return self.fp32(top + self.integer(-25, -18))
+        if pick < 0.8:
+            return self.fp32(top + self.integer(-90, -26))
+        return self.fp32(top + self.integer(4, 40))
+
+    def draw(self):
+        """(category, a word, b word, incoming word)."""
+        pick = self.rng.random()
+        if pick < 0.1:
+            category = "bits"
+            a_codes = [self.integer(0, (1 << self.bits) - 1) for _ in range(self.count)]
+            b_codes = [self.integer(0, (1 << self.bits) - 1) for _ in range(self.count)]
+            acc = self.integer(0, 0xFFFFFFFF) if self.rng.random() < 0.4 else None
+        else:
+            category = ("spread" if pick < 0.35 else "near" if pick < 0.55 else
+                        "cancel" if pick < 0.85 else "tiny" if pick < 0.95 else "large")
+            shape = "near" if category in ("near", "cancel") else category
+            a_codes = [self.element(f) for f in self.fields(shape)]
+            b_codes = [self.element(f) for f in self.fields(shape)]
+            for i in range(self.count):
+                if self.rng.random() < 0.08:
+                    (a_codes if self.rng.random() < 0.5 else b_codes)[i] = 0
+            acc = None
+            if category == "tiny" and self.rng.random() < 0.5:
+                acc = 0
+        if category == "cancel":
+            acc = self.cancel(a_codes, b_codes)
+        if acc is None:
+            acc = self.acc_near(a_codes, b_codes)
+        return category, fp.pack(self.fmt, a_codes), fp.pack(self.fmt, b_codes), acc
+
+    def cancel(self, a_codes, b_codes):
+        """Cancels products against each other or against the incoming value."""
+        pick = self.rng.random()
+        if pick < 0.4 and self.count >= 2:
+            i, j = self.rng.choice(self.count, 2, replace=False)
+            a_codes[j] = self.negate(a_codes[i])
+            b_codes[j] = b_codes[i]
+            if self.rng.random() < 0.5:
+                a_codes[j] = (a_codes[j] + self.integer(-1, 1)) & ((1 << self.bits) - 1)
+            return None
+        # Incoming value near minus the product sum, a few ulps off
+        total = fp.exact_sum(self.fmt, fp.pack(self.fmt, a_codes), fp.pack(self.fmt, b_codes), 0)
+        if total is None or total == 0:
+            return None
+        word = fp.fp32_from_fraction(-total)
+        if not fp.is_normal(word):
+            return None
+        return (word + self.integer(-3, 3)) & 0xFFFFFFFF
+
+
+def line(name, fmt, a_word, b_word, acc, bound):
+    result, flags = fp.stage(fmt, a_word, b_word, acc)
+    reference = fp.exact(fmt, a_word, b_word, acc)
+    return "%s %x %08x %08x %08x %08x %x %08x %x" % (name, fmt, a_word, b_word, acc, result, flags,
+                                                     reference, bound)
+
+
+def bound_code(fmt, a_word, b_word, acc, failures, known):
+    status, text = fp.check_bound(fmt, a_word, b_word, acc)
+    case = "%s a %08x b %08x incoming %08x: %s" % (fp.NAMES[fmt], a_word, b_word, acc, text)
+    if status == "fail":
+        failures.append("model against the exact sum, " + case)
+        return BOUND_NONE
+    if status == "known":
+        known.append(case)
+        return BOUND_KNOWN
+    result, _ = fp.stage(fmt, a_word, b_word, acc)
+    if not fp.is_normal(result):
+        return BOUND_NONE
+    return BOUND_EXACT if fp.fits_window(fmt, a_word, b_word, acc) else BOUND_ULP
+
+
+def conversion_misses(count, seed):
+    """BF16 and FP16 conversions of the model against SoftFloat's, without saturation."""
+    rng = np.random.default_rng(seed)
+    misses = []
+    for _ in range(count):
+        word = int(rng.integers(0, 1 << 32))
+        if rng.random() < 0.5:
+            word = (word & 0x807FFFFF) | (int(rng.integers(96, 146)) << 23)
+        single = fp.softfloatpy.Float32.from_bytes(word.to_bytes(4, "big"))
+        if single.is_nan():
+            continue
+        for fmt, convert in ((fp.FP16, fp.softfloatpy.f32_to_f16),
+                             (fp.BF16, fp.softfloatpy.f32_to_bf16)):
+            reference = int.from_bytes(convert(single).to_bytes(), "big")
+            if fp.convert(word, fmt, False) != reference:
+                misses.append("%s of %08x: model %04x, SoftFloat %04x" % (
+                    fp.NAMES[fmt], word, fp.convert(word, fmt, False), reference))
+    return misses
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, help="folder for the vector files")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    failures = []
+    known = []
+
+    # Directed, then random rows of every format in a shuffled order
+    rows = []
+    for name, fmt, a_word, b_word, acc in named(load("mac_fp_directed").CASES):
+        rows.append((name, fmt, a_word, b_word, acc))
+    plan = load("mac_fp_random")
+    drawn = []
+    for fmt, seed in sorted(plan.SEEDS.items()):
+        drawer = Drawer(fmt, seed)
+        tally = {}
+        for index in range(plan.COUNT):
+            category, a_word, b_word, acc = drawer.draw()
+            drawn.append(("%s_%s_%04d" % (fp.NAMES[fmt].lower(), category, index), fmt, a_word,
+                          b_word, acc))
+            result, _ = fp.stage(fmt, a_word, b_word, acc)
+            keys = [category]
+            if fp.is_normal(result):
+                keys.append("normal")
+                keys.append("in window" if fp.fits_window(fmt, a_word, b_word, acc) else "sticky")
+                top = fp.largest_exponent(fmt, a_word, b_word, acc)
+                total = fp.exact_sum(fmt, a_word, b_word, acc)
+                if abs(total) < 2.0 ** (top - 10):
+                    keys.append("cancelled 10+ bits")
+            else:
+                keys.append({0: "zero", fp.FLAG_ZERO: "zero", fp.FLAG_INF: "inf",
+                             fp.FLAG_NAN: "nan"}[fp.flags_of(result)])
+            for key in keys:
+                tally[key] = tally.get(key, 0) + 1
+        print("%s: %s" % (fp.NAMES[fmt], ", ".join("%s %d" % item for item in sorted(tally.items()))))
+    order = np.random.default_rng(plan.ORDER_SEED).permutation(len(drawn))
+    rows += [drawn[i] for i in order]
+
+    known_rows = []
+    with open(os.path.join(args.out, "fp_vectors.txt"), "w") as vectors:
+        for row in rows:
+            bound = bound_code(*row[1:], failures, known)
+            vectors.write(line(*row, bound) + "\n")
+            if bound == BOUND_KNOWN:
+                known_rows.append(row)
+
+    # The requirement's bound on the cases where the specification expects a miss
+    cancel_known = []
+    with open(os.path.join(args.out, "fp_cancel.txt"), "w") as vectors:
+        for row in named(load("mac_fp_cancel").CASES):
+            bound_code(*row[1:], failures, cancel_known)
+            vectors.write(line(*row, BOUND_KNOWN) + "\n")
+        for row in known_rows:
+            vectors.write(line(*row, BOUND_KNOWN) + "\n")
+
+    # Array rows: one A row per row, 32 channels of a seed and B row each,
+    # and the model's sum after stage 7
+    with open(os.path.join(args.out, "fp_array.txt"), "w") as vectors:
+        for fmt, seed in sorted(plan.SEEDS.items()):
+            drawer = Drawer(fmt, seed + plan.ARRAY_SEED_OFFSET)
+            for _ in range(plan.ARRAY_ROWS):
+                a_row = [drawer.draw()[1] for _ in range(STAGES)]
+                fields = ["%x" % fmt] + ["%08x" % word for word in a_row]
+                for _ in range(32):
+                    total = drawer.draw()[3]
+                    b_row = [drawer.draw()[2] for _ in range(STAGES)]
+                    fields += ["%08x" % total] + ["%08x" % word for word in b_row]
+                    for a_word, b_word in zip(a_row, b_row):
+                        total, flags = fp.stage(fmt, a_word, b_word, total)
+                    fields += ["%08x" % total, "%x" % flags]
+                vectors.write(" ".join(fields) + "\n")
+
+    failures += ["conversion " + miss for miss in conversion_misses(2000, plan.ORDER_SEED)]
+    print("%d vectors, %d within the bound's exception" % (len(rows), len(known)))
+    for case in known + cancel_known:
+        print("KNOWN one-ulp miss: " + case)
+    for case in failures:
+        print("FAIL " + case)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

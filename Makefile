@@ -34,13 +34,28 @@ test-sw:
 	$(PYTHON) sw/check_regs.py
 
 UNITS := spm dma mac opf
-test-unit: $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b)))
+# Known unit failures as unit:test, each with its reason in the README's known issues
+UNIT_KNOWN := mac:fp_cancel
+test-unit: $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b))) \
+	$(foreach k,$(UNIT_KNOWN),$(foreach b,$(BUILDS),known-$(subst :,-,$(k))-$(b)))
+
+# A unit with a vector generator gets its vectors written into its build folder first
 unit-%:
 	@mkdir -p $(OUT)/$@
 	$(eval U := $(word 1,$(subst -, ,$*)))
 	$(eval B := $(word 2,$(subst -, ,$*)))
-	$(SIM) -f rtl/tad_$(B).f -f dv/$(U)/tb_$(U).f --top tb_$(U) --seed $(SEED) > $(OUT)/$@/sim.log 2>&1 || (tail -40 $(OUT)/$@/sim.log; exit 1)
+	$(if $(wildcard dv/$(U)/gen_vectors.py),$(PYTHON) dv/$(U)/gen_vectors.py --out $(OUT)/$@ > $(OUT)/$@/vectors.log 2>&1 || (grep -v KNOWN $(OUT)/$@/vectors.log | tail -40; exit 1))
+	$(SIM) -f rtl/tad_$(B).f -f dv/$(U)/tb_$(U).f --top tb_$(U) --seed $(SEED) +VECDIR=$(OUT)/$@ $(UNIT_ARGS) > $(OUT)/$@/sim.log 2>&1 || (tail -40 $(OUT)/$@/sim.log; exit 1)
 	@grep -E "^tb_$(U): [0-9]+ checks, 0 errors" $(OUT)/$@/sim.log || (tail -40 $(OUT)/$@/sim.log; echo "unit-$*: no pass line"; exit 1)
+
+# A known failure runs every time and fails nothing; it prints FIXED once it passes
+known-%:
+	@mkdir -p $(OUT)/$@
+	$(eval U := $(word 1,$(subst -, ,$*)))
+	$(eval T := $(word 2,$(subst -, ,$*)))
+	$(eval B := $(word 3,$(subst -, ,$*)))
+	@$(MAKE) --no-print-directory unit-$(U)-$(B) OUT=$(OUT)/$@ UNIT_ARGS=+TEST=$(T) > $(OUT)/$@/make.log 2>&1 \
+		&& echo "FIXED $(T) ($(U), $(B))" || echo "KNOWN $(T) ($(U), $(B)): log $(OUT)/$@/make.log"
 
 test-top:
 	TAD_SIM="$(SIM)" TAD_SIM_RANDOM="$(call SIM_RANDOM,$(SEED))" $(PYTHON) dv/run_test.py --list dv/tests/list.txt --out $(OUT)/top

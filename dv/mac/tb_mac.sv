@@ -126,6 +126,66 @@ module tb_mac;
     endcase
   endfunction
 
+  // Float vectors written by the Python model
+  typedef struct {
+    string name;
+    logic [3:0] fmt;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] acc;
+    logic [31:0] sum;
+    logic [2:0] flags;
+    logic [31:0] exact;
+    int bound;
+  } fp_vector_t;
+
+  // Bound codes: none, within one ulp, equal, and a miss the specification allows
+  localparam int BoundNone = 0;
+  localparam int BoundUlp = 1;
+  localparam int BoundExact = 2;
+  localparam int BoundKnown = 3;
+
+  fp_vector_t fp_none = '{name: "", fmt: '0, a: '0, b: '0, acc: '0, sum: '0, flags: '0, exact: '0,
+                          bound: BoundNone};
+  string vector_dir = ".";
+  bit fp_known_run = 1'b0;
+
+  task automatic fp_read(string file_name, ref fp_vector_t list[$]);
+    int fd;
+    int fields;
+    fp_vector_t vector;
+    fd = $fopen({vector_dir, "/", file_name}, "r");
+    if (fd == 0) $fatal(1, "tb_mac: cannot open %s/%s", vector_dir, file_name);
+    while (!$feof(fd)) begin
+      fields = $fscanf(fd, "%s %h %h %h %h %h %h %h %h\n", vector.name, vector.fmt, vector.a,
+                       vector.b, vector.acc, vector.sum, vector.flags, vector.exact, vector.bound);
+      if (fields == 9) list.push_back(vector);
+      else if (fields > 0) $fatal(1, "tb_mac: unreadable line %0d of %s", list.size() + 1, file_name);
+    end
+    $fclose(fd);
+    if (list.size() == 0) $fatal(1, "tb_mac: no vectors in %s", file_name);
+  endtask
+
+  function automatic string fmt_name(logic [3:0] fmt);
+    case (fmt)
+      TAD_FMT_E4M3: return "E4M3";
+      TAD_FMT_E5M2: return "E5M2";
+      TAD_FMT_BF16: return "BF16";
+      TAD_FMT_FP16: return "FP16";
+      default: return $sformatf("format %0d", fmt);
+    endcase
+  endfunction
+
+  // FP32 steps between two words that are not NaN; the two zeros count as one
+  function automatic longint fp_steps(logic [31:0] first, logic [31:0] second);
+    longint ordered_first;
+    longint ordered_second;
+    ordered_first = first[31] ? -longint'(first[30:0]) : longint'(first[30:0]);
+    ordered_second = second[31] ? -longint'(second[30:0]) : longint'(second[30:0]);
+    return (ordered_first > ordered_second) ? ordered_first - ordered_second :
+        ordered_second - ordered_first;
+  endfunction
+
   // Single stage
   logic [3:0] mac_fmt = TAD_FMT_INT8;
   logic mac_asigned = 1'b0;
@@ -208,6 +268,13 @@ module tb_mac;
     bit check_residue_alarm;
     bit transport;
     bit residue_alarm;
+    string name;
+    logic [3:0] fmt;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] acc;
+    logic [31:0] exact;
+    int bound;
   } mac_expect_t;
 
   mac_expect_t mac_queue[$];
@@ -238,29 +305,60 @@ module tb_mac;
     end
   end
 
+  // Float results against the model, and against the exact sum where the
+  // requirement's bound applies
+  int fp_rows = 0;
+  int fp_bound_rows[4] = '{0, 0, 0, 0};
+
+  function automatic void fp_result(mac_expect_t row);
+    string stimulus;
+    longint steps;
+    stimulus = $sformatf("float case %s: %s A %h B %h incoming %h", row.name, fmt_name(row.fmt),
+                         row.a, row.b, row.acc);
+    fp_rows++;
+    fp_bound_rows[row.bound]++;
+    check(mac_sum === row.sum && mac_flags === row.flags, $sformatf(
+          "%s: expected %h flags %b, seen %h flags %b", stimulus, row.sum, row.flags, mac_sum,
+          mac_flags));
+    steps = $isunknown(mac_sum) ? 64'd2 : fp_steps(mac_sum, row.exact);
+    if (row.bound == BoundExact) begin
+      check(mac_sum === row.exact, $sformatf(
+            "%s: result %h, exactly rounded sum %h with every term in the window", stimulus,
+            mac_sum, row.exact));
+    end
+    if (row.bound == BoundUlp || (row.bound == BoundKnown && fp_known_run)) begin
+      check(steps <= 1, $sformatf("%s: result %h is %0d steps from the exactly rounded sum %h",
+                                  stimulus, mac_sum, steps, row.exact));
+    end
+  endfunction
+
   // Output monitor, one cycle at a time
   always @(posedge clk) begin
     #1;
     if (rst_n) begin
       if (mac_queue.size() > 0 && mac_queue[0].cycle + TAD_L == cycle) begin
         mac_expect_t expect_row;
+        string label;
         expect_row = mac_queue.pop_front();
-        check(mac_out_valid === 1'b1, "stage output missing at TAD_L");
-        if (expect_row.check_sum) begin
+        label = is_int(expect_row.fmt) ? "" : $sformatf("float case %s: ", expect_row.name);
+        check(mac_out_valid === 1'b1, {label, "stage output missing at TAD_L"});
+        if (expect_row.check_sum && is_int(expect_row.fmt)) begin
           check(mac_sum === expect_row.sum, $sformatf(
                 "stage sum %h, expected %h", mac_sum, expect_row.sum));
           check(mac_flags === expect_row.flags, $sformatf(
                 "stage flags %b, expected %b", mac_flags, expect_row.flags));
         end
+        if (expect_row.check_sum && !is_int(expect_row.fmt)) fp_result(expect_row);
         if (expect_row.check_res) begin
           check(mac_sum_res === expect_row.sum_res, $sformatf(
-                "stage sum residue %0d, expected %0d", mac_sum_res, expect_row.sum_res));
+                "%sstage sum residue %0d, expected %0d", label, mac_sum_res, expect_row.sum_res));
         end
         check(mac_alm_transport === expect_row.transport, $sformatf(
-              "transport alarm %b, expected %b", mac_alm_transport, expect_row.transport));
+              "%stransport alarm %b, expected %b", label, mac_alm_transport, expect_row.transport));
         if (expect_row.check_residue_alarm) begin
           check(mac_alm_residue === expect_row.residue_alarm, $sformatf(
-                "residue alarm %b, expected %b", mac_alm_residue, expect_row.residue_alarm));
+                "%sresidue alarm %b, expected %b", label, mac_alm_residue,
+                expect_row.residue_alarm));
         end
       end else begin
         check(mac_out_valid === 1'b0, "stage output without a row");
@@ -280,7 +378,7 @@ module tb_mac;
   // column check.
   task automatic mac_drive(logic [3:0] fmt, bit asigned, bit bsigned, logic [31:0] a,
                            logic [31:0] b, logic [31:0] acc, int fault, logic [1:0] fault_res,
-                           logic [31:0] fault_mask = '0);
+                           logic [31:0] fault_mask = '0, fp_vector_t vector = fp_none);
     mac_expect_t expect_row;
     longint product_sum;
     longint full_sum;
@@ -312,6 +410,13 @@ module tb_mac;
     expect_row.check_residue_alarm = 1'b1;
     expect_row.transport = (fault == 1) || (fault == 2) || (fault == 3 && fault_res == 2'd3);
     expect_row.residue_alarm = 1'b0;
+    expect_row.name = vector.name;
+    expect_row.fmt = fmt;
+    expect_row.a = a;
+    expect_row.b = b;
+    expect_row.acc = acc;
+    expect_row.exact = vector.exact;
+    expect_row.bound = vector.bound;
     if (is_int(fmt)) begin
       product_sum = dot(a_seen, b, fmt, asigned, bsigned, all_zero);
       full_sum = longint'($signed(acc_seen)) + product_sum;
@@ -356,10 +461,18 @@ module tb_mac;
         end
       end
     end else begin
-      // Float formats are not built yet and must give a quiet zero
-      expect_row.sum = '0;
-      expect_row.flags = '0;
-      expect_row.sum_res = '0;
+      // Float rows carry their residue from the output word, and the stage
+      // checks the incoming word against its carried residue. A flipped
+      // incoming word therefore raises the transport alarm, and its sum is
+      // not the vector's.
+      expect_row.sum = vector.sum;
+      expect_row.flags = vector.flags;
+      expect_row.sum_res = residue(vector.sum);
+      if (fault == 3 || fault == 4) expect_row.transport = 1'b1;
+      if (fault == 4) begin
+        expect_row.check_sum = 1'b0;
+        expect_row.check_res = 1'b0;
+      end
     end
     mac_queue.push_back(expect_row);
     mac_rows++;
@@ -403,7 +516,7 @@ module tb_mac;
         if (mixed) begin
           asigned = $urandom_range(1);
           bsigned = $urandom_range(1);
-          row_fmt = ($urandom_range(9) == 0) ? 4'($urandom_range(2, 15)) : 4'($urandom_range(1));
+          row_fmt = 4'($urandom_range(1));
         end
         a = random_word(row_fmt);
         b = random_word(row_fmt);
@@ -429,6 +542,49 @@ module tb_mac;
       mac_idle();
       repeat ($urandom_range(0, 4)) tick();
     end
+  endtask
+
+  // Float vectors in bursts and gaps, with integer rows and transport faults
+  // mixed in so that the format changes from row to row
+  int fp_int_rows = 0;
+  int fp_fault_kinds[5] = '{0, 0, 0, 0, 0};
+
+  task automatic mac_float(fp_vector_t list[$], int fault_percent);
+    int next;
+    int burst;
+    int fault;
+    logic [1:0] fault_res;
+    logic [3:0] int_fmt;
+    fp_vector_t vector;
+    next = 0;
+    while (next < list.size()) begin
+      burst = $urandom_range(1, 24);
+      for (int i = 0; i < burst && next < list.size(); i++) begin
+        if (fault_percent > 0 && $urandom_range(9) == 0) begin
+          int_fmt = 4'($urandom_range(1));
+          mac_drive(int_fmt, $urandom_range(1), $urandom_range(1), random_word(int_fmt),
+                    random_word(int_fmt), random_acc(), 0, 2'd0);
+          fp_int_rows++;
+        end else begin
+          vector = list[next];
+          next++;
+          fault = 0;
+          fault_res = '0;
+          if ($urandom_range(99) < fault_percent) begin
+            fault = $urandom_range(1, 4);
+            fault_res = ($urandom_range(1) == 0) ? 2'd3 : 2'((residue(
+                fault == 1 ? vector.a : fault == 2 ? vector.b : vector.acc) + $urandom_range(1, 2)) % 3);
+            fp_fault_kinds[fault]++;
+          end
+          mac_drive(vector.fmt, 1'b0, 1'b0, vector.a, vector.b, vector.acc, fault, fault_res,
+                    32'd1 << $urandom_range(31), vector);
+        end
+        tick();
+      end
+      mac_idle();
+      repeat ($urandom_range(0, 4)) tick();
+    end
+    mac_drain();
   endtask
 
   // Flip one bit of an internal sum register under a row in flight and
@@ -508,9 +664,17 @@ module tb_mac;
       mac_drain();
     end
 
-    // Configuration changing row by row, float codes and residue faults mixed in
+    // Configuration changing row by row, residue faults mixed in
     mac_random(TAD_FMT_INT8, 1'b0, 1'b0, 3000, 1'b1, 8);
     mac_drain();
+
+    // Float vectors, then the same vectors again under transport faults
+    begin
+      fp_vector_t vectors[$];
+      fp_read("fp_vectors.txt", vectors);
+      mac_float(vectors, 0);
+      mac_float(vectors, 10);
+    end
 
     // Datapath faults behind the input registers
     for (int i = 0; i < 20; i++) begin
@@ -535,6 +699,15 @@ module tb_mac;
     $display("tb_mac: A branch faults %0d, caught %0d, harmless %0d, silent %0d",
              mac_fault_kinds[5], mac_branch_caught, mac_branch_harmless, mac_branch_silent);
     $display("tb_mac: element residues checked on %0d rows", mac_elem_rows);
+    $display("tb_mac: float rows %0d, equal to the exact sum %0d, within one ulp %0d, unchecked %0d",
+             fp_rows, fp_bound_rows[BoundExact], fp_bound_rows[BoundUlp], fp_bound_rows[BoundNone]);
+    $display("tb_mac: float rows past the bound's reach %0d (the known test checks them)",
+             fp_bound_rows[BoundKnown]);
+    $display("tb_mac: float transport faults %0d/%0d/%0d/%0d, integer rows between %0d",
+             fp_fault_kinds[1], fp_fault_kinds[2], fp_fault_kinds[3], fp_fault_kinds[4], fp_int_rows);
+    for (int kind = 1; kind < 5; kind++) begin
+      check(fp_fault_kinds[kind] > 0, $sformatf("float fault kind %0d was never injected", kind));
+    end
   endtask
 
   // Array
@@ -651,11 +824,48 @@ module tb_mac;
     end
   endtask
 
+  // Float rows of the array, chained through the eight stages by the model.
+  // The file holds 32 channels and the small build takes the first 16.
+  array_row_t array_fp_rows[$];
+
+  task automatic array_fp_read(logic [3:0] fmt);
+    int fd;
+    logic [31:0] word;
+    logic [3:0] row_fmt;
+    array_row_t row;
+    array_fp_rows.delete();
+    fd = $fopen({vector_dir, "/fp_array.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_mac: cannot open %s/fp_array.txt", vector_dir);
+    while ($fscanf(fd, "%h", row_fmt) == 1) begin
+      row.fault = 0;
+      for (int s = 0; s < TAD_STAGES; s++) void'($fscanf(fd, "%h", row.a[s]));
+      for (int n = 0; n < 32; n++) begin
+        void'($fscanf(fd, "%h", word));
+        if (n < TAD_CHANNELS) row.seed[n] = word;
+        for (int s = 0; s < TAD_STAGES; s++) begin
+          void'($fscanf(fd, "%h", word));
+          if (n < TAD_CHANNELS) row.b[n][s] = word;
+        end
+        void'($fscanf(fd, "%h", word));
+        if (n < TAD_CHANNELS) row.sum[n] = word;
+        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "tb_mac: fp_array.txt ends inside a row");
+        if (n < TAD_CHANNELS) begin
+          row.flags[n] = word[2:0];
+          row.sum_res[n] = residue(row.sum[n]);
+        end
+      end
+      if (row_fmt == fmt) array_fp_rows.push_back(row);
+    end
+    $fclose(fd);
+    if (array_fp_rows.size() == 0) $fatal(1, "tb_mac: no array rows of %s", fmt_name(fmt));
+  endtask
+
   function automatic array_row_t array_new_row(int fault);
     array_row_t row;
     longint total;
     bit all_zero;
     logic [31:0] seed_seen;
+    if (!is_int(array_fmt)) return array_fp_rows.pop_front();
     row.fault = fault;
     row.bad_stage = $urandom_range(TAD_STAGES - 1);
     row.bad_channel = $urandom_range(TAD_CHANNELS - 1);
@@ -745,13 +955,17 @@ module tb_mac;
   endtask
 
   task automatic array_test();
+    logic [3:0] fp_formats[4] = '{TAD_FMT_E4M3, TAD_FMT_E5M2, TAD_FMT_BF16, TAD_FMT_FP16};
     @(negedge clk);
     array_clock_on = 1'b1;
     tick();
     for (int cfg = 0; cfg < 8; cfg++) begin
       array_block(cfg[2] ? TAD_FMT_INT4 : TAD_FMT_INT8, cfg[0], cfg[1], 40, cfg[1] ? 0 : 3);
     end
-    array_block(TAD_FMT_BF16, 1'b0, 1'b0, 8, 0);
+    foreach (fp_formats[i]) begin
+      array_fp_read(fp_formats[i]);
+      array_block(fp_formats[i], 1'b0, 1'b0, array_fp_rows.size(), 0);
+    end
     check(array_transport_due.size() == 0, "array transport alarms outstanding");
     check(array_residue_due.size() == 0, "array residue alarms outstanding");
     for (int kind = 1; kind < 4; kind++) begin
@@ -761,12 +975,25 @@ module tb_mac;
   endtask
 
   initial begin
+    string test_name;
+    void'($value$plusargs("VECDIR=%s", vector_dir));
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     mac_idle();
     repeat (3) tick();
     rst_n = 1'b1;
     tick();
-    mac_test();
-    array_test();
+    if (test_name == "fp_cancel") begin
+      fp_vector_t vectors[$];
+      fp_known_run = 1'b1;
+      fp_read("fp_cancel.txt", vectors);
+      mac_float(vectors, 0);
+      $display("tb_mac: %0d rows past the bound's reach checked against the exact sum", fp_rows);
+    end else if (test_name == "all") begin
+      mac_test();
+      array_test();
+    end else begin
+      $fatal(1, "tb_mac: no test %s", test_name);
+    end
     $display("tb_mac: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $error("tb_mac: failed");
     $finish;

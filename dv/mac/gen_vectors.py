@@ -70,7 +70,8 @@ class Drawer:
 
     def fields(self, kind):
         if kind == "near":
-            base = self.integer(1, self.top_field)
+            # BF16 products of two fields above about 190 always overflow
+            base = self.integer(64, 190) if self.fmt == fp.BF16 else self.integer(1, self.top_field)
             return [base + self.integer(-2, 2) for _ in range(self.count)]
         if kind == "tiny":
             return [self.integer(1, 3) for _ in range(self.count)]
@@ -110,8 +111,14 @@ class Drawer:
             category = ("spread" if pick < 0.35 else "near" if pick < 0.55 else
                         "cancel" if pick < 0.85 else "tiny" if pick < 0.95 else "large")
             shape = "near" if category in ("near", "cancel") else category
-            a_codes = [self.element(f) for f in self.fields(shape)]
-            b_codes = [self.element(f) for f in self.fields(shape)]
+            a_fields = self.fields(shape)
+            b_fields = self.fields(shape)
+            if category == "spread" and self.fmt == fp.BF16:
+                # Most BF16 pairs drawn over the whole range overflow, so aim
+                # the product exponents at the FP32 range and a little beyond
+                b_fields = [self.integer(-160, 135) - (f - self.bias) + self.bias for f in a_fields]
+            a_codes = [self.element(f) for f in a_fields]
+            b_codes = [self.element(f) for f in b_fields]
             for i in range(self.count):
                 if self.rng.random() < 0.08:
                     (a_codes if self.rng.random() < 0.5 else b_codes)[i] = 0

@@ -57,6 +57,12 @@ def run_test(work, test, timeout):
         unit, build = re.match(r"unit-(\w+)-(\w+)", test).groups()
         cmd = sim.split() + ["-f", str(work / f"tad_{build}.f"), "-f", f"dv/{unit}/tb_{unit}.f",
                              "--top", f"tb_{unit}", "--seed", "1"]
+        # A unit with a vector generator reads its vectors from the work folder
+        generator = ROOT / "dv" / unit / "gen_vectors.py"
+        if generator.exists():
+            subprocess.run([sys.executable, str(generator), "--out", str(work / "vectors")], cwd=ROOT,
+                           check=True, capture_output=True)
+            cmd.append(f"+VECDIR={work / 'vectors'}")
     try:
         done = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout, env=env)
     except subprocess.TimeoutExpired:

@@ -587,6 +587,126 @@ module tb_mac;
     mac_drain();
   endtask
 
+  // Significand multiplier faults. A row whose elements are all normal goes
+  // through the stage alone; in the cycle its multiplier output is on the
+  // wire, one bit of the bus is forced (flipped, stuck at 0 or stuck at 1)
+  // for that cycle. A bit forced to its own value must leave the row as it
+  // was; any other must raise the residue alarm.
+  localparam int SlotBits = 22;
+  localparam int FaultFlip = 0;
+  localparam int FaultStuck0 = 1;
+  localparam int FaultStuck1 = 2;
+
+  int mult_faults = 0;
+  int mult_alarms = 0;
+  int mult_masked = 0;
+
+  function automatic int man_bits(logic [3:0] fmt);
+    case (fmt)
+      TAD_FMT_E4M3: return 3;
+      TAD_FMT_E5M2: return 2;
+      TAD_FMT_BF16: return 7;
+      default: return 10;
+    endcase
+  endfunction
+
+  function automatic int exp_bits(logic [3:0] fmt);
+    case (fmt)
+      TAD_FMT_E4M3: return 4;
+      TAD_FMT_E5M2: return 5;
+      TAD_FMT_BF16: return 8;
+      default: return 5;
+    endcase
+  endfunction
+
+  // Significand with its hidden bit, or -1 when the element is not normal
+  function automatic int significand(logic [3:0] fmt, logic [31:0] word, int index);
+    int bits;
+    int field;
+    int mantissa;
+    bits = (fmt == TAD_FMT_BF16 || fmt == TAD_FMT_FP16) ? 16 : 8;
+    mantissa = int'((word >> (index * bits)) & ((32'd1 << man_bits(fmt)) - 1));
+    field = int'((word >> (index * bits + man_bits(fmt))) & ((32'd1 << exp_bits(fmt)) - 1));
+    if (field == 0 || (field == (1 << exp_bits(fmt)) - 1 && fmt != TAD_FMT_E4M3)) return -1;
+    if (fmt == TAD_FMT_E4M3 && field == 15 && mantissa == 7) return -1;
+    return mantissa | (1 << man_bits(fmt));
+  endfunction
+
+  function automatic bit all_normal(fp_vector_t vector);
+    int slots;
+    slots = (vector.fmt == TAD_FMT_BF16 || vector.fmt == TAD_FMT_FP16) ? 2 : 4;
+    for (int i = 0; i < slots; i++) begin
+      if (significand(vector.fmt, vector.a, i) < 0 || significand(vector.fmt, vector.b, i) < 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic mac_mult_fault(fp_vector_t vector, int slot, int bit_index, int kind);
+    logic [4*SlotBits-1:0] products;
+    logic [4*SlotBits-1:0] mask;
+    logic [SlotBits-1:0] expected;
+    int waited;
+    mac_drive(vector.fmt, 1'b0, 1'b0, vector.a, vector.b, vector.acc, 0, 2'd0, '0, vector);
+    expected = SlotBits'(significand(vector.fmt, vector.a, slot) *
+                         significand(vector.fmt, vector.b, slot));
+    tick();
+    mac_idle();
+
+    // Find the cycle in which the row's products are on the bus
+    waited = 0;
+    while (u_mac.u_fp.tad_mac_fp_sig_prod[SlotBits*slot+:SlotBits] !== expected && waited < TAD_L - 2) begin
+      tick();
+      waited++;
+    end
+    products = u_mac.u_fp.tad_mac_fp_sig_prod;
+    check(products[SlotBits*slot+:SlotBits] === expected, $sformatf(
+          "float case %s: multiplier slot %0d never showed the significand product %h",
+          vector.name, slot, expected));
+
+    mask = '0;
+    mask[SlotBits*slot+bit_index] = 1'b1;
+    case (kind)
+      FaultFlip: force u_mac.u_fp.tad_mac_fp_sig_prod = products ^ mask;
+      FaultStuck0: force u_mac.u_fp.tad_mac_fp_sig_prod = products & ~mask;
+      default: force u_mac.u_fp.tad_mac_fp_sig_prod = products | mask;
+    endcase
+    mult_faults++;
+    if ((kind == FaultStuck0 && !products[SlotBits*slot+bit_index]) ||
+        (kind == FaultStuck1 && products[SlotBits*slot+bit_index])) begin
+      mult_masked++;
+    end else begin
+      mult_alarms++;
+      mac_queue[$].check_sum = 1'b0;
+      mac_queue[$].check_res = 1'b0;
+      mac_queue[$].residue_alarm = 1'b1;
+    end
+    tick();
+    release u_mac.u_fp.tad_mac_fp_sig_prod;
+    mac_drain();
+  endtask
+
+  // Every product bit of every slot of each format, three ways
+  task automatic mac_mult_faults(fp_vector_t list[$]);
+    logic [3:0] formats[4] = '{TAD_FMT_E4M3, TAD_FMT_E5M2, TAD_FMT_BF16, TAD_FMT_FP16};
+    foreach (formats[f]) begin
+      fp_vector_t pick[$];
+      int slots;
+      pick = list.find(v) with (v.fmt == formats[f] && all_normal(v));
+      check(pick.size() > 0, $sformatf("no all-normal %s vector", fmt_name(formats[f])));
+      if (pick.size() == 0) continue;
+      slots = (formats[f] == TAD_FMT_BF16 || formats[f] == TAD_FMT_FP16) ? 2 : 4;
+      for (int slot = 0; slot < slots; slot++) begin
+        for (int bit_index = 0; bit_index < 2 * (man_bits(formats[f]) + 1); bit_index++) begin
+          for (int kind = FaultFlip; kind <= FaultStuck1; kind++) begin
+            mac_mult_fault(pick[$urandom_range(pick.size() - 1)], slot, bit_index, kind);
+          end
+        end
+      end
+    end
+  endtask
+
   // Flip one bit of an internal sum register under a row in flight and
   // expect the residue alarm with it
   task automatic mac_internal_fault(int stage, int bit_index);
@@ -674,6 +794,7 @@ module tb_mac;
       fp_read("fp_vectors.txt", vectors);
       mac_float(vectors, 0);
       mac_float(vectors, 10);
+      mac_mult_faults(vectors);
     end
 
     // Datapath faults behind the input registers
@@ -708,6 +829,8 @@ module tb_mac;
     for (int kind = 1; kind < 5; kind++) begin
       check(fp_fault_kinds[kind] > 0, $sformatf("float fault kind %0d was never injected", kind));
     end
+    $display("tb_mac: multiplier bit faults %0d, alarm expected %0d, forced to their own value %0d",
+             mult_faults, mult_alarms, mult_masked);
   endtask
 
   // Array

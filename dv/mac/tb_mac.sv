@@ -206,8 +206,10 @@ module tb_mac;
   wire mac_alm_transport;
 
   // Column of the single stage, built as the array builds it. The flip mask
-  // stands for a fault on the stage's branch of the broadcast A word.
+  // stands for a fault on the stage's branch of the broadcast A word, behind
+  // the column's register and its parity.
   logic [31:0] col_a_s1;
+  logic col_a_par_s1;
   logic [1:0] col_a_res_s1;
   logic [31:0] col_flip_s1;
   logic [3:0] col_fmt_s1;
@@ -220,6 +222,7 @@ module tb_mac;
     col_valid_s1 <= mac_in_valid;
     if (mac_in_valid) begin
       col_a_s1 <= mac_a;
+      col_a_par_s1 <= ^mac_a;
       col_a_res_s1 <= mac_a_res;
       col_flip_s1 <= mac_a_flip;
       col_fmt_s1 <= mac_fmt;
@@ -246,6 +249,7 @@ module tb_mac;
       .tad_mac_a_s1         (col_a_s1 ^ col_flip_s1),
       .tad_mac_a_elem_res_s1(col_a_elem_res_s1),
       .tad_mac_a_bad_s1     (col_a_bad_s1),
+      .tad_mac_a_par_s1     (col_a_par_s1),
       .tad_mac_b            (mac_b),
       .tad_mac_b_res        (mac_b_res),
       .tad_mac_acc          (mac_acc),
@@ -286,9 +290,12 @@ module tb_mac;
   int mac_fault_kinds[6] = '{0, 0, 0, 0, 0, 0};
   int mac_residue_faults = 0;
   int mac_word_faults = 0;
-  int mac_branch_caught = 0;
-  int mac_branch_harmless = 0;
+  int mac_branch_faults = 0;
+  int mac_branch_float = 0;
+  int mac_branch_changed = 0;
+  int mac_branch_residue = 0;
   int mac_branch_silent = 0;
+  int mac_branch_even_silent = 0;
   int mac_elem_rows = 0;
 
   // Element residues of both operands against the model, one row in s1
@@ -408,7 +415,9 @@ module tb_mac;
     expect_row.check_sum = 1'b1;
     expect_row.check_res = 1'b1;
     expect_row.check_residue_alarm = 1'b1;
-    expect_row.transport = (fault == 1) || (fault == 2) || (fault == 3 && fault_res == 2'd3);
+    expect_row.transport = (fault == 1) || (fault == 2) || (fault == 3 && fault_res == 2'd3) ||
+        (fault == 5 && ^fault_mask);
+    if (fault == 5) mac_branch_faults++;
     expect_row.residue_alarm = 1'b0;
     expect_row.name = vector.name;
     expect_row.fmt = fmt;
@@ -437,18 +446,22 @@ module tb_mac;
         expect_row.residue_alarm = 1'b1;
         expect_row.sum_res = 2'((expect_row.sum_res + acc_res + 3 - residue(acc_seen)) % 3);
       end
-      // The prediction has the column's residues, so a branch fault shows
-      // whenever it moves the sum by other than a multiple of 3
+      // The prediction has the column's residues, so a branch fault shows in
+      // the residue whenever it moves the sum by other than a multiple of 3.
+      // The parity check adds every odd number of flipped bits.
       if (fault == 5) begin
         true_sum = longint'($signed(acc)) + dot(a, b, fmt, asigned, bsigned, true_zero);
         if (mod3(true_sum) != mod3(full_sum)) begin
           expect_row.residue_alarm = 1'b1;
           expect_row.sum_res = 2'(mod3(longint'(expect_row.sum_res) + true_sum - full_sum));
-          mac_branch_caught++;
-        end else if (true_sum == full_sum) begin
-          mac_branch_harmless++;
-        end else begin
-          mac_branch_silent++;
+        end
+        if ($countones(fault_mask) == 1 && true_sum != full_sum) begin
+          mac_branch_changed++;
+          if (mod3(true_sum) != mod3(full_sum)) mac_branch_residue++;
+          if (!expect_row.residue_alarm && !expect_row.transport) mac_branch_silent++;
+        end
+        if (!(^fault_mask) && true_sum != full_sum && !expect_row.residue_alarm) begin
+          mac_branch_even_silent++;
         end
       end
       if (fault == 3) begin
@@ -469,9 +482,15 @@ module tb_mac;
       expect_row.flags = vector.flags;
       expect_row.sum_res = residue(vector.sum);
       if (fault == 3 || fault == 4) expect_row.transport = 1'b1;
-      if (fault == 4) begin
+      if (fault == 4 || fault == 5) begin
         expect_row.check_sum = 1'b0;
         expect_row.check_res = 1'b0;
+      end
+      // The product check reads the stage's own A word, so only the parity
+      // is expected to see a branch fault
+      if (fault == 5) begin
+        expect_row.check_residue_alarm = 1'b0;
+        mac_branch_float++;
       end
     end
     mac_queue.push_back(expect_row);
@@ -547,7 +566,7 @@ module tb_mac;
   // Float vectors in bursts and gaps, with integer rows and transport faults
   // mixed in so that the format changes from row to row
   int fp_int_rows = 0;
-  int fp_fault_kinds[5] = '{0, 0, 0, 0, 0};
+  int fp_fault_kinds[6] = '{0, 0, 0, 0, 0, 0};
 
   task automatic mac_float(fp_vector_t list[$], int fault_percent);
     int next;
@@ -571,7 +590,7 @@ module tb_mac;
           fault = 0;
           fault_res = '0;
           if ($urandom_range(99) < fault_percent) begin
-            fault = $urandom_range(1, 4);
+            fault = $urandom_range(1, 5);
             fault_res = ($urandom_range(1) == 0) ? 2'd3 : 2'((residue(
                 fault == 1 ? vector.a : fault == 2 ? vector.b : vector.acc) + $urandom_range(1, 2)) % 3);
             fp_fault_kinds[fault]++;
@@ -707,6 +726,39 @@ module tb_mac;
     end
   endtask
 
+  // Every bit of the stage's A input flipped once per format, behind the
+  // column. Half the integer rows get B elements that are multiples of 3,
+  // which the residue check alone cannot see through.
+  task automatic mac_a_branch_sweep(fp_vector_t list[$]);
+    logic [3:0] formats[6] = '{TAD_FMT_INT8, TAD_FMT_INT4, TAD_FMT_E4M3, TAD_FMT_E5M2,
+                               TAD_FMT_BF16, TAD_FMT_FP16};
+    logic [31:0] b;
+    foreach (formats[f]) begin
+      fp_vector_t pick[$];
+      if (!is_int(formats[f])) pick = list.find(v) with (v.fmt == formats[f] && all_normal(v));
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        if (is_int(formats[f])) begin
+          b = random_word(formats[f]);
+          if ($urandom_range(1)) begin
+            for (int i = 0; i < 8; i++) begin
+              if (formats[f] == TAD_FMT_INT4) b[4*i+:4] = 4'(3 * $urandom_range(1, 2));
+              else if (i < 4) b[8*i+:8] = 8'(3 * $urandom_range(1, 42));
+            end
+          end
+          mac_drive(formats[f], $urandom_range(1), $urandom_range(1), random_word(formats[f]), b,
+                    random_acc(), 5, 2'd0, 32'd1 << bit_index);
+        end else if (pick.size() > 0) begin
+          fp_vector_t vector;
+          vector = pick[$urandom_range(pick.size() - 1)];
+          mac_drive(vector.fmt, 1'b0, 1'b0, vector.a, vector.b, vector.acc, 5, 2'd0,
+                    32'd1 << bit_index, vector);
+        end
+        tick();
+      end
+      mac_drain();
+    end
+  endtask
+
   // Flip one bit of an internal sum register under a row in flight and
   // expect the residue alarm with it
   task automatic mac_internal_fault(int stage, int bit_index);
@@ -795,6 +847,7 @@ module tb_mac;
       mac_float(vectors, 0);
       mac_float(vectors, 10);
       mac_mult_faults(vectors);
+      mac_a_branch_sweep(vectors);
     end
 
     // Datapath faults behind the input registers
@@ -811,22 +864,30 @@ module tb_mac;
       check(mac_fault_kinds[kind] > 0, $sformatf("fault kind %0d was never injected", kind));
     end
     check(mac_word_faults > 0, "no one-bit fault of an incoming word");
-    check(mac_branch_caught > 0, "no A branch fault was caught");
+    check(mac_branch_residue > 0, "no A branch fault was caught by the residue check");
+    check(mac_branch_changed > mac_branch_residue, "no one-bit A branch fault escaped the residue check");
     $display("tb_mac: stage rows %0d, signed wraps %0d, unsigned wraps %0d, negative sums %0d",
              mac_rows, mac_signed_wraps, mac_unsigned_wraps, mac_negative_sums);
     $display("tb_mac: transport faults %0d, datapath faults %0d", mac_transport_faults,
              mac_residue_faults);
     $display("tb_mac: incoming word faults %0d, one-bit %0d", mac_fault_kinds[4], mac_word_faults);
-    $display("tb_mac: A branch faults %0d, caught %0d, harmless %0d, silent %0d",
-             mac_fault_kinds[5], mac_branch_caught, mac_branch_harmless, mac_branch_silent);
+    $display("tb_mac: A branch faults %0d (float %0d), one-bit integer faults that changed the sum %0d",
+             mac_branch_faults, mac_branch_float, mac_branch_changed);
+    $display("tb_mac: of those the residue check alone missed %0d (%0d%%), and %0d raised no alarm",
+             mac_branch_changed - mac_branch_residue,
+             mac_branch_changed ? 100 * (mac_branch_changed - mac_branch_residue) / mac_branch_changed : 0,
+             mac_branch_silent);
+    $display("tb_mac: multi-bit A branch faults of even weight that changed the sum unseen %0d",
+             mac_branch_even_silent);
     $display("tb_mac: element residues checked on %0d rows", mac_elem_rows);
     $display("tb_mac: float rows %0d, equal to the exact sum %0d, within one ulp %0d, unchecked %0d",
              fp_rows, fp_bound_rows[BoundExact], fp_bound_rows[BoundUlp], fp_bound_rows[BoundNone]);
     $display("tb_mac: float rows past the bound's reach %0d (the known test checks them)",
              fp_bound_rows[BoundKnown]);
-    $display("tb_mac: float transport faults %0d/%0d/%0d/%0d, integer rows between %0d",
-             fp_fault_kinds[1], fp_fault_kinds[2], fp_fault_kinds[3], fp_fault_kinds[4], fp_int_rows);
-    for (int kind = 1; kind < 5; kind++) begin
+    $display("tb_mac: float faults by kind %0d/%0d/%0d/%0d/%0d, integer rows between %0d",
+             fp_fault_kinds[1], fp_fault_kinds[2], fp_fault_kinds[3], fp_fault_kinds[4],
+             fp_fault_kinds[5], fp_int_rows);
+    for (int kind = 1; kind < 6; kind++) begin
       check(fp_fault_kinds[kind] > 0, $sformatf("float fault kind %0d was never injected", kind));
     end
     $display("tb_mac: multiplier bit faults %0d, alarm expected %0d, forced to their own value %0d",

@@ -94,8 +94,10 @@ stated in `formal/mac/tad_mac_residue.sby`).
   on them changing at most every second cycle; no assertion checks that yet.
 - The requirement that every normal floating-point result be within one ulp
   cannot hold when terms inside the alignment window cancel exactly; the
-  specification states the condition and the example, and the test comes
-  with the floating-point stage.
+  specification states the condition and the example. The known test
+  `mac_fp_cancel` (`make test`, targets `known-mac-fp_cancel-*`) checks the
+  bound on that example and on the random stage vectors that meet the
+  condition, and fails on each of them.
 - Not yet run: line and branch coverage, the stuck-at fault grading of the
   residue checkers (target 90%), formal proofs of the control properties, `make pnr`, equivalence checking of netlists and gate-level
   simulation.

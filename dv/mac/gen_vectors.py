@@ -66,7 +66,8 @@ class Drawer:
 
     def fp32(self, exponent):
         exponent = min(max(exponent, -126), 127)
-        return (self.integer(0, 1) << 31) | ((exponent + 127) << 23) | self.integer(0, (1 << 23) - 1)
+        mantissa = self.integer(0, (1 << 23) - 1)
+        return (self.integer(0, 1) << 31) | ((exponent + 127) << 23) | mantissa
 
     def fields(self, kind):
         if kind == "near":
@@ -228,7 +229,8 @@ def main():
                              fp.FLAG_NAN: "nan"}[fp.flags_of(result)])
             for key in keys:
                 tally[key] = tally.get(key, 0) + 1
-        print("%s: %s" % (fp.NAMES[fmt], ", ".join("%s %d" % item for item in sorted(tally.items()))))
+        counts = ", ".join("%s %d" % item for item in sorted(tally.items()))
+        print("%s: %s" % (fp.NAMES[fmt], counts))
     order = np.random.default_rng(plan.ORDER_SEED).permutation(len(drawn))
     rows += [drawn[i] for i in order]
 

@@ -1,4 +1,4 @@
-// Unit testbench of the integer stage and the array
+// Unit testbench of the stage and the array
 module tb_mac;
 
 `include "tad_defs.vh"
@@ -160,7 +160,9 @@ module tb_mac;
       fields = $fscanf(fd, "%s %h %h %h %h %h %h %h %h\n", vector.name, vector.fmt, vector.a,
                        vector.b, vector.acc, vector.sum, vector.flags, vector.exact, vector.bound);
       if (fields == 9) list.push_back(vector);
-      else if (fields > 0) $fatal(1, "tb_mac: unreadable line %0d of %s", list.size() + 1, file_name);
+      else if (fields > 0) begin
+        $fatal(1, "tb_mac: unreadable line %0d of %s", list.size() + 1, file_name);
+      end
     end
     $fclose(fd);
     if (list.size() == 0) $fatal(1, "tb_mac: no vectors in %s", file_name);
@@ -573,6 +575,7 @@ module tb_mac;
     int burst;
     int fault;
     logic [1:0] fault_res;
+    logic [1:0] good_res;
     logic [3:0] int_fmt;
     fp_vector_t vector;
     next = 0;
@@ -591,8 +594,8 @@ module tb_mac;
           fault_res = '0;
           if ($urandom_range(99) < fault_percent) begin
             fault = $urandom_range(1, 5);
-            fault_res = ($urandom_range(1) == 0) ? 2'd3 : 2'((residue(
-                fault == 1 ? vector.a : fault == 2 ? vector.b : vector.acc) + $urandom_range(1, 2)) % 3);
+            good_res = residue(fault == 1 ? vector.a : fault == 2 ? vector.b : vector.acc);
+            fault_res = ($urandom_range(1) == 0) ? 2'd3 : 2'((good_res + $urandom_range(1, 2)) % 3);
             fp_fault_kinds[fault]++;
           end
           mac_drive(vector.fmt, 1'b0, 1'b0, vector.a, vector.b, vector.acc, fault, fault_res,
@@ -655,9 +658,8 @@ module tb_mac;
     int slots;
     slots = (vector.fmt == TAD_FMT_BF16 || vector.fmt == TAD_FMT_FP16) ? 2 : 4;
     for (int i = 0; i < slots; i++) begin
-      if (significand(vector.fmt, vector.a, i) < 0 || significand(vector.fmt, vector.b, i) < 0) begin
-        return 1'b0;
-      end
+      if (significand(vector.fmt, vector.a, i) < 0) return 1'b0;
+      if (significand(vector.fmt, vector.b, i) < 0) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -675,7 +677,8 @@ module tb_mac;
 
     // Find the cycle in which the row's products are on the bus
     waited = 0;
-    while (u_mac.u_fp.tad_mac_fp_sig_prod[SlotBits*slot+:SlotBits] !== expected && waited < TAD_L - 2) begin
+    while (u_mac.u_fp.tad_mac_fp_sig_prod[SlotBits*slot+:SlotBits] !== expected &&
+           waited < TAD_L - 2) begin
       tick();
       waited++;
     end
@@ -865,23 +868,26 @@ module tb_mac;
     end
     check(mac_word_faults > 0, "no one-bit fault of an incoming word");
     check(mac_branch_residue > 0, "no A branch fault was caught by the residue check");
-    check(mac_branch_changed > mac_branch_residue, "no one-bit A branch fault escaped the residue check");
+    check(mac_branch_changed > mac_branch_residue,
+          "no one-bit A branch fault escaped the residue check");
     $display("tb_mac: stage rows %0d, signed wraps %0d, unsigned wraps %0d, negative sums %0d",
              mac_rows, mac_signed_wraps, mac_unsigned_wraps, mac_negative_sums);
     $display("tb_mac: transport faults %0d, datapath faults %0d", mac_transport_faults,
              mac_residue_faults);
     $display("tb_mac: incoming word faults %0d, one-bit %0d", mac_fault_kinds[4], mac_word_faults);
-    $display("tb_mac: A branch faults %0d (float %0d), one-bit integer faults that changed the sum %0d",
+    $display("tb_mac: A branch faults %0d (float %0d), one-bit integer faults changing the sum %0d",
              mac_branch_faults, mac_branch_float, mac_branch_changed);
     $display("tb_mac: of those the residue check alone missed %0d (%0d%%), and %0d raised no alarm",
              mac_branch_changed - mac_branch_residue,
-             mac_branch_changed ? 100 * (mac_branch_changed - mac_branch_residue) / mac_branch_changed : 0,
+             100 * (mac_branch_changed - mac_branch_residue) /
+                 (mac_branch_changed ? mac_branch_changed : 1),
              mac_branch_silent);
     $display("tb_mac: multi-bit A branch faults of even weight that changed the sum unseen %0d",
              mac_branch_even_silent);
     $display("tb_mac: element residues checked on %0d rows", mac_elem_rows);
-    $display("tb_mac: float rows %0d, equal to the exact sum %0d, within one ulp %0d, unchecked %0d",
-             fp_rows, fp_bound_rows[BoundExact], fp_bound_rows[BoundUlp], fp_bound_rows[BoundNone]);
+    $display("tb_mac: float rows %0d, exact %0d, within one ulp %0d, not bounded %0d",
+             fp_rows, fp_bound_rows[BoundExact], fp_bound_rows[BoundUlp],
+             fp_bound_rows[BoundNone]);
     $display("tb_mac: float rows past the bound's reach %0d (the known test checks them)",
              fp_bound_rows[BoundKnown]);
     $display("tb_mac: float faults by kind %0d/%0d/%0d/%0d/%0d, integer rows between %0d",

@@ -34,8 +34,9 @@ test-sw:
 	$(PYTHON) sw/check_regs.py
 
 UNITS := spm dma mac opf
-# Known unit failures as unit:test, each with its reason in the README's known issues
+# Known unit failures as unit:test, with the error each one is known for
 UNIT_KNOWN := mac:fp_cancel
+KNOWN_ERROR_fp_cancel := steps from the exactly rounded sum
 test-unit: $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b))) \
 	$(foreach k,$(UNIT_KNOWN),$(foreach b,$(BUILDS),known-$(subst :,-,$(k))-$(b)))
 
@@ -48,14 +49,21 @@ unit-%:
 	$(SIM) -f rtl/tad_$(B).f -f dv/$(U)/tb_$(U).f --top tb_$(U) --seed $(SEED) +VECDIR=$(OUT)/$@ $(UNIT_ARGS) > $(OUT)/$@/sim.log 2>&1 || (tail -40 $(OUT)/$@/sim.log; exit 1)
 	@grep -E "^tb_$(U): [0-9]+ checks, 0 errors" $(OUT)/$@/sim.log || (tail -40 $(OUT)/$@/sim.log; echo "unit-$*: no pass line"; exit 1)
 
-# A known failure runs every time and fails nothing; it prints FIXED once it passes
+# A known failure runs every time. It passes the build while every error it
+# reports is the one it is known for, and prints FIXED once it passes.
 known-%:
 	@mkdir -p $(OUT)/$@
 	$(eval U := $(word 1,$(subst -, ,$*)))
 	$(eval T := $(word 2,$(subst -, ,$*)))
 	$(eval B := $(word 3,$(subst -, ,$*)))
-	@$(MAKE) --no-print-directory unit-$(U)-$(B) OUT=$(OUT)/$@ UNIT_ARGS=+TEST=$(T) > $(OUT)/$@/make.log 2>&1 \
-		&& echo "FIXED $(T) ($(U), $(B))" || echo "KNOWN $(T) ($(U), $(B)): log $(OUT)/$@/make.log"
+	@if $(MAKE) --no-print-directory unit-$(U)-$(B) OUT=$(OUT)/$@ UNIT_ARGS=+TEST=$(T) > $(OUT)/$@/make.log 2>&1; then \
+		echo "FIXED $(T) ($(U), $(B))"; \
+	elif grep -q "$(KNOWN_ERROR_$(T))" $(OUT)/$@/unit-$(U)-$(B)/sim.log && ! grep "tb_$(U): cycle" \
+			$(OUT)/$@/unit-$(U)-$(B)/sim.log | grep -v -q "$(KNOWN_ERROR_$(T))"; then \
+		echo "KNOWN $(T) ($(U), $(B)): $(KNOWN_ERROR_$(T))"; \
+	else \
+		tail -40 $(OUT)/$@/make.log; echo "known-$*: failed for another reason"; exit 1; \
+	fi
 
 test-top:
 	TAD_SIM="$(SIM)" TAD_SIM_RANDOM="$(call SIM_RANDOM,$(SEED))" $(PYTHON) dv/run_test.py --list dv/tests/list.txt --out $(OUT)/top

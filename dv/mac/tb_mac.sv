@@ -622,6 +622,7 @@ module tb_mac;
   int mult_faults = 0;
   int mult_alarms = 0;
   int mult_masked = 0;
+  logic [4*SlotBits-1:0] mult_forced;
 
   function automatic int man_bits(logic [3:0] fmt);
     case (fmt)
@@ -690,10 +691,11 @@ module tb_mac;
     mask = '0;
     mask[SlotBits*slot+bit_index] = 1'b1;
     case (kind)
-      FaultFlip: force u_mac.u_fp.tad_mac_fp_sig_prod = products ^ mask;
-      FaultStuck0: force u_mac.u_fp.tad_mac_fp_sig_prod = products & ~mask;
-      default: force u_mac.u_fp.tad_mac_fp_sig_prod = products | mask;
+      FaultFlip: mult_forced = products ^ mask;
+      FaultStuck0: mult_forced = products & ~mask;
+      default: mult_forced = products | mask;
     endcase
+    force u_mac.u_fp.tad_mac_fp_sig_prod = mult_forced;
     mult_faults++;
     if ((kind == FaultStuck0 && !products[SlotBits*slot+bit_index]) ||
         (kind == FaultStuck1 && products[SlotBits*slot+bit_index])) begin

@@ -17,9 +17,12 @@ module tb_mac;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A longer vector set can raise the limit with +WATCHDOG=cycles
   initial begin
-    repeat (Watchdog) @(posedge clk);
-    $fatal(1, "tb_mac: watchdog expired after %0d cycles", Watchdog);
+    int limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = Watchdog;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "tb_mac: watchdog expired after %0d cycles", limit);
   end
 
   // Reference model
@@ -1186,6 +1189,7 @@ module tb_mac;
     end else begin
       $fatal(1, "tb_mac: no test %s", test_name);
     end
+    $display("tb_mac: %0d cycles", cycle);
     $display("tb_mac: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $error("tb_mac: failed");
     $finish;

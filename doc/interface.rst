@@ -209,16 +209,21 @@ Tensor layout and alignment
 ---------------------------
 
 Activations are NHWC. A pixel holds its channels contiguously, padded to a
-multiple of 32 bytes (one A row), so a pixel of C INT8 channels takes
-``32 x ceil(C / 32)`` bytes and each 32-byte piece is a channel chunk. The
-pixel stride and line stride are given by the descriptor and are at least the
-padded pixel size and ``width x pixel stride``.
+multiple of 32 bytes (one A row), and each 32-byte piece is a channel chunk.
+With an element size of s bytes (half a byte for INT4, one for INT8, E4M3 and
+E5M2, two for BF16 and FP16), a pixel of C channels takes
+``32 x ceil(C x s / 32)`` bytes. A chunk therefore holds 64 INT4, 32 INT8 or
+FP8, or 16 BF16 or FP16 channels, so 40 BF16 channels take three chunks (96
+bytes) where 40 INT8 channels take two. The pixel stride and line stride are
+given by the descriptor and are at least the padded pixel size and
+``width x pixel stride``.
 
 Weights are stored per channel group of ``TAD_CHANNELS`` output channels (32
 on the large build, 16 on the small). Group ``g`` holds, for each of its
 channels in order, ``Kb`` bytes of weights in kernel-row, kernel-column,
 channel order (OHWI with K contiguous, where
-``Kb = kh x kw x 32 x ceil(C / 32)`` for INT8), followed by the group's
+``Kb = kh x kw x 32 x ceil(C x s / 32)``, with the element size s of B),
+followed by the group's
 parameter block of ``TAD_CHANNELS`` x 8 bytes. Groups follow each other
 without gaps. Output channels beyond N in the last group must be present,
 and their outputs are written as zero. For GEMM, K plays the role of C with
@@ -231,7 +236,8 @@ reserved.
 
 The output of channel group ``g`` occupies bytes ``g x G`` onward of each
 output pixel, where ``G = TAD_CHANNELS x size`` and size is the output element
-size (half a byte for INT4). The padded output pixel is every group of the
+size: half a byte for INT4, one byte for INT8, E4M3 and E5M2, two for BF16 and
+FP16, and four for INT32 and FP32. The padded output pixel is every group of the
 layer, ``ceil(N / TAD_CHANNELS) x G`` bytes, rounded up to a multiple of 32
 bytes. It is always written whole: channels at or beyond N are written as
 zero, and so are the bytes after the last group up to the end of its 32-byte
@@ -326,7 +332,7 @@ cause  name          condition
 3      ALIGN         a scratchpad address, stride or size is not a multiple of 32 bytes, or a DRAM address, stride or COPY line length is not a multiple of 16 bytes
 4      RANGE         a resident tensor or staging region reaches past the scratchpad
 5      SHAPE         a size is zero, a kernel, stride or dilation is zero, the tile is over 256 pixels or over the accumulator, the output does not fit the input and padding, a slot is too small, or a DRAM output pixel stride differs from the padded pixel size
-6      UNSUPPORTED   a job type or format not built in this release, or a COPY with both sides resident or both in DRAM
+6      UNSUPPORTED   a DWCONV or ELTWISE job (not built in this release), or a COPY with both sides resident or both in DRAM
 =====  ============  =====================================================
 
 The checks look only at the fields the job type uses. DWCONV and ELTWISE
@@ -547,8 +553,7 @@ Floating-point stage
 --------------------
 
 The floating-point path of the stage follows the rules below. It is not built
-in this release, and the descriptor checks report float formats as
-UNSUPPORTED.
+in this release.
 
 - Denormal inputs (A, B and the incoming FP32 value) are flushed to zero.
 - Products are exact. A product's exponent is kept in a wide signed field, so

@@ -1,9 +1,9 @@
 // Descriptor checks and derived job values.
 // A start pulse decodes the descriptor held by the fetch unit, forms the
-// region sizes and loop steps with one shared radix-4 serial multiplier and
-// then evaluates the checks, reporting the first failing cause in table
-// order. Every derived value stays registered until the next start, so the
-// engines read them as constants while the job runs.
+// region sizes and loop steps with one shared shift-and-add multiplier and
+// then evaluates the checks over a few register stages, reporting the first
+// failing cause in table order. Every derived value stays registered until
+// the next start, so the engines read them as constants while the job runs.
 module tad_cmd_check (
     clk,
     rst_n,
@@ -72,8 +72,9 @@ module tad_cmd_check (
   localparam [3:0] CHK_MUL = 4'd4;
   localparam [3:0] CHK_SUM1 = 4'd5;
   localparam [3:0] CHK_SUM2 = 4'd6;
-  localparam [3:0] CHK_EVAL = 4'd7;
-  localparam [3:0] CHK_DONE = 4'd8;
+  localparam [3:0] CHK_SUM3 = 4'd7;
+  localparam [3:0] CHK_EVAL = 4'd8;
+  localparam [3:0] CHK_DONE = 4'd9;
 
   localparam PROD_COUNT = 19;
   localparam PROD_BITS = 56;
@@ -157,7 +158,6 @@ module tad_cmd_check (
   reg job_other;
   reg job_bad_op;
   reg fmt_bad;
-  reg fmt_float;
   reg [3:0] elem_shift;
   reg [3:0] obits_shift;
   reg [15:0] groups;
@@ -366,6 +366,8 @@ module tad_cmd_check (
   reg [31:0] b_slot_need;
   reg [17:0] fit_h;
   reg [17:0] fit_w;
+  reg [17:0] room_h;
+  reg [17:0] room_w;
   reg bad_align;
   reg bad_range;
   reg bad_shape;
@@ -457,10 +459,9 @@ module tad_cmd_check (
               chk_state <= CHK_SUM1;
             end
           end else begin
-            mul_acc <= mul_acc + (mul_m[0] ? mul_mc : {PROD_BITS{1'b0}}) +
-                (mul_m[1] ? {mul_mc[PROD_BITS-2:0], 1'b0} : {PROD_BITS{1'b0}});
-            mul_mc <= {mul_mc[PROD_BITS-3:0], 2'b00};
-            mul_m <= {2'b00, mul_m[15:2]};
+            mul_acc <= mul_acc + (mul_m[0] ? mul_mc : {PROD_BITS{1'b0}});
+            mul_mc <= {mul_mc[PROD_BITS-2:0], 1'b0};
+            mul_m <= {1'b0, mul_m[15:1]};
           end
         end
 
@@ -470,8 +471,9 @@ module tad_cmd_check (
           tad_cmd_chk_b_once <= !tad_cmd_chk_bres && (prod[7] <= {36'd0, b_slot});
           tad_cmd_chk_a_lines_form <= (tad_cmd_chk_in_w == 16'd1) ||
               (tad_cmd_chk_a_pix == {12'd0, tad_cmd_chk_ab});
-          chk_state <= CHK_EVAL;
+          chk_state <= CHK_SUM3;
         end
+        CHK_SUM3: chk_state <= CHK_EVAL;
         CHK_EVAL: chk_state <= CHK_DONE;
 
         // First failing check in table order
@@ -543,7 +545,6 @@ module tad_cmd_check (
 
         // Formats: pairing, row elements and output size
         fmt_bad <= 1'b1;
-        fmt_float <= 1'b0;
         if (desc_afmt == desc_bfmt) begin
           case (desc_afmt)
             TAD_FMT_INT4, TAD_FMT_INT8: begin
@@ -551,7 +552,6 @@ module tad_cmd_check (
                   (desc_ofmt == TAD_FMT_INT32));
             end
             TAD_FMT_E4M3, TAD_FMT_E5M2, TAD_FMT_BF16, TAD_FMT_FP16: begin
-              fmt_float <= 1'b1;
               fmt_bad <= !((desc_ofmt == TAD_FMT_BF16) || (desc_ofmt == TAD_FMT_FP16) ||
                   (desc_ofmt == TAD_FMT_E4M3) || (desc_ofmt == TAD_FMT_E5M2) ||
                   (desc_ofmt == TAD_FMT_FP32));
@@ -599,15 +599,19 @@ module tad_cmd_check (
         c_stg_end <= {1'b0, c_stg} + {c_slot, 1'b0};
         fit_h <= prod[10][17:0] + {10'd0, tad_cmd_chk_span};
         fit_w <= prod[11][17:0] + {10'd0, fit_w_const};
+        room_h <= {2'd0, tad_cmd_chk_in_h} + {14'd0, pt} + {14'd0, pb};
+        room_w <= {2'd0, tad_cmd_chk_in_w} + {14'd0, pl} + {14'd0, pr};
         tad_cmd_chk_run <= ((brun == 16'd0) || ({4'd0, brun} >= passes_full)) ?
             passes_full[15:0] : brun;
       end
       CHK_SUM2: begin
-        a_end <= a_part + {17'd0, tad_cmd_chk_a_addr} +
-            {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_ab}};
-        c_end <= c_part + {17'd0, tad_cmd_chk_c_addr} +
-            {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_cb}};
+        a_end <= a_part + {17'd0, tad_cmd_chk_a_addr};
+        c_end <= c_part + {17'd0, tad_cmd_chk_c_addr};
         b_slot_need <= ({11'd0, tad_cmd_chk_run, 5'd0} + 32'd8) << TAD_CH_BITS;
+      end
+      CHK_SUM3: begin
+        a_end <= a_end + {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_ab}};
+        c_end <= c_end + {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_cb}};
       end
 
       CHK_EVAL: begin
@@ -624,14 +628,13 @@ module tad_cmd_check (
           bad_shape <= zero_gemm || (job_conv && zero_conv) ||
               tile_over || (tile_pix > TAD_TILE_MAX) || (prod[2][PROD_BITS-1:16] != 0) ||
               (passes_full[19:16] != 4'd0) || (chunks_full[23:12] != 12'd0) ||
-              (job_conv && (fit_h > {2'd0, tad_cmd_chk_in_h} + {14'd0, pt} + {14'd0, pb})) ||
-              (job_conv && (fit_w > {2'd0, tad_cmd_chk_in_w} + {14'd0, pl} + {14'd0, pr})) ||
+              (job_conv && (fit_h > room_h)) || (job_conv && (fit_w > room_w)) ||
               (!tad_cmd_chk_ares && ((band_pix[31:16] != 16'd0) || (prod[13] > {36'd0, a_slot}))) ||
               (!tad_cmd_chk_bres && (b_slot_need > {12'd0, b_slot})) ||
               (!tad_cmd_chk_cres && ((prod[9] > {36'd0, c_slot}) ||
               (tad_cmd_chk_c_pix != {12'd0, tad_cmd_chk_cb})));
         end
-        bad_unsup <= tad_cmd_chk_copy ? (tad_cmd_chk_ares == tad_cmd_chk_cres) : fmt_float;
+        bad_unsup <= tad_cmd_chk_copy && (tad_cmd_chk_ares == tad_cmd_chk_cres);
       end
 
       default: ;

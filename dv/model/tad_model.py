@@ -33,7 +33,7 @@ EW_ADD, EW_SUB, EW_MUL, EW_MAX, EW_MIN = range(5)
 
 # Job types and formats that this release builds
 BUILT_OPS = (OP_GEMM, OP_CONV, OP_DWCONV, OP_ELTWISE, OP_COPY)
-BUILT_FORMATS = (INT4, INT8, INT32)
+BUILT_FORMATS = (INT4, INT8, INT32) + FLOAT_OUT
 
 # Causes
 CAUSES = [
@@ -137,7 +137,7 @@ class Descriptor:
 
 # Element codecs
 def element_bits(fmt):
-    return {INT4: 4, INT8: 8, INT32: 32}[fmt]
+    return {INT4: 4, INT8: 8, E4M3: 8, E5M2: 8, BF16: 16, FP16: 16, INT32: 32, FP32: 32}[fmt]
 
 
 def decode_int(raw, fmt, signed, count):
@@ -292,7 +292,7 @@ class Engine:
     # descriptor checks
     def out_pixel_bytes(self, d):
         groups = ceil_div(d.out_c, self.channels)
-        size_bits = element_bits(d.ofmt) if d.ofmt in INT_OUT else 32
+        size_bits = element_bits(d.ofmt) if d.ofmt in INT_OUT + FLOAT_OUT else 32
         return round_up(groups * self.channels * size_bits // 8, 32)
 
     def geometry(self, d):
@@ -307,7 +307,7 @@ class Engine:
                      pt=d.pt, pl=d.pl, pb=d.pb, pr=d.pr)
         g["in_c"] = d.in_c
         g["out_c"] = d.in_c if d.opcode == OP_DWCONV else d.out_c
-        fmt = d.afmt if d.afmt in INT_IN else INT8
+        fmt = d.afmt if d.afmt in INT_IN + FLOAT_IN else INT8
         g["a_pixel"] = chunk_bytes(max(d.in_c, 1), fmt)
         g["chunks"] = g["a_pixel"] // 32
         g["groups"] = ceil_div(g["out_c"], self.channels)

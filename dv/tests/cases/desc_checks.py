@@ -25,8 +25,8 @@ def build(t):
     bad.append(case["job"])
     src, dst = t.alloc(64), t.alloc(64)
     bad.append(t.copy((src, 0), (dst, 0), 64, tag=0x1906))
-    case = t.gemm_case(32, ch, 32, tile=32, tag=0x1907, ofmt=tm.INT32)
-    for field, value in (("afmt", tm.E4M3), ("bfmt", tm.E4M3), ("ofmt", tm.FP32)):
+    case = t.gemm_case(32, ch, 32, tile=32, tag=0x1907)
+    for field, value in (("afmt", tm.E4M3), ("bfmt", tm.E4M3)):
         case["job"].set(field, value)
     bad.append(case["job"])
     bad.append(tm.Descriptor(opcode=0x00, tag=0x1908))
@@ -34,9 +34,34 @@ def build(t):
     case["job"].set("tile", 257)
     bad.append(case["job"])
 
+    # Float formats: pairing, then sizes of 16-bit inputs and outputs
+    case = t.gemm_case(32, ch, 32, tile=32, tag=0x190A, ofmt=tm.INT32)
+    for field, value in (("afmt", tm.E4M3), ("bfmt", tm.E5M2), ("ofmt", tm.FP32)):
+        case["job"].set(field, value)
+    bad.append(case["job"])
+    case = t.gemm_case(32, ch, 32, tile=32, tag=0x190B, ofmt=tm.INT32)
+    for field, value in (("afmt", tm.BF16), ("bfmt", tm.BF16), ("ofmt", tm.FP32)):
+        case["job"].set(field, value)
+    bad.append(case["job"])
+    case = t.gemm_case(32, ch, 32, tile=32, tag=0x190C, ofmt=tm.INT32)
+    for field, value in (("afmt", tm.E4M3), ("bfmt", tm.E4M3), ("ofmt", tm.BF16)):
+        case["job"].set(field, value)
+    bad.append(case["job"])
+    expected = [1, 2, 3, 4, 5, 6, 2, 1, 5, 2, 5, 5]
+    for d, cause in zip(bad, expected):
+        assert t.engine.check(d) == cause, (hex(d.tag), t.engine.check(d), cause)
+
+    # A legal FP8 job is accepted, and a read error on its first A line ends it
+    case = t.gemm_case(32, ch, 32, tile=32, tag=0x190D, ofmt=tm.INT32)
+    for field, value in (("afmt", tm.E4M3), ("bfmt", tm.E4M3), ("ofmt", tm.FP32)):
+        case["job"].set(field, value)
+    assert t.engine.check(case["job"]) == 0
+    t.error_range(0, "rd", tm.RESP_DECERR, case["job"].a_addr, 16)
+    bad.append(case["job"])
+    expected.append(tm.CAUSE["RD_DECERR"])
+
     good = t.gemm_case(64, ch, 64, tile=32, tag=0x1910)
     indices = t.submit(*bad, good["job"])
-    expected = [1, 2, 3, 4, 5, 6, 6, 1, 5]
     t.doorbell()
     for number, cause in enumerate(expected):
         t.wait_irq()

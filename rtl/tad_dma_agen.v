@@ -2,9 +2,9 @@
 // and bytes of the command at the head of its queue and hands out INCR bursts
 // of at most TAD_AXI_MAX_BEATS beats that stay inside one 4 KiB page, one
 // burst per cycle. Lines whose strides equal the length on both sides are
-// walked as one run. The run length of such a command is multiplied over
-// the load and setup cycles: the load reduces the partial products to a sum
-// and a carry word, and setup adds the two.
+// walked as one run, whose length (lines x length) is formed in the setup
+// cycle from the captured command. The DRAM addresses of the next line and
+// plane are kept one step ahead, so a line or plane change only selects them.
 module tad_dma_agen (
     clk,
     rst_n,
@@ -72,8 +72,6 @@ module tad_dma_agen (
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_spm_lstride;
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_spm_pstride;
   reg tad_dma_agen_merge;
-  reg [RUN_BITS-1:0] tad_dma_agen_run_sum;
-  reg [RUN_BITS-1:0] tad_dma_agen_run_carry;
 
   // Walk position
   reg [TAD_AXI_AW-1:0] tad_dma_agen_addr;
@@ -82,6 +80,9 @@ module tad_dma_agen (
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_line_spm;
   reg [TAD_AXI_AW-1:0] tad_dma_agen_plane_addr;
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_plane_spm;
+  reg [TAD_AXI_AW-1:0] tad_dma_agen_line_ahead;
+  reg [TAD_AXI_AW-1:0] tad_dma_agen_plane_ahead;
+  reg [TAD_AXI_AW-1:0] tad_dma_agen_plane_line_ahead;
   reg [RUN_BITS-1:0] tad_dma_agen_run_beats;
   reg [RUN_BITS-1:0] tad_dma_agen_left;
   reg [15:0] tad_dma_agen_lines_left;
@@ -104,22 +105,15 @@ module tad_dma_agen (
   wire [RUN_BITS-1:0] tad_dma_agen_sum_a;
   wire [RUN_BITS-1:0] tad_dma_agen_sum_b;
   wire [RUN_BITS-1:0] tad_dma_agen_sum;
+  wire [RUN_BITS-1:0] tad_dma_agen_run_product;
   wire [BEATS_BITS-1:0] tad_dma_agen_beats;
   wire tad_dma_agen_last_line;
   wire tad_dma_agen_last_plane;
-  wire [TAD_AXI_AW-1:0] tad_dma_agen_next_line_addr;
+  wire [TAD_AXI_AW-1:0] tad_dma_agen_lstride_wide;
+  wire [TAD_AXI_AW-1:0] tad_dma_agen_pstride_wide;
   wire [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_next_line_spm;
-  wire [TAD_AXI_AW-1:0] tad_dma_agen_next_plane_addr;
   wire [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_next_plane_spm;
   wire tad_dma_agen_cmd_merge;
-  reg [RUN_BITS-1:0] tad_dma_agen_pp_sum;
-  reg [RUN_BITS-1:0] tad_dma_agen_pp_carry;
-  reg [RUN_BITS-1:0] tad_dma_agen_pp[0:15];
-  reg [RUN_BITS-1:0] tad_dma_agen_pp_next[0:15];
-  integer i;
-  integer level;
-  integer rows;
-  integer groups;
 
   // Beat-aligned addresses, and scratchpad bits above its size wrap
   wire [TAD_SADDR_BITS-TAD_SPM_BEAT_AW-1:0] tad_dma_agen_spm_unused = {
@@ -152,54 +146,21 @@ module tad_dma_agen (
   assign tad_dma_agen_next_addr = tad_dma_agen_page_short ? {tad_dma_agen_addr[TAD_AXI_AW-1:12] + 1'b1, 12'd0}
                                                           : tad_dma_agen_addr + (TAD_AXI_MAX_BEATS * 16);
 
-  // Run length partial products in carry-save form
-  // The command word comes late out of the queue, so the load cycle has no
-  // carry chain. A tree of full-adder rows takes the 16 shifted lengths down
-  // to two words in six levels.
-  always @* begin
-    for (i = 0; i < 16; i = i + 1) begin
-      tad_dma_agen_pp[i] = cmd_lines[i] ? ({16'd0, cmd_len[TAD_SADDR_BITS-1:4]} << i) : {RUN_BITS{1'b0}};
-    end
-    rows = 16;
-    for (level = 0; level < 6; level = level + 1) begin
-      groups = rows / 3;
-      for (i = 0; i < 16; i = i + 1) begin
-        tad_dma_agen_pp_next[i] = {RUN_BITS{1'b0}};
-      end
-      for (i = 0; i < 16; i = i + 1) begin
-        if (i < groups) begin
-          tad_dma_agen_pp_next[2*i] = tad_dma_agen_pp[3*i] ^ tad_dma_agen_pp[3*i+1] ^ tad_dma_agen_pp[3*i+2];
-          tad_dma_agen_pp_next[2*i+1] = ((tad_dma_agen_pp[3*i] & tad_dma_agen_pp[3*i+1])
-              | (tad_dma_agen_pp[3*i] & tad_dma_agen_pp[3*i+2])
-              | (tad_dma_agen_pp[3*i+1] & tad_dma_agen_pp[3*i+2])) << 1;
-        end else if (i < groups + rows - 3 * groups) begin
-          tad_dma_agen_pp_next[groups+i] = tad_dma_agen_pp[2*groups+i];
-        end
-      end
-      rows = 2 * groups + rows - 3 * groups;
-      for (i = 0; i < 16; i = i + 1) begin
-        tad_dma_agen_pp[i] = (i < rows) ? tad_dma_agen_pp_next[i] : {RUN_BITS{1'b0}};
-      end
-    end
-    tad_dma_agen_pp_sum   = tad_dma_agen_pp[0];
-    tad_dma_agen_pp_carry = tad_dma_agen_pp[1];
-  end
+  // Run length of merged lines
+  assign tad_dma_agen_run_product = tad_dma_agen_len_beats * tad_dma_agen_lines;
 
-  // One adder serves the setup and the walk, with its operands chosen by the
-  // state alone. Setup adds the sum and carry words of the run length, the
-  // walk takes the burst size off what is left of the run, so a late
-  // burst_ready only selects the result.
-  assign tad_dma_agen_sum_a = tad_dma_agen_setup ? tad_dma_agen_run_sum : tad_dma_agen_left;
-  assign tad_dma_agen_sum_b = tad_dma_agen_setup ? tad_dma_agen_run_carry
-                                                                  : {{(RUN_BITS - BEATS_BITS) {1'b1}}, -tad_dma_agen_limit};
+  // The walk takes the burst size off what is left of the run, so a late
+  // burst_ready only selects the result
+  assign tad_dma_agen_sum_a = tad_dma_agen_left;
+  assign tad_dma_agen_sum_b = {{(RUN_BITS - BEATS_BITS) {1'b1}}, -tad_dma_agen_limit};
   assign tad_dma_agen_sum = tad_dma_agen_sum_a + tad_dma_agen_sum_b;
 
   assign tad_dma_agen_last_line = (tad_dma_agen_lines_left == 16'd1);
   assign tad_dma_agen_last_plane = (tad_dma_agen_planes_left == 16'd1);
 
-  assign tad_dma_agen_next_line_addr = tad_dma_agen_line_addr + {8'd0, tad_dma_agen_dram_lstride};
+  assign tad_dma_agen_lstride_wide = {{(TAD_AXI_AW - 32) {1'b0}}, tad_dma_agen_dram_lstride};
+  assign tad_dma_agen_pstride_wide = {{(TAD_AXI_AW - 32) {1'b0}}, tad_dma_agen_dram_pstride};
   assign tad_dma_agen_next_line_spm = tad_dma_agen_line_spm + tad_dma_agen_spm_lstride;
-  assign tad_dma_agen_next_plane_addr = tad_dma_agen_plane_addr + {8'd0, tad_dma_agen_dram_pstride};
   assign tad_dma_agen_next_plane_spm = tad_dma_agen_plane_spm + tad_dma_agen_spm_pstride;
 
   // Sequencing
@@ -230,7 +191,7 @@ module tad_dma_agen (
     end
   end
 
-  // A copy of the setup state that drives the adder operands directly
+  // A copy of the setup state, for a short enable path
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_dma_agen_setup <= 1'b0;
@@ -271,6 +232,9 @@ module tad_dma_agen (
       tad_dma_agen_line_spm    <= {TAD_SPM_BEAT_AW{1'b0}};
       tad_dma_agen_plane_addr  <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_plane_spm   <= {TAD_SPM_BEAT_AW{1'b0}};
+      tad_dma_agen_line_ahead  <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_plane_ahead <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_plane_line_ahead <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_run_beats   <= {RUN_BITS{1'b0}};
       tad_dma_agen_left        <= {RUN_BITS{1'b0}};
       tad_dma_agen_lines_left  <= 16'd0;
@@ -283,10 +247,13 @@ module tad_dma_agen (
       tad_dma_agen_plane_addr <= cmd_dram;
       tad_dma_agen_plane_spm  <= cmd_spm[4+:TAD_SPM_BEAT_AW];
     end else if (tad_dma_agen_setup) begin
-      // The run length was reduced to two words at the load
+      tad_dma_agen_line_ahead <= tad_dma_agen_line_addr + tad_dma_agen_lstride_wide;
+      tad_dma_agen_plane_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide;
+      tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide
+          + tad_dma_agen_lstride_wide;
       if (tad_dma_agen_merge) begin
-        tad_dma_agen_run_beats  <= tad_dma_agen_sum;
-        tad_dma_agen_left       <= tad_dma_agen_sum;
+        tad_dma_agen_run_beats  <= tad_dma_agen_run_product;
+        tad_dma_agen_left       <= tad_dma_agen_run_product;
         tad_dma_agen_lines_left <= 16'd1;
       end else begin
         tad_dma_agen_run_beats  <= {16'd0, tad_dma_agen_len_beats};
@@ -300,19 +267,23 @@ module tad_dma_agen (
         tad_dma_agen_spm  <= tad_dma_agen_spm + {{(TAD_SPM_BEAT_AW - BEATS_BITS) {1'b0}}, tad_dma_agen_limit};
         tad_dma_agen_left <= tad_dma_agen_sum;
       end else if (!tad_dma_agen_last_line) begin
-        tad_dma_agen_addr       <= tad_dma_agen_next_line_addr;
+        tad_dma_agen_addr       <= tad_dma_agen_line_ahead;
         tad_dma_agen_spm        <= tad_dma_agen_next_line_spm;
-        tad_dma_agen_line_addr  <= tad_dma_agen_next_line_addr;
+        tad_dma_agen_line_addr  <= tad_dma_agen_line_ahead;
         tad_dma_agen_line_spm   <= tad_dma_agen_next_line_spm;
+        tad_dma_agen_line_ahead <= tad_dma_agen_line_ahead + tad_dma_agen_lstride_wide;
         tad_dma_agen_left       <= tad_dma_agen_run_beats;
         tad_dma_agen_lines_left <= tad_dma_agen_lines_left - 16'd1;
       end else if (!tad_dma_agen_last_plane) begin
-        tad_dma_agen_addr        <= tad_dma_agen_next_plane_addr;
+        tad_dma_agen_addr        <= tad_dma_agen_plane_ahead;
         tad_dma_agen_spm         <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_line_addr   <= tad_dma_agen_next_plane_addr;
+        tad_dma_agen_line_addr   <= tad_dma_agen_plane_ahead;
         tad_dma_agen_line_spm    <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_plane_addr  <= tad_dma_agen_next_plane_addr;
+        tad_dma_agen_plane_addr  <= tad_dma_agen_plane_ahead;
         tad_dma_agen_plane_spm   <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_line_ahead  <= tad_dma_agen_plane_line_ahead;
+        tad_dma_agen_plane_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_pstride_wide;
+        tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_line_ahead + tad_dma_agen_pstride_wide;
         tad_dma_agen_left        <= tad_dma_agen_run_beats;
         tad_dma_agen_lines_left  <= tad_dma_agen_merge ? 16'd1 : tad_dma_agen_lines;
         tad_dma_agen_planes_left <= tad_dma_agen_planes_left - 16'd1;
@@ -330,13 +301,6 @@ module tad_dma_agen (
       tad_dma_agen_out_valid <= 1'b1;
     end else if (burst_ready) begin
       tad_dma_agen_out_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tad_dma_agen_load) begin
-      tad_dma_agen_run_sum   <= tad_dma_agen_pp_sum;
-      tad_dma_agen_run_carry <= tad_dma_agen_pp_carry;
     end
   end
 

@@ -327,8 +327,10 @@ module tad_opf_bload (
 
   // Steps taken on a grant
   // The read address keeps a copy one step ahead, or equal to it right after
-  // a step. The end-of-pass values change at most once in two cycles, so a
-  // copy a cycle old is always current when it is used.
+  // a step. The end-of-pass values are formed while the pass waits for its
+  // half. Every pass goes through that state after its own values were last
+  // written and before its last read, so they are current however short the
+  // pass is.
   assign tad_opf_bload_read_step = tad_opf_bload_read_ahead + (tad_opf_bload_read_same ? (
       (tad_opf_bload_state == BLOAD_PARAM_READ) ? 20'd32 : tad_opf_bload_ch_stride) : 20'd0);
   assign tad_opf_bload_last_chunk = (tad_opf_bload_chunk == tad_opf_bload_chunks - 12'd1);
@@ -339,19 +341,23 @@ module tad_opf_bload (
       tad_opf_bload_pass_next  <= 16'd0;
       tad_opf_bload_chunk_next <= 12'd0;
     end else begin
-      tad_opf_bload_read_same  <= !tad_opf_bload_reading || tad_opf_bload_load;
-      tad_opf_bload_pass_next  <= tad_opf_bload_pass + 16'd1;
-      tad_opf_bload_chunk_next <= tad_opf_bload_last_chunk ? 12'd0 : tad_opf_bload_chunk + 12'd1;
+      tad_opf_bload_read_same <= !tad_opf_bload_reading || tad_opf_bload_load;
+      if (tad_opf_bload_state == BLOAD_PASS_WAIT) begin
+        tad_opf_bload_pass_next  <= tad_opf_bload_pass + 16'd1;
+        tad_opf_bload_chunk_next <= tad_opf_bload_last_chunk ? 12'd0 : tad_opf_bload_chunk + 12'd1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    tad_opf_bload_pass_addr_next <= tad_opf_bload_pass_addr + 20'd32;
-    tad_opf_bload_left_next <= tad_opf_bload_last_chunk ? $signed(
-        {4'd0, tad_opf_bload_in_c}
-    ) : tad_opf_bload_left - $signed(
-        20'd1 << tad_opf_bload_elem_shift
-    );
+    if (tad_opf_bload_state == BLOAD_PASS_WAIT) begin
+      tad_opf_bload_pass_addr_next <= tad_opf_bload_pass_addr + 20'd32;
+      tad_opf_bload_left_next <= tad_opf_bload_last_chunk ? $signed(
+          {4'd0, tad_opf_bload_in_c}
+      ) : tad_opf_bload_left - $signed(
+          20'd1 << tad_opf_bload_elem_shift
+      );
+    end
   end
 
   // Half ownership and hold timers

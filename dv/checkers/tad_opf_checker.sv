@@ -3,6 +3,7 @@ module tad_opf_checker (
     input logic clk,
     input logic rst_n,
     input logic tad_cmd_flush,
+    input logic [3:0] tad_cmd_cfg_afmt,
     input logic [3:0] tad_cmd_cfg_ofmt,
     input logic tad_opf_spma_req,
     input logic [31:0] tad_opf_spma_addr,
@@ -29,7 +30,11 @@ module tad_opf_checker (
     input logic tad_opf_issue_fire,
     input logic tad_opf_issue_bsel,
     input logic tad_opf_bload_wr_valid,
-    input logic tad_opf_bload_wr_half
+    input logic tad_opf_bload_wr_half,
+    input logic tad_opf_bload_idle,
+    input logic [15:0] tad_opf_bload_pass_count,
+    input logic [11:0] tad_opf_bload_chunks,
+    input logic [15:0] tad_opf_bload_in_c
 );
 
   `include "tad_defs.vh"
@@ -125,6 +130,13 @@ module tad_opf_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       tad_opf_param_valid |-> cycle - p_use[tad_opf_param_half] >= TAD_PPU_OUT);
 
+  // The loader forms its end-of-pass values from the command it holds
+  bload_command_held :
+  assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_flush)
+      !tad_opf_bload_idle |-> $stable(
+      {tad_opf_bload_pass_count, tad_opf_bload_chunks, tad_opf_bload_in_c, tad_cmd_cfg_afmt}
+  ));
+
   // Pass spacing between row q of consecutive passes
   spacing_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !spacing_bad);
@@ -160,6 +172,7 @@ bind tad_opf tad_opf_checker u_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .tad_cmd_flush         (tad_cmd_flush),
+    .tad_cmd_cfg_afmt      (tad_cmd_cfg_afmt),
     .tad_cmd_cfg_ofmt      (tad_cmd_cfg_ofmt),
     .tad_opf_spma_req      (tad_opf_spma_req),
     .tad_opf_spma_addr     (32'(tad_opf_spma_addr)),
@@ -186,5 +199,9 @@ bind tad_opf tad_opf_checker u_checker (
     .tad_opf_issue_fire    (u_issue.tad_opf_issue_fire),
     .tad_opf_issue_bsel    (u_issue.tad_opf_issue_bsel),
     .tad_opf_bload_wr_valid(u_bload.tad_opf_bload_wr_valid),
-    .tad_opf_bload_wr_half (u_bload.tad_opf_bload_wr_half)
+    .tad_opf_bload_wr_half (u_bload.tad_opf_bload_wr_half),
+    .tad_opf_bload_idle    (u_bload.tad_opf_bload_state == 3'd0),
+    .tad_opf_bload_pass_count(u_bload.tad_opf_bload_pass_count),
+    .tad_opf_bload_chunks  (u_bload.tad_opf_bload_chunks),
+    .tad_opf_bload_in_c    (u_bload.tad_opf_bload_in_c)
 );

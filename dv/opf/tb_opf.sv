@@ -863,6 +863,43 @@ module tb_opf;
     end
     wait_idle("back-to-back parameter loads");
 
+    // One-pixel passes: one chunk, four chunks with the last one masked, a
+    // 3x3 kernel over two chunks, and a run that starts on a tap's last chunk
+    push_cmd(gemm(1, 20, 20'h06000, 20'h0C000));
+    push_cmd(gemm(1, 100, 20'h06400, 20'h0D000));
+    c = conv;
+    c.a_base = 20'h06800;
+    c.in_h = 3;
+    c.in_w = 3;
+    c.ps = 64;
+    c.ls = 3 * 64;
+    c.rows = 1;
+    c.out_w = 1;
+    c.pixels = 1;
+    c.sh = 1;
+    c.sw = 1;
+    c.dh = 1;
+    c.dw = 1;
+    c.pt = 0;
+    c.pl = 0;
+    c.pass_count = 18;
+    c.b_base = 20'h12000;
+    c.param_addr = 20'h0EC00;
+    c.last_run = 1;
+    c.a_rel = 0;
+    c.b_rel = 1;
+    c.c_base = 20'h73000;
+    c.c_ls = 32;
+    c.c_done = 1;
+    push_cmd(c);
+    c.chunk0 = 1;
+    c.pass_count = 3;
+    c.b_base = 20'h12000 + 32;
+    c.load_params = 0;
+    c.a_rel = 1;
+    push_cmd(c);
+    wait_idle("one-pixel passes");
+
     // Flush in the middle of a command with another queued
     push_cmd(gemm(200, 128, 20'h18000, 20'h0A000));
     push_cmd(gemm(100, 64, 20'h1C000, 20'h0B000));

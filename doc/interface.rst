@@ -237,7 +237,8 @@ reserved.
 
 The output of channel group ``g`` occupies bytes ``g x G`` onward of each
 output pixel, where ``G = TAD_CHANNELS x size`` and size is the output element
-size (half a byte for INT4). The padded output pixel is every group of the
+size: half a byte for INT4, one byte for INT8, E4M3 and E5M2, two for BF16 and
+FP16, and four for INT32 and FP32. The padded output pixel is every group of the
 layer, ``ceil(N / TAD_CHANNELS) x G`` bytes, rounded up to a multiple of 32
 bytes. It is always written whole: channels at or beyond N are written as
 zero, and so are the bytes after the last group up to the end of its 32-byte
@@ -358,7 +359,7 @@ cause  name          condition
 3      ALIGN         a scratchpad address, stride or size is not a multiple of 32 bytes, or a DRAM address, stride or COPY line length is not a multiple of 16 bytes
 4      RANGE         a resident tensor or staging region reaches past the scratchpad
 5      SHAPE         a size is zero, a kernel, stride or dilation is zero, the tile is over 256 pixels or over the accumulator, the output does not fit the input and padding, a slot is too small, or a DRAM output pixel stride differs from the padded pixel size
-6      UNSUPPORTED   a job type or format not built in this release, or a COPY with both sides resident or both in DRAM
+6      UNSUPPORTED   a DWCONV or ELTWISE job (not built in this release), or a COPY with both sides resident or both in DRAM
 =====  ============  =====================================================
 
 The checks look only at the fields the job type uses. DWCONV and ELTWISE

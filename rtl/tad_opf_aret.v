@@ -84,10 +84,9 @@ module tad_opf_aret (
   wire [PTR_BITS:0] tad_opf_aret_count_next;
   wire tad_opf_aret_mismatch;
 
-  // Padding pattern
+  // Padding pattern. Float jobs pad with +0 and ignore the pad value.
   assign tad_opf_aret_pattern = (tad_cmd_cfg_afmt == TAD_FMT_INT4) ? {64{tad_cmd_cfg_padv[3:0]}}
-      : ((tad_cmd_cfg_afmt == TAD_FMT_BF16) || (tad_cmd_cfg_afmt == TAD_FMT_FP16))
-      ? {16{8'h00, tad_cmd_cfg_padv}} : {32{tad_cmd_cfg_padv}};
+      : (tad_cmd_cfg_afmt == TAD_FMT_INT8) ? {32{tad_cmd_cfg_padv}} : 256'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -206,6 +206,7 @@ module tb_opf;
   int stall_seen[5];
   bit flushing;
   int flush_cycle;
+  bit stale_nan;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -215,10 +216,12 @@ module tb_opf;
     end
   endtask
 
-  // Scratchpad content encodes the row address
+  // Scratchpad content encodes the row address. With stale_nan set every
+  // byte reads 0x7F, the E4M3 NaN, so only masking can keep it out of a row.
   function automatic logic [255:0] spm_row(input int r);
     logic [255:0] d;
     logic [ 31:0] h;
+    if (stale_nan) return {32{8'h7F}};
     for (int w = 0; w < 8; w++) begin
       h = (r * 8 + w) * 32'h9E3779B1;
       h = h ^ (h >> 15);
@@ -248,7 +251,8 @@ module tb_opf;
 
   function automatic logic [255:0] pad_row();
     if (tad_cmd_cfg_afmt == TAD_FMT_INT4) return {64{tad_cmd_cfg_padv[3:0]}};
-    return {32{tad_cmd_cfg_padv}};
+    if (tad_cmd_cfg_afmt == TAD_FMT_INT8) return {32{tad_cmd_cfg_padv}};
+    return 256'd0;
   endfunction
 
   function automatic int credit_need();
@@ -365,8 +369,9 @@ module tb_opf;
 
   function automatic cmd_t gemm(input int m, input int in_c, input int a_base, input int b_base);
     cmd_t c;
+    int e = elems_per_row(tad_cmd_cfg_afmt);
     c.a_base = a_base;
-    c.chunks = (in_c + 31) / 32;
+    c.chunks = (in_c + e - 1) / e;
     c.ls = 32 * c.chunks;
     c.ps = 32;
     c.band_row0 = 0;
@@ -705,6 +710,7 @@ module tb_opf;
     corrupt_b_at = 40;
     flushing = 1'b0;
     flush_cycle = 0;
+    stale_nan = 1'b0;
     rst_n = 1'b0;
     tad_cmd_flush = 1'b0;
     tad_cmd_tile_valid = 1'b0;
@@ -837,6 +843,50 @@ module tb_opf;
     c.c_base = 20'h72000;
     push_cmd(c);
     wait_idle("int4 convolution");
+
+    // E4M3 over stale NaN bytes: 40 channels leave 24 bytes of the second
+    // chunk masked, and padding rows are +0 whatever the pad value
+    tad_cmd_cfg_afmt = TAD_FMT_E4M3;
+    tad_cmd_cfg_ofmt = TAD_FMT_E4M3;
+    tad_cmd_cfg_padv = 8'h5C;
+    stale_nan = 1'b1;
+    c = conv;
+    c.a_base = 20'h09000;
+    c.param_addr = 20'h0EC00;
+    c.last_run = 1;
+    c.a_rel = 1;
+    c.b_rel = 1;
+    c.c_done = 1;
+    c.pass_count = 18;
+    push_cmd(c);
+    push_cmd(gemm(30, 7, 20'h0A000, 20'h0C000));
+    wait_idle("e4m3 masking over stale NaN bytes");
+    stale_nan = 1'b0;
+
+    // BF16: 16 elements a chunk, so 40 channels leave 8 of the third chunk
+    // and 36 channels leave 4
+    tad_cmd_cfg_afmt = TAD_FMT_BF16;
+    tad_cmd_cfg_ofmt = TAD_FMT_BF16;
+    tad_cmd_cfg_padv = 8'hA7;
+    push_cmd(gemm(50, 40, 20'h0B000, 20'h0D000));
+    c = conv;
+    c.a_base = 20'h04000;
+    c.in_c = 36;
+    c.chunks = 3;
+    c.ps = 96;
+    c.ls = 7 * 96;
+    c.pass_count = 27;
+    c.b_ch_stride = 27 * 32;
+    c.param_addr = 20'h0F000;
+    c.last_run = 1;
+    c.a_rel = 1;
+    c.b_rel = 1;
+    c.c_done = 1;
+    push_cmd(c);
+    wait_idle("bf16 masking and +0 padding");
+    tad_cmd_cfg_afmt = TAD_FMT_INT8;
+    tad_cmd_cfg_ofmt = TAD_FMT_INT8;
+    tad_cmd_cfg_padv = 8'h5C;
 
     // Wide output with slow credit return: credits must run out
     tad_cmd_cfg_afmt = TAD_FMT_INT8;

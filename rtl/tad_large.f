@@ -34,6 +34,7 @@ rtl/tad_opf_nibbles.v
 rtl/tad_opf_rowmask.v
 rtl/tad_opf_skew.v
 rtl/tad_ppu.v
+rtl/tad_ppu_fp.v
 rtl/tad_ppu_lane.v
 rtl/tad_ppu_param.v
 rtl/tad_ppu_wb.v

@@ -1,5 +1,6 @@
-// Post-processor. Last-pass rows from the accumulator are requantized in
-// one lane per channel on a fixed six-cycle pipe, packed into 256-bit
+// Post-processor. Last-pass rows from the accumulator are requantized, or
+// for float jobs converted, in one lane per channel on a fixed six-cycle
+// pipe, packed into 256-bit
 // scratchpad writes at the pixel address kept by counters, and queued in
 // the output buffer until the write-back port grants them.
 module tad_ppu (
@@ -11,6 +12,7 @@ module tad_ppu (
     tad_cmd_cfg_ozp,
     tad_cmd_cfg_cmin,
     tad_cmd_cfg_cmax,
+    tad_cmd_cfg_fsat,
     tad_opf_param_valid,
     tad_opf_param_half,
     tad_opf_param_index,
@@ -59,6 +61,7 @@ module tad_ppu (
   input wire [7:0] tad_cmd_cfg_ozp;
   input wire [7:0] tad_cmd_cfg_cmin;
   input wire [7:0] tad_cmd_cfg_cmax;
+  input wire tad_cmd_cfg_fsat;
   // parameter table load
   input wire tad_opf_param_valid;
   input wire tad_opf_param_half;
@@ -105,6 +108,8 @@ module tad_ppu (
   localparam BANK_BITS = $clog2(BANKS);
   localparam NARROW_WORDS = TAD_CHANNELS / 8;
   localparam INT4_WORDS = TAD_CHANNELS / 16;
+  localparam HALF_WORDS = (TAD_CHANNELS / 4 > 4) ? 4 : TAD_CHANNELS / 4;
+  localparam HALF_ENTRIES = (2 * TAD_CHANNELS + 31) / 32;
   localparam ROW_WORDS64 = 4;
   localparam TINFO_DEPTH = 4;
   localparam TINFO_AW = 2;
@@ -119,15 +124,41 @@ module tad_ppu (
   localparam DISCARD_CYCLES = TAD_PASS_SPACING;
   localparam DISCARD_BITS = $clog2(DISCARD_CYCLES + 1);
 
+  // Exact FP32 value of a signed 8-bit integer
+  function [31:0] int8_to_fp32;
+    input [7:0] value;
+    reg [7:0] magnitude;
+    reg [2:0] top;
+    reg [22:0] fraction;
+    integer i;
+    begin
+      magnitude = value[7] ? 8'd0 - value : value;
+      top = 3'd0;
+      for (i = 0; i < 8; i = i + 1) begin
+        if (magnitude[i]) top = i[2:0];
+      end
+      fraction = {magnitude, 15'd0} << (5'd8 - {2'b00, top});
+      int8_to_fp32 = (magnitude == 8'd0) ? 32'd0 : {value[7], 8'd127 + {5'd0, top}, fraction};
+    end
+  endfunction
+
   // Job configuration, registered because it is static through a job and
   // fans out to every lane
   reg tad_ppu_cfg_int4;
   reg tad_ppu_cfg_pass;
+  reg tad_ppu_cfg_wide;
+  reg tad_ppu_cfg_half;
+  reg tad_ppu_cfg_float;
+  reg [3:0] tad_ppu_cfg_ofmt;
+  reg tad_ppu_cfg_fsat;
   reg tad_ppu_cfg_osigned;
   reg [1:0] tad_ppu_cfg_act;
   reg [7:0] tad_ppu_cfg_ozp;
   reg [7:0] tad_ppu_cfg_cmin;
   reg [7:0] tad_ppu_cfg_cmax;
+  reg [31:0] tad_ppu_cfg_cmin_fp;
+  reg [31:0] tad_ppu_cfg_cmax_fp;
+  reg tad_ppu_cfg_clamp_cross;
   wire [BANK_BITS:0] tad_ppu_cfg_entries;
   wire [2:0] tad_ppu_cfg_words;
 
@@ -135,24 +166,44 @@ module tad_ppu (
     if (!rst_n) begin
       tad_ppu_cfg_int4 <= 1'b0;
       tad_ppu_cfg_pass <= 1'b0;
+      tad_ppu_cfg_wide <= 1'b0;
+      tad_ppu_cfg_half <= 1'b0;
+      tad_ppu_cfg_float <= 1'b0;
+      tad_ppu_cfg_ofmt <= TAD_FMT_INT8;
+      tad_ppu_cfg_fsat <= 1'b0;
       tad_ppu_cfg_osigned <= 1'b0;
       tad_ppu_cfg_act <= TAD_ACT_NONE;
       tad_ppu_cfg_ozp <= 8'd0;
       tad_ppu_cfg_cmin <= 8'd0;
       tad_ppu_cfg_cmax <= 8'd0;
+      tad_ppu_cfg_cmin_fp <= 32'd0;
+      tad_ppu_cfg_cmax_fp <= 32'd0;
+      tad_ppu_cfg_clamp_cross <= 1'b0;
     end else begin
       tad_ppu_cfg_int4 <= tad_cmd_cfg_ofmt == TAD_FMT_INT4;
       tad_ppu_cfg_pass <= (tad_cmd_cfg_ofmt != TAD_FMT_INT4) && (tad_cmd_cfg_ofmt != TAD_FMT_INT8);
+      tad_ppu_cfg_wide <= (tad_cmd_cfg_ofmt == TAD_FMT_INT32) || (tad_cmd_cfg_ofmt == TAD_FMT_FP32);
+      tad_ppu_cfg_half <= (tad_cmd_cfg_ofmt == TAD_FMT_BF16) || (tad_cmd_cfg_ofmt == TAD_FMT_FP16);
+      tad_ppu_cfg_float <= (tad_cmd_cfg_ofmt == TAD_FMT_E4M3) || (tad_cmd_cfg_ofmt == TAD_FMT_E5M2)
+          || (tad_cmd_cfg_ofmt == TAD_FMT_BF16) || (tad_cmd_cfg_ofmt == TAD_FMT_FP16)
+          || (tad_cmd_cfg_ofmt == TAD_FMT_FP32);
+      tad_ppu_cfg_ofmt <= tad_cmd_cfg_ofmt;
+      tad_ppu_cfg_fsat <= tad_cmd_cfg_fsat;
       tad_ppu_cfg_osigned <= tad_cmd_cfg_osigned;
       tad_ppu_cfg_act <= tad_cmd_cfg_act;
       tad_ppu_cfg_ozp <= tad_cmd_cfg_ozp;
       tad_ppu_cfg_cmin <= tad_cmd_cfg_cmin;
       tad_ppu_cfg_cmax <= tad_cmd_cfg_cmax;
+      tad_ppu_cfg_cmin_fp <= int8_to_fp32(tad_cmd_cfg_cmin);
+      tad_ppu_cfg_cmax_fp <= int8_to_fp32(tad_cmd_cfg_cmax);
+      tad_ppu_cfg_clamp_cross <= $signed(tad_cmd_cfg_cmin) > $signed(tad_cmd_cfg_cmax);
     end
   end
 
-  assign tad_ppu_cfg_entries = tad_ppu_cfg_pass ? BANKS[BANK_BITS:0] : {{BANK_BITS{1'b0}}, 1'b1};
-  assign tad_ppu_cfg_words   = tad_ppu_cfg_int4 ? INT4_WORDS[2:0] : NARROW_WORDS[2:0];
+  assign tad_ppu_cfg_entries = tad_ppu_cfg_wide ? BANKS[BANK_BITS:0]
+      : tad_ppu_cfg_half ? HALF_ENTRIES[BANK_BITS:0] : {{BANK_BITS{1'b0}}, 1'b1};
+  assign tad_ppu_cfg_words = tad_ppu_cfg_int4 ? INT4_WORDS[2:0]
+      : tad_ppu_cfg_half ? HALF_WORDS[2:0] : NARROW_WORDS[2:0];
 
   // parameter table
   wire [TAD_CHANNELS*16-1:0] tad_ppu_param_scale0;
@@ -365,6 +416,12 @@ module tad_ppu (
           .tad_ppu_cfg_ozp        (tad_ppu_cfg_ozp),
           .tad_ppu_cfg_cmin       (tad_ppu_cfg_cmin),
           .tad_ppu_cfg_cmax       (tad_ppu_cfg_cmax),
+          .tad_ppu_cfg_float      (tad_ppu_cfg_float),
+          .tad_ppu_cfg_ofmt       (tad_ppu_cfg_ofmt),
+          .tad_ppu_cfg_fsat       (tad_ppu_cfg_fsat),
+          .tad_ppu_cfg_cmin_fp    (tad_ppu_cfg_cmin_fp),
+          .tad_ppu_cfg_cmax_fp    (tad_ppu_cfg_cmax_fp),
+          .tad_ppu_cfg_clamp_cross(tad_ppu_cfg_clamp_cross),
           .tad_ppu_lane_x         (tad_acc_ppu_data[n*32+:32]),
           .tad_ppu_lane_x_res     (tad_acc_ppu_res[n*2+:2]),
           .tad_ppu_lane_scale     (tad_ppu_scale[n*16+:16]),
@@ -408,8 +465,9 @@ module tad_ppu (
   assign tad_ppu_loc_s6 = tad_ppu_loc_pipe[LANE_STAGES];
   assign tad_ppu_nvalid_s6 = tad_ppu_nvalid_pipe[LANE_STAGES];
 
-  wire [TAD_CHANNELS*8-1:0] tad_ppu_pack_bytes;
-  wire [TAD_CHANNELS*4-1:0] tad_ppu_pack_nibbles;
+  wire [TAD_CHANNELS*16-1:0] tad_ppu_pack_halves;
+  wire [ TAD_CHANNELS*8-1:0] tad_ppu_pack_bytes;
+  wire [ TAD_CHANNELS*4-1:0] tad_ppu_pack_nibbles;
 
   generate
     for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_pack
@@ -418,6 +476,7 @@ module tad_ppu (
       // channels at or past nvalid write zero
       assign tad_ppu_pack_on = n < tad_ppu_nvalid_s6;
       assign tad_ppu_pack_wide[n*32+:32] = tad_ppu_pack_on ? tad_ppu_lane_y_s6[n*32+:32] : 32'd0;
+      assign tad_ppu_pack_halves[n*16+:16] = tad_ppu_pack_on ? tad_ppu_lane_y_s6[n*32+:16] : 16'd0;
       assign tad_ppu_pack_bytes[n*8+:8] = tad_ppu_pack_on ? tad_ppu_lane_y_s6[n*32+:8] : 8'd0;
       assign tad_ppu_pack_nibbles[n*4+:4] = tad_ppu_pack_on ? tad_ppu_lane_y_s6[n*32+:4] : 4'd0;
     end
@@ -430,13 +489,16 @@ module tad_ppu (
   // address bits 4:3; a full row ignores them.
   assign tad_ppu_pack_offset = (tad_ppu_cfg_words < ROW_WORDS64[2:0]) ? tad_ppu_loc_s6[1:0] : 2'd0;
   assign tad_ppu_pack_placed = tad_ppu_pack_narrow << {tad_ppu_pack_offset, 6'd0};
-  assign tad_ppu_pack_mask = tad_ppu_cfg_pass ? 4'hf
+  assign tad_ppu_pack_mask = tad_ppu_cfg_wide ? 4'hf
       : (tad_ppu_cfg_words == 3'd4) ? 4'hf
       : tad_ppu_fill_pipe[LANE_STAGES] ? (4'hf << tad_ppu_pack_offset)
       : (tad_ppu_cfg_words == 3'd2) ? (4'h3 << tad_ppu_pack_offset)
       : (4'h1 << tad_ppu_pack_offset);
 
-  assign tad_ppu_pack_data = tad_ppu_cfg_pass ? tad_ppu_pack_wide
+  // A 16-bit row fills whole 32-byte entries on both builds, so it is never
+  // placed within an entry.
+  assign tad_ppu_pack_data = tad_ppu_cfg_wide ? tad_ppu_pack_wide
+      : tad_ppu_cfg_half ? {{(TAD_CHANNELS * 16) {1'b0}}, tad_ppu_pack_halves}
       : {{(TAD_CHANNELS * 32 - 256) {1'b0}}, tad_ppu_pack_placed};
 
   generate

@@ -3,8 +3,9 @@
 // folded into the shift: the product is shifted one place short of h, and a
 // 13-bit increment then halves it, so no wide add follows the product. The
 // last cycle adds the zero point, saturates and applies the activation.
-// INT32 output runs the same pipe with a scale of one and no shift, so the
-// product residue check covers both paths.
+// INT32 and float outputs run the same pipe with a scale of one and no
+// shift, so the product residue check stays quiet and meaningful on every
+// format. Float outputs take their value from tad_ppu_fp instead.
 module tad_ppu_lane (
     clk,
     tad_ppu_cfg_pass,
@@ -14,6 +15,12 @@ module tad_ppu_lane (
     tad_ppu_cfg_ozp,
     tad_ppu_cfg_cmin,
     tad_ppu_cfg_cmax,
+    tad_ppu_cfg_float,
+    tad_ppu_cfg_ofmt,
+    tad_ppu_cfg_fsat,
+    tad_ppu_cfg_cmin_fp,
+    tad_ppu_cfg_cmax_fp,
+    tad_ppu_cfg_clamp_cross,
     tad_ppu_lane_x,
     tad_ppu_lane_x_res,
     tad_ppu_lane_scale,
@@ -43,6 +50,12 @@ module tad_ppu_lane (
   input wire [7:0] tad_ppu_cfg_ozp;
   input wire [7:0] tad_ppu_cfg_cmin;
   input wire [7:0] tad_ppu_cfg_cmax;
+  input wire tad_ppu_cfg_float;
+  input wire [3:0] tad_ppu_cfg_ofmt;
+  input wire tad_ppu_cfg_fsat;
+  input wire [31:0] tad_ppu_cfg_cmin_fp;
+  input wire [31:0] tad_ppu_cfg_cmax_fp;
+  input wire tad_ppu_cfg_clamp_cross;
   input wire [31:0] tad_ppu_lane_x;
   input wire [1:0] tad_ppu_lane_x_res;
   input wire [15:0] tad_ppu_lane_scale;
@@ -252,8 +265,25 @@ module tad_ppu_lane (
   assign tad_ppu_lane_y3 = ((tad_ppu_cfg_act == TAD_ACT_CLAMP) && (tad_ppu_lane_y2 > tad_ppu_lane_cmax)) ? tad_ppu_lane_cmax
       : tad_ppu_lane_y2;
 
+  // float path
+  wire [31:0] tad_ppu_lane_fp_y_s5;
+
+  tad_ppu_fp u_fp (
+      .clk                    (clk),
+      .tad_ppu_cfg_ofmt       (tad_ppu_cfg_ofmt),
+      .tad_ppu_cfg_fsat       (tad_ppu_cfg_fsat),
+      .tad_ppu_cfg_act        (tad_ppu_cfg_act),
+      .tad_ppu_cfg_cmin_fp    (tad_ppu_cfg_cmin_fp),
+      .tad_ppu_cfg_cmax_fp    (tad_ppu_cfg_cmax_fp),
+      .tad_ppu_cfg_clamp_cross(tad_ppu_cfg_clamp_cross),
+      .tad_ppu_fp_x_s1        (tad_ppu_lane_x_s1),
+      .tad_ppu_fp_y_s5        (tad_ppu_lane_fp_y_s5)
+  );
+
   always @(posedge clk) begin
-    if (tad_ppu_cfg_pass) begin
+    if (tad_ppu_cfg_float) begin
+      tad_ppu_lane_y_q_s6 <= tad_ppu_lane_fp_y_s5;
+    end else if (tad_ppu_cfg_pass) begin
       tad_ppu_lane_y_q_s6 <= ((tad_ppu_cfg_act == TAD_ACT_RELU) && tad_ppu_lane_r_s5[31]) ? 32'd0 : tad_ppu_lane_r_s5;
     end else begin
       tad_ppu_lane_y_q_s6 <= {{(32 - OUT_BITS) {tad_ppu_lane_y3[OUT_BITS-1]}}, tad_ppu_lane_y3};

@@ -40,6 +40,7 @@ module tad_cmd (
     tad_cmd_cfg_ozp,
     tad_cmd_cfg_cmin,
     tad_cmd_cfg_cmax,
+    tad_cmd_cfg_fsat,
     tad_cmd_cfg_padv,
     tad_cmd_tile_valid,
     tad_opf_tile_ready,
@@ -172,6 +173,7 @@ module tad_cmd (
   output wire [7:0] tad_cmd_cfg_ozp;
   output wire [7:0] tad_cmd_cfg_cmin;
   output wire [7:0] tad_cmd_cfg_cmax;
+  output wire tad_cmd_cfg_fsat;
   output wire [7:0] tad_cmd_cfg_padv;
   // tile commands to tad_opf
   output wire tad_cmd_tile_valid;
@@ -414,6 +416,7 @@ module tad_cmd (
   reg [7:0] tad_cmd_cfg_ozp_q;
   reg [7:0] tad_cmd_cfg_cmin_q;
   reg [7:0] tad_cmd_cfg_cmax_q;
+  reg tad_cmd_cfg_fsat_q;
   reg [7:0] tad_cmd_cfg_padv_q;
 
   assign tad_cmd_cur_index = tad_cmd_ring_head;
@@ -442,6 +445,7 @@ module tad_cmd (
   assign tad_cmd_cfg_ozp = tad_cmd_cfg_ozp_q;
   assign tad_cmd_cfg_cmin = tad_cmd_cfg_cmin_q;
   assign tad_cmd_cfg_cmax = tad_cmd_cfg_cmax_q;
+  assign tad_cmd_cfg_fsat = tad_cmd_cfg_fsat_q;
   assign tad_cmd_cfg_padv = tad_cmd_cfg_padv_q;
 
   // Job configuration, held until the next job starts
@@ -457,6 +461,7 @@ module tad_cmd (
       tad_cmd_cfg_ozp_q <= 8'd0;
       tad_cmd_cfg_cmin_q <= 8'd0;
       tad_cmd_cfg_cmax_q <= 8'd0;
+      tad_cmd_cfg_fsat_q <= 1'b0;
       tad_cmd_cfg_padv_q <= 8'd0;
     end else if (tad_cmd_job_start) begin
       tad_cmd_copy_finished <= 1'b0;
@@ -469,6 +474,7 @@ module tad_cmd (
       tad_cmd_cfg_ozp_q <= tad_cmd_desc[TAD_D_OZP_LSB+:8];
       tad_cmd_cfg_cmin_q <= tad_cmd_desc[TAD_D_CMIN_LSB+:8];
       tad_cmd_cfg_cmax_q <= tad_cmd_desc[TAD_D_CMAX_LSB+:8];
+      tad_cmd_cfg_fsat_q <= tad_cmd_desc[TAD_D_FSAT_BIT];
       tad_cmd_cfg_padv_q <= tad_cmd_desc[TAD_D_PADV_LSB+:8];
     end else if (tad_cmd_load_copy_done || tad_cmd_store_copy_done) begin
       tad_cmd_copy_finished <= 1'b1;

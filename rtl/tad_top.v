@@ -196,6 +196,7 @@ module tad_top (
   wire [7:0] tad_cmd_cfg_ozp;
   wire [7:0] tad_cmd_cfg_cmin;
   wire [7:0] tad_cmd_cfg_cmax;
+  wire tad_cmd_cfg_fsat;
   wire [7:0] tad_cmd_cfg_padv;
   wire tad_cmd_tile_valid;
   wire [19:0] tad_cmd_tile_a_base;
@@ -529,6 +530,7 @@ module tad_top (
       .tad_cmd_cfg_ozp(tad_cmd_cfg_ozp),
       .tad_cmd_cfg_cmin(tad_cmd_cfg_cmin),
       .tad_cmd_cfg_cmax(tad_cmd_cfg_cmax),
+      .tad_cmd_cfg_fsat(tad_cmd_cfg_fsat),
       .tad_cmd_cfg_padv(tad_cmd_cfg_padv),
       .tad_cmd_tile_valid(tad_cmd_tile_valid),
       .tad_opf_tile_ready(tad_opf_tile_ready),
@@ -914,6 +916,7 @@ module tad_top (
       .tad_cmd_cfg_ozp(tad_cmd_cfg_ozp),
       .tad_cmd_cfg_cmin(tad_cmd_cfg_cmin),
       .tad_cmd_cfg_cmax(tad_cmd_cfg_cmax),
+      .tad_cmd_cfg_fsat(tad_cmd_cfg_fsat),
       .tad_opf_param_valid(tad_opf_param_valid),
       .tad_opf_param_half(tad_opf_param_half),
       .tad_opf_param_index(tad_opf_param_index),

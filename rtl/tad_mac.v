@@ -1,10 +1,10 @@
 // One dot-product-accumulate stage of the array.
 // The B word and the incoming sum are registered in s1, where the A word
-// arrives already registered and checked by its column. The packed products
-// are formed in s2 from 5x5 signed sub-products shared by INT8 and INT4,
-// reduced in s3 and added untruncated to the incoming sum in s4. s5 and s6
-// pad the integer path to TAD_L while the residue of the sum is checked
-// beside it.
+// arrives already registered and checked by its column. The integer packed
+// products are formed in s2 from 5x5 signed sub-products shared by INT8 and
+// INT4, reduced in s3 and added untruncated to the incoming sum in s4, then
+// padded to TAD_L. Float rows take the path of u_fp, which rounds into the
+// same s6 output register, while the residue checks run beside both.
 module tad_mac (
     clk,
     rst_n,
@@ -225,7 +225,6 @@ module tad_mac (
   end
 
   // s4 untruncated sum
-  // Formats other than INT4 and INT8 give a zero sum until the float path is built.
   wire [TAD_MAC_SUM_BITS-1:0] tad_mac_acc_wide = {
     {(TAD_MAC_SUM_BITS - 32) {tad_mac_acc_s3[31]}}, tad_mac_acc_s3
   };
@@ -244,11 +243,31 @@ module tad_mac (
     end
   end
 
-  // s5 and s6 output pad
+  // Float path
+  wire tad_mac_fp_s5;
+  wire [31:0] tad_mac_fp_result;
+  wire [2:0] tad_mac_fp_flags;
+
+  tad_mac_fp u_fp (
+      .clk                (clk),
+      .tad_mac_valid_s1   (tad_mac_valid_s1),
+      .tad_mac_valid_s2   (tad_mac_valid_s2),
+      .tad_mac_valid_s3   (tad_mac_valid_s3),
+      .tad_mac_valid_s4   (tad_mac_valid_s4),
+      .tad_mac_fmt_s1     (tad_mac_fmt_s1),
+      .tad_mac_a_s1       (tad_mac_a_s1),
+      .tad_mac_b_s1       (tad_mac_b_s1),
+      .tad_mac_acc_s1     (tad_mac_acc_s1),
+      .tad_mac_fp_s5      (tad_mac_fp_s5),
+      .tad_mac_fp_result  (tad_mac_fp_result),
+      .tad_mac_fp_flags   (tad_mac_fp_flags)
+  );
+
+  // s5 integer pad and s6 output
   reg [31:0] tad_mac_sum_s5;
   reg [31:0] tad_mac_sum_s6;
   reg tad_mac_zero_s5;
-  reg tad_mac_zero_s6;
+  reg [2:0] tad_mac_flags_s6;
 
   always @(posedge clk) begin
     if (tad_mac_valid_s4) begin
@@ -256,8 +275,8 @@ module tad_mac (
       tad_mac_zero_s5 <= tad_mac_zero_s4;
     end
     if (tad_mac_valid_s5) begin
-      tad_mac_sum_s6  <= tad_mac_sum_s5;
-      tad_mac_zero_s6 <= tad_mac_zero_s5;
+      tad_mac_sum_s6   <= tad_mac_fp_s5 ? tad_mac_fp_result : tad_mac_sum_s5;
+      tad_mac_flags_s6 <= tad_mac_fp_s5 ? tad_mac_fp_flags : {2'b00, tad_mac_zero_s5};
     end
   end
 
@@ -294,7 +313,7 @@ module tad_mac (
   assign tad_mac_out_valid = tad_mac_valid_s6;
   assign tad_mac_sum = tad_mac_sum_s6;
   assign tad_mac_sum_res = tad_res_stage_sum_res;
-  assign tad_mac_flags = {2'b00, tad_mac_zero_s6};
+  assign tad_mac_flags = tad_mac_flags_s6;
   assign tad_mac_alm_residue = tad_res_stage_alm_residue;
   assign tad_mac_alm_transport = tad_res_stage_alm_transport;
 

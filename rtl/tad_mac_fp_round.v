@@ -1,0 +1,142 @@
+// Normalize and round of the float stage sum.
+// s5 takes the magnitude of the window sum and shifts its leading one to the
+// top, keeping 24 bits, a guard bit and a sticky bit. The rounding to nearest
+// even, the range checks and the bypass results follow combinationally and
+// are registered in s6 by tad_mac.
+module tad_mac_fp_round (
+    clk,
+    tad_mac_valid_s4,
+    tad_mac_fp_sum_s4,
+    tad_mac_fp_max_s4,
+    tad_mac_fp_nan_s4,
+    tad_mac_fp_pos_inf_s4,
+    tad_mac_fp_neg_inf_s4,
+    tad_mac_fp_s4,
+    tad_mac_fp_s5,
+    tad_mac_fp_result,
+    tad_mac_fp_flags
+);
+
+  `include "tad_defs.vh"
+
+  localparam TAD_MAC_FP_EXP_BITS = 10;
+  localparam TAD_MAC_FP_SUM_BITS = TAD_FP_WINDOW + 1;
+  localparam TAD_MAC_FP_LZC_BITS = 6;
+  localparam TAD_MAC_FP_MANT_BITS = 24;
+  localparam TAD_MAC_FP_WIDE_BITS = TAD_MAC_FP_EXP_BITS + 1;
+
+  localparam [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_TOP_OFFSET = TAD_FP_WINDOW - 45;
+  localparam [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_FP32_BIAS = 127;
+  localparam signed [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_FP32_FIELD_MAX = 255;
+  localparam [31:0] TAD_MAC_FP_POS_INF = 32'h7F80_0000;
+  localparam [31:0] TAD_MAC_FP_NEG_INF = 32'hFF80_0000;
+
+  input wire clk;
+  input wire tad_mac_valid_s4;
+  input wire [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum_s4;
+  input wire signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
+  input wire tad_mac_fp_nan_s4;
+  input wire tad_mac_fp_pos_inf_s4;
+  input wire tad_mac_fp_neg_inf_s4;
+  input wire tad_mac_fp_s4;
+  output wire tad_mac_fp_s5;
+  output reg [31:0] tad_mac_fp_result;
+  output wire [2:0] tad_mac_fp_flags;
+
+  // Magnitude and leading zeros
+  // The sum stays inside 2^49, so its negation fits the window width.
+  wire tad_mac_fp_neg = tad_mac_fp_sum_s4[TAD_MAC_FP_SUM_BITS-1];
+  wire [TAD_FP_WINDOW-1:0] tad_mac_fp_low = tad_mac_fp_sum_s4[TAD_FP_WINDOW-1:0];
+  wire [TAD_FP_WINDOW-1:0] tad_mac_fp_mag = tad_mac_fp_neg ?
+      {TAD_FP_WINDOW{1'b0}} - tad_mac_fp_low : tad_mac_fp_low;
+
+  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_lzc;
+  integer i;
+
+  always @(*) begin
+    tad_mac_fp_lzc = TAD_FP_WINDOW[TAD_MAC_FP_LZC_BITS-1:0];
+    for (i = 0; i < TAD_FP_WINDOW; i = i + 1) begin
+      if (tad_mac_fp_mag[i]) begin
+        tad_mac_fp_lzc = TAD_FP_WINDOW[TAD_MAC_FP_LZC_BITS-1:0] - 1'b1 - i[TAD_MAC_FP_LZC_BITS-1:0];
+      end
+    end
+  end
+
+  wire [TAD_FP_WINDOW-1:0] tad_mac_fp_norm = tad_mac_fp_mag << tad_mac_fp_lzc;
+
+  // The leading one of bit k stands for 2^(E-44+k), so its exponent is E+4
+  // less the leading zeros
+  wire signed [TAD_MAC_FP_WIDE_BITS-1:0] tad_mac_fp_lead_exp =
+      {tad_mac_fp_max_s4[TAD_MAC_FP_EXP_BITS-1], tad_mac_fp_max_s4} + TAD_MAC_FP_TOP_OFFSET -
+      {{(TAD_MAC_FP_WIDE_BITS - TAD_MAC_FP_LZC_BITS) {1'b0}}, tad_mac_fp_lzc};
+
+  // s5 registers
+  reg [TAD_MAC_FP_MANT_BITS-1:0] tad_mac_fp_mant_s5;
+  reg tad_mac_fp_guard_s5;
+  reg tad_mac_fp_sticky_s5;
+  reg signed [TAD_MAC_FP_WIDE_BITS-1:0] tad_mac_fp_exp_s5;
+  reg tad_mac_fp_sign_s5;
+  reg tad_mac_fp_zero_s5;
+  reg tad_mac_fp_nan_s5;
+  reg tad_mac_fp_pos_inf_s5;
+  reg tad_mac_fp_neg_inf_s5;
+  reg tad_mac_fp_mode_s5;
+
+  always @(posedge clk) begin
+    if (tad_mac_valid_s4) begin
+      tad_mac_fp_mant_s5 <= tad_mac_fp_norm[TAD_FP_WINDOW-1-:TAD_MAC_FP_MANT_BITS];
+      tad_mac_fp_guard_s5 <= tad_mac_fp_norm[TAD_FP_WINDOW-1-TAD_MAC_FP_MANT_BITS];
+      tad_mac_fp_sticky_s5 <= |tad_mac_fp_norm[TAD_FP_WINDOW-2-TAD_MAC_FP_MANT_BITS:0];
+      tad_mac_fp_exp_s5 <= tad_mac_fp_lead_exp;
+      tad_mac_fp_sign_s5 <= tad_mac_fp_neg;
+      tad_mac_fp_zero_s5 <= (tad_mac_fp_sum_s4 == {TAD_MAC_FP_SUM_BITS{1'b0}});
+      tad_mac_fp_nan_s5 <= tad_mac_fp_nan_s4;
+      tad_mac_fp_pos_inf_s5 <= tad_mac_fp_pos_inf_s4;
+      tad_mac_fp_neg_inf_s5 <= tad_mac_fp_neg_inf_s4;
+      tad_mac_fp_mode_s5 <= tad_mac_fp_s4;
+    end
+  end
+
+  // Round to nearest even
+  wire tad_mac_fp_up = tad_mac_fp_guard_s5 & (tad_mac_fp_sticky_s5 | tad_mac_fp_mant_s5[0]);
+  wire [TAD_MAC_FP_MANT_BITS:0] tad_mac_fp_rounded = {1'b0, tad_mac_fp_mant_s5} + {
+    {TAD_MAC_FP_MANT_BITS{1'b0}}, tad_mac_fp_up
+  };
+  wire tad_mac_fp_carry = tad_mac_fp_rounded[TAD_MAC_FP_MANT_BITS];
+  wire [22:0] tad_mac_fp_frac = tad_mac_fp_carry ? 23'd0 : tad_mac_fp_rounded[22:0];
+
+  // Range checks on the rounded exponent, so a sum that rounds up to the
+  // smallest normal stays normal
+  wire signed [TAD_MAC_FP_WIDE_BITS-1:0] tad_mac_fp_field = tad_mac_fp_exp_s5 + TAD_MAC_FP_FP32_BIAS +
+      {{(TAD_MAC_FP_WIDE_BITS - 1) {1'b0}}, tad_mac_fp_carry};
+  wire tad_mac_fp_over = (tad_mac_fp_field >= TAD_MAC_FP_FP32_FIELD_MAX);
+  wire tad_mac_fp_under = (tad_mac_fp_field <= $signed({TAD_MAC_FP_WIDE_BITS{1'b0}}));
+
+  always @(*) begin
+    if (tad_mac_fp_nan_s5) begin
+      tad_mac_fp_result = TAD_FP32_QNAN;
+    end else if (tad_mac_fp_pos_inf_s5) begin
+      tad_mac_fp_result = TAD_MAC_FP_POS_INF;
+    end else if (tad_mac_fp_neg_inf_s5) begin
+      tad_mac_fp_result = TAD_MAC_FP_NEG_INF;
+    end else if (tad_mac_fp_zero_s5) begin
+      tad_mac_fp_result = 32'd0;
+    end else if (tad_mac_fp_over) begin
+      tad_mac_fp_result = {tad_mac_fp_sign_s5, TAD_MAC_FP_POS_INF[30:0]};
+    end else if (tad_mac_fp_under) begin
+      tad_mac_fp_result = {tad_mac_fp_sign_s5, 31'd0};
+    end else begin
+      tad_mac_fp_result = {tad_mac_fp_sign_s5, tad_mac_fp_field[7:0], tad_mac_fp_frac};
+    end
+  end
+
+  // Bypass flags of the result
+  wire tad_mac_fp_field_top = (tad_mac_fp_result[30:23] == 8'hFF);
+  wire tad_mac_fp_frac_zero = (tad_mac_fp_result[22:0] == 23'd0);
+
+  assign tad_mac_fp_flags[TAD_FLAG_NAN] = tad_mac_fp_field_top & ~tad_mac_fp_frac_zero;
+  assign tad_mac_fp_flags[TAD_FLAG_INF] = tad_mac_fp_field_top & tad_mac_fp_frac_zero;
+  assign tad_mac_fp_flags[TAD_FLAG_ZERO] = (tad_mac_fp_result[30:23] == 8'h00);
+  assign tad_mac_fp_s5 = tad_mac_fp_mode_s5;
+
+endmodule

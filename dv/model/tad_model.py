@@ -32,8 +32,22 @@ ACT_NONE, ACT_RELU, ACT_CLAMP = 0, 1, 2
 EW_ADD, EW_SUB, EW_MUL, EW_MAX, EW_MIN = range(5)
 
 # Job types and formats that this release builds
-BUILT_OPS = (OP_GEMM, OP_CONV, OP_DWCONV, OP_ELTWISE, OP_COPY)
-BUILT_FORMATS = (INT4, INT8, INT32)
+BUILT_OPS = (OP_GEMM, OP_CONV, OP_COPY)
+BUILT_FORMATS = (INT4, INT8, INT32) + FLOAT_OUT
+
+# Float element layout: exponent bits, mantissa bits, bias
+FLOAT_LAYOUT = {E4M3: (4, 3, 7), E5M2: (5, 2, 15), BF16: (8, 7, 127), FP16: (5, 10, 15),
+                FP32: (8, 23, 127)}
+
+# Conversion codes: largest finite, infinity (None for E4M3), canonical NaN
+FLOAT_CODES = {
+    BF16: (0x7F7F, 0x7F80, 0x7FC0),
+    FP16: (0x7BFF, 0x7C00, 0x7E00),
+    E4M3: (0x7E, None, 0x7F),
+    E5M2: (0x7B, 0x7C, 0x7E),
+    FP32: (0x7F7FFFFF, 0x7F800000, 0x7FC00000),
+}
+FP32_NAN = 0x7FC00000
 
 # Causes
 CAUSES = [
@@ -137,7 +151,7 @@ class Descriptor:
 
 # Element codecs
 def element_bits(fmt):
-    return {INT4: 4, INT8: 8, INT32: 32}[fmt]
+    return {INT4: 4, INT8: 8, E4M3: 8, E5M2: 8, BF16: 16, FP16: 16, INT32: 32, FP32: 32}[fmt]
 
 
 def decode_int(raw, fmt, signed, count):
@@ -167,6 +181,26 @@ def encode_int(vals, fmt):
     if nib.size % 2:
         nib = np.append(nib, np.uint8(0))
     return (nib[0::2] | (nib[1::2] << 4)).astype(np.uint8)
+
+
+def decode_codes(raw, fmt, count, total):
+    """Float element codes of a byte string: count valid, zero up to total."""
+    raw = np.asarray(raw, dtype=np.uint8)
+    if element_bits(fmt) == 16:
+        codes = raw[:2 * (raw.size // 2)].view("<u2").astype(np.int64)
+    else:
+        codes = raw.astype(np.int64)
+    out = np.zeros(total, dtype=np.int64)
+    out[:count] = codes[:count]
+    return out
+
+
+def encode_elems(vals, fmt):
+    """Bytes of integer values or float codes."""
+    if fmt in INT_IN or fmt == INT32:
+        return encode_int(vals, fmt)
+    dtype = {8: np.uint8, 16: "<u2", 32: "<u4"}[element_bits(fmt)]
+    return np.asarray(vals, dtype=np.int64).astype(dtype).view(np.uint8)
 
 
 def int_range(fmt, signed):
@@ -292,7 +326,7 @@ class Engine:
     # descriptor checks
     def out_pixel_bytes(self, d):
         groups = ceil_div(d.out_c, self.channels)
-        size_bits = element_bits(d.ofmt) if d.ofmt in INT_OUT else 32
+        size_bits = element_bits(d.ofmt) if d.ofmt in INT_OUT + FLOAT_OUT else 32
         return round_up(groups * self.channels * size_bits // 8, 32)
 
     def geometry(self, d):
@@ -307,7 +341,7 @@ class Engine:
                      pt=d.pt, pl=d.pl, pb=d.pb, pr=d.pr)
         g["in_c"] = d.in_c
         g["out_c"] = d.in_c if d.opcode == OP_DWCONV else d.out_c
-        fmt = d.afmt if d.afmt in INT_IN else INT8
+        fmt = d.afmt if d.afmt in INT_IN + FLOAT_IN else INT8
         g["a_pixel"] = chunk_bytes(max(d.in_c, 1), fmt)
         g["chunks"] = g["a_pixel"] // 32
         g["groups"] = ceil_div(g["out_c"], self.channels)
@@ -331,6 +365,8 @@ class Engine:
         op = d.opcode
         if op not in (OP_GEMM, OP_CONV, OP_DWCONV, OP_ELTWISE, OP_COPY):
             return CAUSE["OPCODE"]
+        if op not in BUILT_OPS:
+            return CAUSE["UNSUPPORTED"]
 
         if op != OP_COPY:
             fa, fb, fo = d.afmt, d.bfmt, d.ofmt
@@ -410,8 +446,6 @@ class Engine:
                 return CAUSE["SHAPE"]
 
         # unsupported
-        if op not in BUILT_OPS:
-            return CAUSE["UNSUPPORTED"]
         if op == OP_COPY:
             if d.a_res == d.c_res:
                 return CAUSE["UNSUPPORTED"]
@@ -613,6 +647,14 @@ class Engine:
                 self.mark_undef(addr, size, True)
             return error.cause, error
 
+        if d.afmt in FLOAT_IN:
+            values, bad = self.float_conv(d, g)
+            self.store_output(d, g, values, bad)
+            for addr, size in staging:
+                self.mark_undef(addr, size, True)
+            self.rows_issued = g["out_h"] * g["out_w"] * g["groups"] * g["passes"]
+            return 0, None
+
         acts, bad_a = self.load_activations(d, g)
         weights, bias, scale, shift, bad_b = self.load_weights(d, g)
         sums = conv_sums(acts, weights, g, d)
@@ -624,6 +666,49 @@ class Engine:
         self.rows_issued = g["out_h"] * g["out_w"] * g["groups"] * g["passes"]
         return 0, None
 
+    def float_conv(self, d, g):
+        """Float GEMM or CONV: output codes (pixels, groups x channels) and
+        whether any input byte it used was undefined."""
+        ch = self.channels
+        fmt = d.afmt
+        per_chunk = 256 // element_bits(fmt)
+        total = g["chunks"] * per_chunk
+        taps = g["kh"] * g["kw"]
+        line = d.a_line if d.opcode != OP_GEMM else d.a_pix
+        span = ceil_div(g["in_c"] * element_bits(fmt), 8)
+
+        # A codes with elements beyond C forced to +0
+        acts = np.zeros((g["in_h"], g["in_w"], total), dtype=np.int64)
+        bad = False
+        for ih in range(g["in_h"]):
+            for iw in range(g["in_w"]):
+                raw, undef = self.read(d.a_addr + ih * line + iw * d.a_pix, g["a_pixel"], d.a_res)
+                acts[ih, iw] = decode_codes(raw, fmt, g["in_c"], total)
+                bad |= undef[:span].any()
+
+        # B codes beyond K forced to +0, FP32 bias from the parameters
+        raw, undef = self.read(d.b_addr, g["groups"] * g["group_bytes"], d.b_res)
+        weights = np.zeros((g["groups"] * ch, taps, total), dtype=np.int64)
+        bias = np.zeros(g["groups"] * ch, dtype=np.int64)
+        for n in range(g["groups"] * ch):
+            group, j = divmod(n, ch)
+            off = group * g["group_bytes"] + j * g["kb"]
+            for tap in range(taps):
+                piece = raw[off + tap * g["a_pixel"]: off + (tap + 1) * g["a_pixel"]]
+                weights[n, tap] = decode_codes(piece, fmt, g["in_c"], total)
+                if n < g["out_c"]:
+                    start = off + tap * g["a_pixel"]
+                    bad |= undef[start:start + span].any()
+            poff = group * g["group_bytes"] + ch * g["kb"] + j * 8
+            bias[n] = int.from_bytes(bytes(raw[poff:poff + 4]), "little")
+            if n < g["out_c"]:
+                bad |= undef[poff:poff + 4].any()
+
+        sums = float_sums(fmt, pad_input(acts, g, 0), weights, bias, g)
+        values = float_post(sums, d)
+        values[:, g["out_c"]:] = 0
+        return values, bad
+
     def store_output(self, d, g, values, undefined):
         """values: (out pixels, groups x channels) before packing."""
         values = np.array(values, dtype=np.int64)
@@ -631,7 +716,7 @@ class Engine:
         pixels = self.c_regions(d, g)
         for index, (addr, size) in enumerate(pixels):
             raw = np.zeros(size, dtype=np.uint8)
-            packed = encode_int(values[index], d.ofmt)
+            packed = encode_elems(values[index], d.ofmt)
             raw[:packed.size] = packed
             undef = np.full(size, bool(undefined))
             self.write(addr, raw, d.c_res, undef)
@@ -724,6 +809,216 @@ def conv_sums(acts, weights, g, d):
     cols = np.concatenate(taps, axis=1)
     mat = weights.reshape(weights.shape[0], -1)
     return cols @ mat.T
+
+
+# Float stage. The sums are computed on whole arrays here, because a scalar
+# stage is far too slow for the larger jobs; every stage of a job, or a fixed
+# sample of them in the larger ones, is then recomputed by tad_fp.stage and
+# any difference fails the model.
+FP_CHECK_CALLS = 20000
+
+
+def float_fields(codes, fmt):
+    """Sign, unbiased exponent, significand with its hidden bit, and masks
+    of zero (denormals included), infinity and NaN."""
+    exp_bits, man_bits, bias = FLOAT_LAYOUT[fmt]
+    total = 1 + exp_bits + man_bits
+    sign = (codes >> (total - 1)) & 1
+    field = (codes >> man_bits) & ((1 << exp_bits) - 1)
+    man = codes & ((1 << man_bits) - 1)
+    top = (1 << exp_bits) - 1
+    zero = field == 0
+    if fmt == E4M3:
+        inf = np.zeros(codes.shape, dtype=bool)
+        nan = (field == top) & (man == (1 << man_bits) - 1)
+    else:
+        inf = (field == top) & (man == 0)
+        nan = (field == top) & (man != 0)
+    sig = np.where(zero | inf | nan, 0, man | (1 << man_bits))
+    return sign, field - bias, sig, zero, inf, nan
+
+
+def fp_stage_array(fmt, a_words, b_words, acc):
+    """One stage on arrays of 32-bit words, as the specification's
+    Floating-point stage section states it; returns FP32 words."""
+    width = element_bits(fmt)
+    man_bits = FLOAT_LAYOUT[fmt][1]
+    a_words, b_words, acc = np.broadcast_arrays(np.asarray(a_words, dtype=np.int64),
+                                                np.asarray(b_words, dtype=np.int64),
+                                                np.asarray(acc, dtype=np.int64))
+    mask = (1 << width) - 1
+    terms = []
+    nan = np.zeros(acc.shape, dtype=bool)
+    pos_inf = np.zeros(acc.shape, dtype=bool)
+    neg_inf = np.zeros(acc.shape, dtype=bool)
+
+    # products: exact, exponent kept wide
+    for slot in range(32 // width):
+        sa, ea, ma, za, ia, na = float_fields((a_words >> (width * slot)) & mask, fmt)
+        sb, eb, mb, zb, ib, nb = float_fields((b_words >> (width * slot)) & mask, fmt)
+        sign = sa ^ sb
+        p_nan = na | nb | (ia & zb) | (za & ib)
+        p_inf = (ia | ib) & ~p_nan
+        nan |= p_nan
+        pos_inf |= p_inf & (sign == 0)
+        neg_inf |= p_inf & (sign == 1)
+        live = ~(za | zb | ia | ib | na | nb)
+        terms.append((sign, ea + eb, ea + eb - 2 * man_bits, np.where(live, ma * mb, 0), live))
+
+    # incoming FP32 value
+    sc, ec, mc, zc, ic, nc = float_fields(acc & 0xFFFFFFFF, FP32)
+    nan |= nc
+    pos_inf |= ic & (sc == 0)
+    neg_inf |= ic & (sc == 1)
+    live = ~(zc | ic | nc)
+    terms.append((sc, ec, ec - 23, np.where(live, mc, 0), live))
+
+    # align to the largest exponent in the window, sticky below it
+    floor = -(1 << 20)
+    top = np.full(acc.shape, floor, dtype=np.int64)
+    for sign, exponent, lsb, sig, live in terms:
+        top = np.where(live, np.maximum(top, exponent), top)
+    base = top - 44
+    total = np.zeros(acc.shape, dtype=np.int64)
+    for sign, exponent, lsb, sig, live in terms:
+        shift = np.where(live, base - lsb, 0)
+        left = np.clip(-shift, 0, 62)
+        right = np.clip(shift, 0, 62)
+        kept = np.where(shift <= 0, sig << left,
+                        (sig >> right) | ((sig & ((np.int64(1) << right) - 1)) != 0))
+        total += np.where(sign == 1, -kept, kept)
+
+    # one rounding to nearest even
+    magnitude = np.abs(total)
+    msb = np.frexp(magnitude.astype(np.float64))[1].astype(np.int64) - 1
+    drop = msb - 23
+    down = np.clip(drop, 0, 62)
+    quotient = np.where(drop > 0, magnitude >> down, magnitude << np.clip(-drop, 0, 62))
+    rest = magnitude & ((np.int64(1) << down) - 1)
+    half = np.where(down > 0, np.int64(1) << np.maximum(down - 1, 0), 1 << 62)
+    quotient += (drop > 0) & ((rest > half) | ((rest == half) & ((quotient & 1) == 1)))
+    carry = quotient >> 24
+    quotient >>= carry
+    biased = msb + carry + base + 127
+    sign = (total < 0).astype(np.int64)
+    word = sign << 31 | biased << 23 | (quotient & 0x7FFFFF)
+    word = np.where(biased >= 255, sign << 31 | 0x7F800000, word)
+    word = np.where(biased < 1, sign << 31, word)
+    word = np.where(total == 0, 0, word)
+
+    # specials
+    word = np.where(pos_inf, 0x7F800000, word)
+    word = np.where(neg_inf, 0xFF800000, word)
+    word = np.where(nan | (pos_inf & neg_inf), FP32_NAN, word)
+    return word
+
+
+class StageCheck:
+    """Recomputes stages with tad_fp.stage; a difference is a model error."""
+
+    def __init__(self, calls, seed):
+        import tad_fp
+        self.stage = tad_fp.stage
+        self.rng = np.random.default_rng(seed)
+        self.share = min(1.0, FP_CHECK_CALLS / max(calls, 1))
+        self.checked = 0
+
+    def __call__(self, fmt, a_words, b_words, acc, result):
+        a_words, b_words, acc = np.broadcast_arrays(a_words, b_words, acc)
+        lanes = np.flatnonzero(self.rng.random(acc.size) < self.share)
+        for lane in lanes:
+            a, b, c, r = (int(v.flat[lane]) for v in (a_words, b_words, acc, result))
+            expect = self.stage(fmt, a, b, c)[0] & 0xFFFFFFFF
+            if expect != r & 0xFFFFFFFF:
+                raise ValueError("float stage: format %d A %08x B %08x in %08x: array %08x, "
+                                 "tad_fp %08x" % (fmt, a, b, c, r & 0xFFFFFFFF, expect))
+        self.checked += lanes.size
+
+
+def float_words(codes, fmt):
+    """Codes (..., elements) packed into 32-bit words (..., elements / per word)."""
+    width = element_bits(fmt)
+    per = 32 // width
+    grouped = codes.reshape(codes.shape[:-1] + (codes.shape[-1] // per, per))
+    words = np.zeros(grouped.shape[:-1], dtype=np.int64)
+    for slot in range(per):
+        words |= grouped[..., slot] << (width * slot)
+    return words
+
+
+def float_sums(fmt, padded, weights, bias, g):
+    """FP32 words (pixels, channels): the bias, then the passes in weight
+    order, each through stages 0 to 7."""
+    pixels = g["out_h"] * g["out_w"]
+    channels = weights.shape[0]
+    acc = np.broadcast_to(bias[None, :] & 0xFFFFFFFF, (pixels, channels)).copy()
+    check = StageCheck(pixels * channels * g["passes"] * 8, seed=pixels * 7919 + channels)
+    b_words = float_words(weights, fmt)
+    for kr in range(g["kh"]):
+        for kc in range(g["kw"]):
+            view = tap_view(padded, g, kr, kc).reshape(pixels, -1)
+            a_words = float_words(view, fmt)
+            tap = kr * g["kw"] + kc
+            for chunk in range(g["chunks"]):
+                for stage in range(8):
+                    column = chunk * 8 + stage
+                    a = a_words[:, column][:, None]
+                    b = b_words[:, tap, column][None, :]
+                    result = fp_stage_array(fmt, a, b, acc)
+                    check(fmt, a, b, acc, result)
+                    acc = result
+    return acc
+
+
+def fp32_values(words):
+    return (np.asarray(words, dtype=np.int64) & 0xFFFFFFFF).astype(np.uint32).view(np.float32)
+
+
+def float_activation(words, d):
+    """ReLU or clamp on FP32 words; a NaN passes both."""
+    x = fp32_values(words)
+    nan = np.isnan(x)
+    if d.act == ACT_RELU:
+        x = np.where(x > 0, x, np.float32(0.0))
+    elif d.act == ACT_CLAMP:
+        low = np.float32(as_byte(d.cmin, True))
+        high = np.float32(as_byte(d.cmax, True))
+        x = np.where(x < low, low, x)
+        x = np.where(x > high, high, x)
+    words = x.view(np.uint32).astype(np.int64)
+    return np.where(nan, FP32_NAN, words)
+
+
+def float_convert(words, fmt, saturate):
+    """FP32 words to codes of the output format: nearest even, subnormals
+    kept, overflow to infinity or the largest number, canonical NaN."""
+    import ml_dtypes
+
+    largest, infinity, nan_code = FLOAT_CODES[fmt]
+    x = fp32_values(words)
+    if fmt == FP32:
+        codes = np.asarray(words, dtype=np.int64) & 0xFFFFFFFF
+        return np.where(np.isnan(x), nan_code, codes)
+    dtype = {BF16: ml_dtypes.bfloat16, FP16: np.float16, E4M3: ml_dtypes.float8_e4m3fn,
+             E5M2: ml_dtypes.float8_e5m2}[fmt]
+    with np.errstate(over="ignore", invalid="ignore"):
+        y = x.astype(dtype)
+    codes = y.view(np.uint8 if y.itemsize == 1 else np.uint16).astype(np.int64)
+    width = element_bits(fmt)
+    sign = (np.asarray(words, dtype=np.int64) >> 31 & 1) << (width - 1)
+
+    # ml-dtypes gives NaN for an E4M3 overflow and infinity elsewhere
+    y_wide = y.astype(np.float32)
+    over = ~np.isnan(x) & (np.isinf(x) | ~np.isfinite(y_wide))
+    if fmt == E4M3 or saturate:
+        codes = np.where(over, sign | largest, codes)
+    else:
+        codes = np.where(over, sign | infinity, codes)
+    return np.where(np.isnan(x), nan_code, codes)
+
+
+def float_post(words, d):
+    return float_convert(float_activation(words, d), d.ofmt, d.fsat)
 
 
 class Test:
@@ -835,15 +1130,66 @@ class Test:
         lo, hi = int_range(fmt, signed)
         return self.rng.integers(lo, hi + 1, size=shape, dtype=np.int64)
 
-    def put_rows(self, values, fmt, stride, addr=None, fill_padding=True):
-        """Places rows of elements (pixels, channels) in DRAM with a row stride."""
+    def rand_float(self, shape, fmt, exponents, extremes=(), share=0.04, zeros=0.02):
+        """Float codes with unbiased exponents drawn from the range exponents;
+        each range in extremes replaces a share of them, and a further share
+        are zeros or denormals (which the stage flushes)."""
+        exp_bits, man_bits, bias = FLOAT_LAYOUT[fmt]
+        low, high = exponents
+        exponent = self.rng.integers(low, high + 1, size=shape)
+        for low, high in extremes:
+            pick = self.rng.random(shape) < share
+            exponent = np.where(pick, self.rng.integers(low, high + 1, size=shape), exponent)
+        field = np.clip(exponent + bias, 1, (1 << exp_bits) - 2 + (fmt == E4M3))
+        man = self.rng.integers(0, 1 << man_bits, size=shape)
+        if fmt == E4M3:
+            man = np.where(field == 15, np.minimum(man, 6), man)
+        flush = self.rng.random(shape) < zeros
+        field = np.where(flush, 0, field)
+        sign = self.rng.integers(0, 2, size=shape)
+        return (sign << (exp_bits + man_bits) | field << man_bits | man).astype(np.int64)
+
+    def sweep_float(self, shape, fmt, low, high, width=2):
+        """Float codes whose exponents centre on a value that climbs from low
+        to high along the first axis, so that rows (or channels) span a range
+        of magnitudes."""
+        exp_bits, man_bits, bias = FLOAT_LAYOUT[fmt]
+        lowest, highest = 1 - bias, (1 << exp_bits) - 2 - bias + (fmt == E4M3)
+        rows = np.empty(shape, dtype=np.int64)
+        for row, centre in enumerate(np.linspace(low, high, shape[0]).round().astype(int)):
+            span = (max(centre - width, lowest), min(centre + width, highest))
+            rows[row] = self.rand_float(shape[1:], fmt, span)
+        return rows
+
+    def rand_fp32(self, count, exponents):
+        """FP32 words, for biases."""
+        low, high = exponents
+        field = self.rng.integers(low, high + 1, size=count) + 127
+        man = self.rng.integers(0, 1 << 23, size=count)
+        sign = self.rng.integers(0, 2, size=count)
+        return (sign << 31 | field << 23 | man).astype(np.int64)
+
+    def float_params(self, n, exponents=(-4, 4)):
+        """FP32 bias; scale and shift are ignored by float jobs, so they are random."""
+        bias = self.rand_fp32(n, exponents)
+        return [(int(b), int(self.rng.integers(0, 1 << 16)), int(self.rng.integers(0, 64)))
+                for b in bias]
+
+    def put_rows(self, values, fmt, stride, addr=None, fill_padding=True, pad_byte=None):
+        """Places rows of elements (pixels, channels) in DRAM with a row stride.
+        Padding bytes hold garbage, zero or pad_byte."""
         rows, count = values.shape
         pixel = chunk_bytes(count, fmt)
         if addr is None:
             addr = self.alloc(rows * stride)
         for row in range(rows):
-            raw = self.garbage(pixel) if fill_padding else np.zeros(pixel, dtype=np.uint8)
-            packed = encode_int(values[row], fmt)
+            if pad_byte is not None:
+                raw = np.full(pixel, pad_byte, dtype=np.uint8)
+            elif fill_padding:
+                raw = self.garbage(pixel)
+            else:
+                raw = np.zeros(pixel, dtype=np.uint8)
+            packed = encode_elems(values[row], fmt)
             if fmt == INT4 and count % 2:
                 raw[packed.size - 1] = (raw[packed.size - 1] & 0xF0) | (packed[-1] & 0x0F)
                 raw[:packed.size - 1] = packed[:-1]
@@ -852,8 +1198,9 @@ class Test:
             self.poke(addr + row * stride, raw)
         return addr
 
-    def weight_image(self, weights, params, fmt, kernel=1):
-        """Groups of channel weights (N, taps x K) and params (N, 4): bytes."""
+    def weight_image(self, weights, params, fmt, kernel=1, pad_byte=None):
+        """Groups of channel weights (N, taps x K) and params (N, 4): bytes.
+        Unused bytes hold garbage, or pad_byte where given."""
         n, kt = weights.shape
         k = kt // kernel
         ch = self.channels
@@ -862,12 +1209,14 @@ class Test:
         kb = kernel * piece
         group_bytes = ch * kb + ch * 8
         image = self.garbage(groups * group_bytes)
+        if pad_byte is not None:
+            image[:] = pad_byte
         for ni in range(groups * ch):
             group, j = divmod(ni, ch)
             base = group * group_bytes + j * kb
             if ni < n:
                 for tap in range(kernel):
-                    packed = encode_int(weights[ni, tap * k:(tap + 1) * k], fmt)
+                    packed = encode_elems(weights[ni, tap * k:(tap + 1) * k], fmt)
                     start = base + tap * piece
                     if fmt == INT4 and k % 2:
                         image[start:start + packed.size - 1] = packed[:-1]
@@ -886,10 +1235,10 @@ class Test:
     # descriptors
     def gemm(self, m, n, k, a, b, c, tile=128, afmt=INT8, ofmt=INT8, asigned=1, bsigned=1,
              osigned=1, act=ACT_NONE, ozp=0, cmin=0, cmax=0, brun=0, a_stride=None,
-             staging=None, tag=0):
+             staging=None, tag=0, fsat=0):
         """a, b, c: (address, resident). staging: dict of slot sizes or None."""
         d = Descriptor(opcode=OP_GEMM, tag=tag, afmt=afmt, bfmt=afmt, ofmt=ofmt,
-                       asigned=asigned, bsigned=bsigned, osigned=osigned, act=act,
+                       asigned=asigned, bsigned=bsigned, osigned=osigned, act=act, fsat=fsat,
                        in_h=m, in_w=1, in_c=k, out_c=n, out_h=m, out_w=1,
                        kh=1, kw=1, sh=1, sw=1, dh=1, dw=1, tile=tile,
                        ozp=ozp, cmin=cmin, cmax=cmax, brun=brun)
@@ -947,18 +1296,26 @@ class Test:
         return params
 
     def gemm_case(self, m, n, k, a_where="dram", b_where="dram", c_where="dram", afmt=INT8,
-                  asigned=1, bsigned=1, a_stride=None, params=None, **kwargs):
+                  asigned=1, bsigned=1, a_stride=None, params=None, acts=None, weights=None,
+                  pad_byte=None, **kwargs):
         """Operands placed for one GEMM. Resident operands are loaded by COPY
-        jobs before it and a resident output is copied out after it."""
-        a_vals = self.rand_elems((m, k), afmt, asigned)
-        w_vals = self.rand_elems((n, k), afmt, bsigned)
+        jobs before it and a resident output is copied out after it. Float
+        operands are codes, drawn with rand_float unless given."""
+        if afmt in FLOAT_IN:
+            a_vals = acts if acts is not None else self.rand_float((m, k), afmt, (-3, 3))
+            w_vals = weights if weights is not None else self.rand_float((n, k), afmt, (-3, 3))
+            if params is None:
+                params = self.float_params(n)
+        else:
+            a_vals = acts if acts is not None else self.rand_elems((m, k), afmt, asigned)
+            w_vals = weights if weights is not None else self.rand_elems((n, k), afmt, bsigned)
         if params is None:
             params = self.auto_params(n, k, afmt, asigned, bsigned,
                                       element_bits(kwargs.get("ofmt", INT8)))
         pixel = chunk_bytes(k, afmt)
         stride = a_stride or pixel
-        a_dram = self.put_rows(a_vals, afmt, stride)
-        image, group_bytes = self.weight_image(w_vals, params, afmt)
+        a_dram = self.put_rows(a_vals, afmt, stride, pad_byte=pad_byte)
+        image, group_bytes = self.weight_image(w_vals, params, afmt, pad_byte=pad_byte)
         b_dram = self.alloc(image.size)
         self.poke(b_dram, image)
         pre, post = [], []

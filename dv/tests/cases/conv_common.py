@@ -8,13 +8,16 @@ def out_size(size, pad_lo, pad_hi, kernel, stride, dilation):
     return (size + pad_lo + pad_hi - (kernel - 1) * dilation - 1) // stride + 1
 
 
-def place_image(t, values, pix, line):
-    """Input (in_h, in_w, in_c) in DRAM with garbage in every gap and padding byte."""
+def place_image(t, values, pix, line, fmt=tm.INT8, pad_byte=None):
+    """Input (in_h, in_w, in_c) in DRAM with garbage, or pad_byte, in every gap and padding byte."""
     in_h, in_w, in_c = values.shape
     addr = t.alloc(in_h * line)
-    t.poke(addr, t.garbage(in_h * line))
+    if pad_byte is None:
+        t.poke(addr, t.garbage(in_h * line))
+    else:
+        t.poke(addr, np.full(in_h * line, pad_byte, dtype=np.uint8))
     for ih in range(in_h):
-        t.put_rows(values[ih], tm.INT8, pix, addr=addr + ih * line)
+        t.put_rows(values[ih], fmt, pix, addr=addr + ih * line, pad_byte=pad_byte)
     return addr
 
 
@@ -22,7 +25,8 @@ def conv_case(t, in_h, in_w, in_c, out_c, kernel=(3, 3), stride=(1, 1), dilation
               pad=(0, 0, 0, 0), out=None, tile=1, a_where="dram", b_where="dram",
               c_where="dram", pix_gap=0, line_gap=0, c_line_gap=0, asigned=1, bsigned=1,
               osigned=1, padv=0, ofmt=tm.INT8, act=tm.ACT_NONE, ozp=0, cmin=0, cmax=0,
-              brun=0, staging=None, params=None, acts=None, weights=None, tag=0):
+              brun=0, staging=None, params=None, acts=None, weights=None, tag=0,
+              afmt=tm.INT8, fsat=0, pad_byte=None):
     """pad is (top, left, bottom, right). Resident operands are loaded by COPY
     jobs before the convolution and a resident output is copied out after it."""
     # every case starts from an empty scratchpad, since earlier jobs have ended
@@ -38,6 +42,13 @@ def conv_case(t, in_h, in_w, in_c, out_c, kernel=(3, 3), stride=(1, 1), dilation
     out_h, out_w = out
     taps = kh * kw
 
+    if afmt in tm.FLOAT_IN:
+        if acts is None:
+            acts = t.rand_float((in_h, in_w, in_c), afmt, (-3, 3))
+        if weights is None:
+            weights = t.rand_float((out_c, taps, in_c), afmt, (-3, 3))
+        if params is None:
+            params = t.float_params(out_c)
     if acts is None:
         acts = t.rand_elems((in_h, in_w, in_c), tm.INT8, asigned)
     if weights is None:
@@ -47,11 +58,12 @@ def conv_case(t, in_h, in_w, in_c, out_c, kernel=(3, 3), stride=(1, 1), dilation
                                tm.element_bits(ofmt))
 
     # operands in DRAM
-    pixel = tm.chunk_bytes(in_c, tm.INT8)
+    pixel = tm.chunk_bytes(in_c, afmt)
     a_pix = pixel + pix_gap
     a_line = in_w * a_pix + line_gap
-    a_dram = place_image(t, acts, a_pix, a_line)
-    image, _ = t.weight_image(weights.reshape(out_c, taps * in_c), params, tm.INT8, kernel=taps)
+    a_dram = place_image(t, acts, a_pix, a_line, afmt, pad_byte)
+    image, _ = t.weight_image(weights.reshape(out_c, taps * in_c), params, afmt, kernel=taps,
+                              pad_byte=pad_byte)
     b_dram = t.alloc(image.size)
     t.poke(b_dram, image)
 
@@ -88,8 +100,8 @@ def conv_case(t, in_h, in_w, in_c, out_c, kernel=(3, 3), stride=(1, 1), dilation
     else:
         c, c_pix, c_spm_line = (c_dram, 0), out_pixel, c_line
 
-    d = tm.Descriptor(opcode=tm.OP_CONV, tag=tag, afmt=tm.INT8, bfmt=tm.INT8, ofmt=ofmt,
-                      asigned=asigned, bsigned=bsigned, osigned=osigned, act=act,
+    d = tm.Descriptor(opcode=tm.OP_CONV, tag=tag, afmt=afmt, bfmt=afmt, ofmt=ofmt,
+                      asigned=asigned, bsigned=bsigned, osigned=osigned, act=act, fsat=fsat,
                       in_h=in_h, in_w=in_w, in_c=in_c, out_c=out_c, out_h=out_h, out_w=out_w,
                       kh=kh, kw=kw, sh=sh, sw=sw, dh=dh, dw=dw, pt=pt, pl=pl, pb=pb, pr=pr,
                       padv=padv, tile=tile, ozp=ozp, cmin=cmin, cmax=cmax, brun=brun)

@@ -25,10 +25,7 @@ def build(t):
     bad.append(case["job"])
     src, dst = t.alloc(64), t.alloc(64)
     bad.append(t.copy((src, 0), (dst, 0), 64, tag=0x1906))
-    case = t.gemm_case(32, ch, 32, tile=32, tag=0x1907, ofmt=tm.INT32)
-    for field, value in (("afmt", tm.E4M3), ("bfmt", tm.E4M3), ("ofmt", tm.FP32)):
-        case["job"].set(field, value)
-    bad.append(case["job"])
+    bad.append(tm.Descriptor(opcode=tm.OP_DWCONV, tag=0x1907))
     bad.append(tm.Descriptor(opcode=0x00, tag=0x1908))
     case = t.gemm_case(32, ch, 32, tile=32, tag=0x1909)
     case["job"].set("tile", 257)

@@ -49,6 +49,25 @@ def build(t):
         t.run_jobs(case["job"])
         t.expect(*case["expect"])
 
+    # special biases: NaN, +-infinity, an FP32 denormal, -0 and +0; row 0 has only
+    # zero products, row 2 a single product of +-2^-140 in the last stage, which
+    # flushes to a signed zero (any later stage would make it +0)
+    acts = t.rand_float((4, 16), tm.BF16, (-3, 3), zeros=0)
+    acts[0] = 0
+    acts[2] = 0
+    acts[2, 15] = 0x0D80
+    tiny = weights[:, :16].copy()
+    tiny[:, 15] = np.where(np.arange(ch) % 2, 0xAB80, 0x2B80)
+    params = t.float_params(ch, (-2, 2))
+    for channel, bias in enumerate((0x7F800001, 0x7F800000, 0xFF800000, 0x00000001,
+                                    0x80000000, 0x00000000)):
+        params[channel] = (bias,) + params[channel][1:]
+    for ofmt, act, tag in ((tm.BF16, tm.ACT_NONE, 0x6113), (tm.E4M3, tm.ACT_RELU, 0x6114)):
+        case = t.gemm_case(4, ch, 16, afmt=tm.BF16, ofmt=ofmt, act=act, acts=acts,
+                           weights=tiny, params=params, tile=4, tag=tag)
+        t.run_jobs(case["job"])
+        t.expect(*case["expect"])
+
     # E5M2 infinity and NaN codes into E4M3, which has neither infinity nor that NaN
     acts = t.rand_float((4, 40), tm.E5M2, (-2, 2), zeros=0)
     acts[1, 0] = 0x7C

@@ -153,7 +153,8 @@ uncorrectable one first, then the lowest port (DMA, A, B), then the lowest
 word. Injection applies to DMA and WB writes only, never to the zero-fill or
 a corrected write-back.
 
-After reset the scratchpad writes zero with valid check bits into every word
+After reset the scratchpad writes zero data, with the check bits of each
+word's own address (see Address folding), into every word
 (``TAD_SPM_DEPTH`` cycles, 2,048 on the large build) and grants nothing until
 ``tad_spm_filled`` rises. The DMA write data carries transport residues that
 are checked before encoding; the read data of all ports carries residues
@@ -332,7 +333,77 @@ to ``tad_ppu`` at ``t + TAD_ARRAY_OUT + 1``. The bias residue is checked on firs
 is generated at the read and checked, after the array, against the carried
 residue of the stage 7 result predicted from it, so a fault in the
 read-modify-write path raises ``tad_acc_alm_residue``. A corrected error
-raises ``tad_acc_ce``; an uncorrectable one ``tad_acc_ue``.
+raises ``tad_acc_ce``; an uncorrectable one ``tad_acc_ue``. The row index
+is folded into the check bits (see Address folding): the encoder takes it
+from the captured sideband of the result and the decoder from the sideband
+delay line, not from the RAM address ports.
+
+Address folding
+---------------
+
+Both RAM codes fold the word address into the check bits, so a word that
+comes back from the wrong row is flagged as uncorrectable. The encoder XORs
+a fold vector ``F(a)`` into the check bits of a word written at address
+``a``, and the decoder XORs ``F(a')`` of the address it meant to read into
+the syndrome. At the right address the two cancel, so data, syndromes and
+error injection behave exactly as without the fold. A word from another
+address (a RAM decoder fault, a wrong bank-pair or word select) leaves the
+syndrome ``F(a) ^ F(a')``. ``F`` is linear: address bit ``i`` has a fixed
+fold column and ``F(a)`` is the XOR of the columns of the bits set in ``a``.
+
+We chose the columns so that the decoders need no change beyond the XOR:
+
+- every column has even weight, while a single-bit error always gives an
+  odd syndrome, so a fold difference is never taken for a correctable error;
+- one check bit is set in every column, so a difference in an odd number of
+  address bits never cancels, and two distinct columns never cancel either.
+
+A wrong address in one bit, two bits or any odd number of bits is therefore
+always uncorrectable. An even difference of four or more bits can cancel.
+
+=============  ===============  ====================================  ==========================
+code           address          fold columns, address bit 0 upward    bit set in every column
+=============  ===============  ====================================  ==========================
+(72,64)        word address,    the 8-bit values of weight 4 with     check bit 7
+               byte address     bit 7 set, ascending: 0x87, 0x8B,
+               bits 19:3        0x8D, 0x8E, 0x93, 0x95, 0x96, 0x99,
+               (16 bits large,  0x9A, 0x9C, 0xA3, 0xA5, 0xA6, 0xA9,
+               14 small)        0xAA, 0xAC (check bits 71:64)
+(39,32)        row, 8 bits      0x21, 0x22, 0x24, 0x28, 0x30, 0x63,   check bit 5 (code bit 37)
+                                0x65, 0x66 over code bits 38:32
+                                (overall parity in bit 6)
+=============  ===============  ====================================  ==========================
+
+For example, a read of word address 0x0012 that gets the word stored at
+0x0013 (one stuck decoder bit) gives the syndrome ``F(0x0012) ^ F(0x0013)``,
+which is the column of bit 0, 0x87. That has weight 4, so the decoder flags
+a double error, returns the data with ``rerr`` and logs ``ECC_UE`` with
+syndrome 0x87. A read of 0x0012 that gets the word at 0x0011 differs in
+address bits 0 and 1 and gives ``0x87 ^ 0x8B = 0x0C``, weight 2, also
+uncorrectable. In the accumulator the
+even columns keep the overall parity even while the position part is
+nonzero, which the extended Hamming decoder also reports as uncorrectable.
+Among random pairs of distinct addresses, about one in 128 cancels in the
+scratchpad and about one in 32 of the even differences of four or more bits
+in the accumulator.
+
+The zero-fill writes zero data with the fold of each word's address. A
+corrected write-back keeps the stored check bits, which already hold the
+fold of the same address, so it needs no encoder.
+
+The fold covers the path from the address registers at the RAM to the
+decoder. It does not see a wrong address requested by ``tad_opf``,
+``tad_ppu`` or the accumulator control, because the right word is then read
+from the wrong place. A write to the wrong accumulator row is caught when
+the overwritten row is read, but the row that missed its write keeps an
+older value with a valid code. A wrong address together with a single-bit
+error in the same word can give an odd syndrome that matches a column and
+is miscorrected; that takes two independent faults.
+
+``make unit-spm-large`` forces the line register of one bank pair to each
+line-address bit flipped in turn, and the read select of a port to each
+bank-pair bit flipped, and expects an uncorrectable event with the fold
+difference as syndrome. The accumulator fold has no wrong-row test yet.
 
 Post-processor and write-back
 -----------------------------
@@ -437,6 +508,8 @@ mechanism                              covers
 =====================================  =====================================================
 SECDED (72,64) per scratchpad word     scratchpad storage
 SECDED (39,32) per accumulator value   accumulator storage
+address fold in both codes             RAM address decoders, bank-pair and word selects
+                                       between the address registers and the decoder
 mod-3 transport residue per word       words in flight between ECC decode and use: DMA
                                        FIFOs, A FIFO, skew registers, the A register of
                                        each stage column, B buffers and stage B
@@ -456,10 +529,8 @@ No mechanism covers, in this release:
 - ``tad_cmd`` and ``tad_dma_ctrl``, whose delayed lockstep copies are not
   built yet;
 - the address and issue control of ``tad_opf`` and the write address control
-  of ``tad_acc`` and ``tad_ppu``, and the RAM address decoders: a wrong
-  address reads or writes a valid code word. The planned fix extends the
-  lockstep to this logic and folds the word address into the check bits of
-  both RAMs;
+  of ``tad_acc`` and ``tad_ppu``: a wrong requested address reads or writes
+  a valid code word. The planned fix extends the lockstep to this logic;
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
 - part of the A broadcast wires after the column register (see Array and

@@ -180,8 +180,11 @@ module tad_acc (
   genvar n;
   generate
     for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_rd
-      tad_secded39_dec u_dec (
+      tad_secded39_dec #(
+          .ADDR_BITS(TAD_ACC_AW)
+      ) u_dec (
           .tad_secded39_dec_code(tad_acc_rd_code_s2[n*TAD_ACC_CODE+:TAD_ACC_CODE]),
+          .tad_secded39_dec_addr(tad_acc_side_s2[TAD_ACC_SIDE_IDX+:TAD_ACC_AW]),
           .tad_secded39_dec_data(tad_acc_rd_data[n*32+:32]),
           .tad_secded39_dec_syn (tad_acc_rd_syn[n*TAD_ACC_SYN_BITS+:TAD_ACC_SYN_BITS]),
           .tad_secded39_dec_ce  (tad_acc_rd_ce[n]),
@@ -348,8 +351,11 @@ module tad_acc (
 
       assign tad_acc_cap_bad[n] = tad_acc_cap_gen[n*2+:2] != tad_acc_cap_res_s52[n*2+:2];
 
-      tad_secded39_enc u_enc (
+      tad_secded39_enc #(
+          .ADDR_BITS(TAD_ACC_AW)
+      ) u_enc (
           .tad_secded39_enc_data(tad_acc_cap_sum_s52[n*32+:32]),
+          .tad_secded39_enc_addr(tad_acc_cap_idx_s52),
           .tad_secded39_enc_code(tad_acc_enc_code)
       );
 

@@ -1,6 +1,10 @@
-// (39,32) SECDED decoder, extended Hamming code
-module tad_secded39_dec (
+// (39,32) SECDED decoder, extended Hamming code. The row address is unfolded
+// from the check and parity bits before the syndrome.
+module tad_secded39_dec #(
+    parameter ADDR_BITS = 8
+) (
     tad_secded39_dec_code,
+    tad_secded39_dec_addr,
     tad_secded39_dec_data,
     tad_secded39_dec_syn,
     tad_secded39_dec_ce,
@@ -11,8 +15,10 @@ module tad_secded39_dec (
   localparam CHECK_BITS = 6;
   localparam CODE_BITS = DATA_BITS + CHECK_BITS + 1;
   localparam [CHECK_BITS-1:0] LAST_POSITION = 6'd38;
+  localparam [63:0] FOLD = 64'h66_65_63_30_28_24_22_21;
 
   input wire [CODE_BITS-1:0] tad_secded39_dec_code;
+  input wire [ADDR_BITS-1:0] tad_secded39_dec_addr;
   output wire [DATA_BITS-1:0] tad_secded39_dec_data;
   output wire [CHECK_BITS:0] tad_secded39_dec_syn;
   output wire tad_secded39_dec_ce;
@@ -49,14 +55,29 @@ module tad_secded39_dec (
     end
   endfunction
 
+  reg [CHECK_BITS:0] tad_secded39_dec_fold;
+  wire [CODE_BITS-1:0] tad_secded39_dec_plain;
   wire [DATA_BITS-1:0] tad_secded39_dec_raw;
   wire [CHECK_BITS-1:0] tad_secded39_dec_check;
   wire [CHECK_BITS-1:0] tad_secded39_dec_position;
   wire tad_secded39_dec_parity;
   wire tad_secded39_dec_single;
 
-  assign tad_secded39_dec_raw   = tad_secded39_dec_code[DATA_BITS-1:0];
-  assign tad_secded39_dec_check = tad_secded39_dec_code[DATA_BITS+CHECK_BITS-1:DATA_BITS];
+  // address unfold
+  integer a;
+
+  always @(*) begin
+    tad_secded39_dec_fold = {(CHECK_BITS + 1) {1'b0}};
+    for (a = 0; a < ADDR_BITS; a = a + 1) begin
+      if (tad_secded39_dec_addr[a]) begin
+        tad_secded39_dec_fold = tad_secded39_dec_fold ^ FOLD[8*a+:CHECK_BITS+1];
+      end
+    end
+  end
+
+  assign tad_secded39_dec_plain = tad_secded39_dec_code ^ {tad_secded39_dec_fold, {DATA_BITS{1'b0}}};
+  assign tad_secded39_dec_raw   = tad_secded39_dec_plain[DATA_BITS-1:0];
+  assign tad_secded39_dec_check = tad_secded39_dec_plain[DATA_BITS+CHECK_BITS-1:DATA_BITS];
 
   // syndrome
   genvar j;
@@ -67,7 +88,7 @@ module tad_secded39_dec (
     end
   endgenerate
 
-  assign tad_secded39_dec_parity = ^tad_secded39_dec_code;
+  assign tad_secded39_dec_parity = ^tad_secded39_dec_plain;
   assign tad_secded39_dec_syn = {tad_secded39_dec_parity, tad_secded39_dec_position};
 
   // An odd error count with a position past the last code bit cannot be a

@@ -186,6 +186,11 @@ module tad_spm (
 
   assign tad_spm_filled = tad_spm_fill_done;
 
+  // Fill rows of the current line, one per pair
+  wire [PAIR_AW-1:0] tad_spm_fill_hash;
+
+  assign tad_spm_fill_hash = tad_spm_hash({tad_spm_fill_line, {PAIR_AW{1'b0}}});
+
   // Write encode and error injection
   wire [TAD_SPM_WORD_AW-1:0] tad_spm_inj_word;
   wire [TAD_SPM_CODE-1:0] tad_spm_inj_flip;
@@ -208,8 +213,11 @@ module tad_spm (
   genvar word;
   generate
     for (word = 0; word < 2; word = word + 1) begin : g_dma_enc
-      tad_secded72_enc u_enc (
+      tad_secded72_enc #(
+          .ADDR_BITS(TAD_SPM_WORD_AW)
+      ) u_enc (
           .tad_secded_data    (tad_dma_spm_wdata[64*word+:64]),
+          .tad_secded_addr    ({tad_dma_spm_addr, word[0]}),
           .tad_secded_enc_code(tad_spm_dma_enc[word*TAD_SPM_CODE+:TAD_SPM_CODE])
       );
 
@@ -221,8 +229,11 @@ module tad_spm (
     end
 
     for (word = 0; word < LINE_WORDS; word = word + 1) begin : g_wb_enc
-      tad_secded72_enc u_enc (
+      tad_secded72_enc #(
+          .ADDR_BITS(TAD_SPM_WORD_AW)
+      ) u_enc (
           .tad_secded_data    (tad_ppu_wb_data[64*word+:64]),
+          .tad_secded_addr    ({tad_ppu_wb_addr, word[1:0]}),
           .tad_secded_enc_code(tad_spm_wb_enc[word*TAD_SPM_CODE+:TAD_SPM_CODE])
       );
 
@@ -344,6 +355,21 @@ module tad_spm (
   generate
     for (pair = 0; pair < TAD_SPM_PAIRS; pair = pair + 1) begin : g_pair
       wire [REQ_NUM-1:0] tad_spm_pair_req;
+      wire [TAD_SPM_ROW_AW-1:0] tad_spm_fill_row;
+      wire [LINE_CODE-1:0] tad_spm_fill_code;
+
+      // Zero data still needs the fold of its own address in the check bits
+      assign tad_spm_fill_row = {tad_spm_fill_line, tad_spm_fill_hash ^ pair[PAIR_AW-1:0]};
+
+      for (word = 0; word < LINE_WORDS; word = word + 1) begin : g_fill
+        tad_secded72_enc #(
+            .ADDR_BITS(TAD_SPM_WORD_AW)
+        ) u_fill_enc (
+            .tad_secded_data    (64'd0),
+            .tad_secded_addr    ({tad_spm_fill_row, word[1:0]}),
+            .tad_secded_enc_code(tad_spm_fill_code[word*TAD_SPM_CODE+:TAD_SPM_CODE])
+        );
+      end
 
       assign tad_spm_pair_req[REQ_A]   = tad_opf_spma_req & (tad_spm_a_pair == pair);
       assign tad_spm_pair_req[REQ_WB]  = tad_ppu_wb_req & (tad_spm_wb_pair == pair);
@@ -369,6 +395,7 @@ module tad_spm (
           .rst_n               (rst_n),
           .tad_spm_fill_active (~tad_spm_fill_done),
           .tad_spm_fill_line   (tad_spm_fill_line),
+          .tad_spm_fill_code   (tad_spm_fill_code),
           .tad_spm_arb_gnt     (tad_spm_arb_gnt[pair*REQ_NUM+:REQ_NUM]),
           .tad_spm_a_line      (tad_spm_a_line),
           .tad_spm_b_line      (tad_spm_b_line),
@@ -482,6 +509,7 @@ module tad_spm (
       .rst_n               (rst_n),
       .tad_spm_rd_valid_s2 (tad_spm_dma_valid_s2),
       .tad_spm_rd_code_s2  (tad_spm_dma_code_s2),
+      .tad_spm_rd_base_s3  (tad_spm_dma_beat_s3),
       .tad_spm_rd_single_s3(tad_spm_evt_single[EVT_DMA+:2]),
       .tad_spm_rd_double_s3(tad_spm_evt_double[EVT_DMA+:2]),
       .tad_spm_rd_syn_s3   (tad_spm_evt_syn[EVT_DMA*SYN_BITS+:2*SYN_BITS]),
@@ -499,6 +527,7 @@ module tad_spm (
       .rst_n               (rst_n),
       .tad_spm_rd_valid_s2 (tad_spm_a_valid_s2),
       .tad_spm_rd_code_s2  (tad_spm_a_code_s2),
+      .tad_spm_rd_base_s3  (tad_spm_a_row_s3),
       .tad_spm_rd_single_s3(tad_spm_evt_single[EVT_A+:LINE_WORDS]),
       .tad_spm_rd_double_s3(tad_spm_evt_double[EVT_A+:LINE_WORDS]),
       .tad_spm_rd_syn_s3   (tad_spm_evt_syn[EVT_A*SYN_BITS+:LINE_WORDS*SYN_BITS]),
@@ -516,6 +545,7 @@ module tad_spm (
       .rst_n               (rst_n),
       .tad_spm_rd_valid_s2 (tad_spm_b_valid_s2),
       .tad_spm_rd_code_s2  (tad_spm_b_code_s2),
+      .tad_spm_rd_base_s3  (tad_spm_b_row_s3),
       .tad_spm_rd_single_s3(tad_spm_evt_single[EVT_B+:LINE_WORDS]),
       .tad_spm_rd_double_s3(tad_spm_evt_double[EVT_B+:LINE_WORDS]),
       .tad_spm_rd_syn_s3   (tad_spm_evt_syn[EVT_B*SYN_BITS+:LINE_WORDS*SYN_BITS]),

@@ -6,6 +6,7 @@ module tad_spm_pair (
     rst_n,
     tad_spm_fill_active,
     tad_spm_fill_line,
+    tad_spm_fill_code,
     tad_spm_arb_gnt,
     tad_spm_a_line,
     tad_spm_b_line,
@@ -41,6 +42,7 @@ module tad_spm_pair (
   input wire rst_n;
   input wire tad_spm_fill_active;
   input wire [LINE_AW-1:0] tad_spm_fill_line;
+  input wire [LINE_WORDS*TAD_SPM_CODE-1:0] tad_spm_fill_code;
   input wire [REQ_NUM-1:0] tad_spm_arb_gnt;
   input wire [LINE_AW-1:0] tad_spm_a_line;
   input wire [LINE_AW-1:0] tad_spm_b_line;
@@ -73,7 +75,7 @@ module tad_spm_pair (
   assign tad_spm_pair_dma_words = tad_spm_dma_bank ? 4'b1100 : 4'b0011;
   assign tad_spm_pair_cwb_words = 4'b0001 << tad_spm_cwb_word;
 
-  // Request select. Zero is a valid code word, so the fill writes plain zeros
+  // Request select
   always @(*) begin
     tad_spm_pair_ce = {LINE_WORDS{1'b0}};
     tad_spm_pair_we = {LINE_WORDS{1'b0}};
@@ -83,7 +85,7 @@ module tad_spm_pair (
       tad_spm_pair_ce = {LINE_WORDS{1'b1}};
       tad_spm_pair_we = {LINE_WORDS{1'b1}};
       tad_spm_pair_line = tad_spm_fill_line;
-      tad_spm_pair_wdata = {LINE_WORDS * TAD_SPM_CODE{1'b0}};
+      tad_spm_pair_wdata = tad_spm_fill_code;
     end else if (tad_spm_arb_gnt[REQ_A]) begin
       tad_spm_pair_ce   = {LINE_WORDS{1'b1}};
       tad_spm_pair_line = tad_spm_a_line;

@@ -1,5 +1,5 @@
-// Read return of one port: RAM data register, SECDED decode and correction,
-// residue generation and the output register
+// Read return of one port: RAM data register, SECDED decode and correction
+// against the address of the read, residue generation and the output register
 module tad_spm_rport #(
     parameter WORDS = 4
 ) (
@@ -7,6 +7,7 @@ module tad_spm_rport #(
     rst_n,
     tad_spm_rd_valid_s2,
     tad_spm_rd_code_s2,
+    tad_spm_rd_base_s3,
     tad_spm_rd_single_s3,
     tad_spm_rd_double_s3,
     tad_spm_rd_syn_s3,
@@ -22,11 +23,13 @@ module tad_spm_rport #(
   localparam DATA_BITS = 64;
   localparam SYN_BITS = 8;
   localparam HALVES = 2 * WORDS;
+  localparam WORD_BITS = $clog2(WORDS);
 
   input wire clk;
   input wire rst_n;
   input wire tad_spm_rd_valid_s2;
   input wire [WORDS*TAD_SPM_CODE-1:0] tad_spm_rd_code_s2;
+  input wire [TAD_SPM_WORD_AW-WORD_BITS-1:0] tad_spm_rd_base_s3;
   output wire [WORDS-1:0] tad_spm_rd_single_s3;
   output wire [WORDS-1:0] tad_spm_rd_double_s3;
   output wire [WORDS*SYN_BITS-1:0] tad_spm_rd_syn_s3;
@@ -63,8 +66,11 @@ module tad_spm_rport #(
   genvar half;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
-      tad_secded72_dec u_dec (
+      tad_secded72_dec #(
+          .ADDR_BITS(TAD_SPM_WORD_AW)
+      ) u_dec (
           .tad_secded_code      (tad_spm_rd_code_s3[word*TAD_SPM_CODE+:TAD_SPM_CODE]),
+          .tad_secded_addr      ({tad_spm_rd_base_s3, word[WORD_BITS-1:0]}),
           .tad_secded_dec_data  (tad_spm_rd_data_s3[word*DATA_BITS+:DATA_BITS]),
           .tad_secded_dec_code  (tad_spm_rd_fixed_s3[word*TAD_SPM_CODE+:TAD_SPM_CODE]),
           .tad_secded_dec_syn   (tad_spm_rd_syn_s3[word*SYN_BITS+:SYN_BITS]),

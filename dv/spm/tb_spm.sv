@@ -143,6 +143,7 @@ module tb_spm;
   logic [63:0] ref_mem[WORDS];
   logic [71:0] fault[int];
   logic [7:0] h_col[72];
+  logic [7:0] fold_col[16];
 
   function automatic void build_columns();
     int n = 0;
@@ -157,6 +158,20 @@ module tb_spm;
       n++;
     end
     for (int c = 0; c < 8; c++) h_col[64+c] = 8'd1 << c;
+
+    // Address fold: the first 16 bytes of weight 4 with bit 7 set, in order
+    n = 0;
+    for (int v = 128; v < 256 && n < 16; v++)
+    if ($countones(v) == 4) begin
+      fold_col[n] = 8'(v);
+      n++;
+    end
+  endfunction
+
+  function automatic logic [7:0] fold_of(input int word);
+    logic [7:0] s = '0;
+    for (int b = 0; b < TAD_SPM_WORD_AW; b++) if (word[b]) s ^= fold_col[b];
+    return s;
   endfunction
 
   function automatic logic [7:0] syndrome_of(input logic [71:0] pattern);
@@ -824,6 +839,63 @@ module tb_spm;
     check(events.size() == 0, "all corrected on the second round");
   endtask
 
+  // Address folding. A forced line register stands for a RAM decoder fault
+  // and a forced read select for a bank-pair mux fault. The word of the other
+  // address must decode as uncorrectable, with the fold difference as syndrome.
+  int fold_line = 0;
+  int fold_pair = 0;
+
+  task automatic fold_read_case(input int row_read, input int row_got, input bit by_pair,
+                                input string what);
+    logic [255:0] near = {random64(), random64(), random64(), random64()};
+    logic [255:0] far = {random64(), random64(), random64(), random64()};
+    wb_write(row_read, near, 4'b1111, row_res(near));
+    wb_write(row_got, far, 4'b1111, row_res(far));
+    idle(4);
+    for (int w = 0; w < 4; w++) begin
+      check($countones(near[64*w+:64] ^ far[64*w+:64]) > 1, "fold case data differ");
+      fault[row_read*4+w] = {8'd0, near[64*w+:64] ^ far[64*w+:64]};
+    end
+    events.delete();
+    if (by_pair) begin
+      // The other pair's RAM output still holds its last read, row_got
+      a_read(row_got);
+      idle(SETTLE);
+      events.delete();
+      fold_pair = pair_of(row_got);
+      force dut.tad_spm_b_pair_s2 = 3'(fold_pair);
+      b_read(row_read);
+    end else begin
+      fold_line = row_got >> 3;
+      force dut.g_pair[1].u_pair.tad_spm_pair_line_s1 = (TAD_SPM_ROW_AW - 3)'(fold_line);
+      a_read(row_read);
+    end
+    idle(SETTLE);
+    release dut.tad_spm_b_pair_s2;
+    release dut.g_pair[1].u_pair.tad_spm_pair_line_s1;
+    check(events.size() == 1 && event_is(0, 1'b0, 1'b1, row_read * 4,
+                                         fold_of(row_read * 4) ^ fold_of(row_got * 4)),
+          $sformatf("%s: uncorrectable with the fold syndrome", what));
+    for (int w = 0; w < 4; w++) fault.delete(row_read * 4 + w);
+    events.delete();
+  endtask
+
+  task automatic fold_cases();
+    int row_read = row_in_pair(1, 5);
+    int line = row_read >> 3;
+    for (int b = 0; b < TAD_SPM_ROW_AW - 3; b++) begin
+      int row_got = -1;
+      for (int r = 0; r < ROWS; r++) if (pair_of(r) == 1 && (r >> 3) == (line ^ (1 << b))) row_got = r;
+      fold_read_case(row_read, row_got, 1'b0, $sformatf("line bit %0d", b));
+    end
+    for (int b = 0; b < 3; b++) begin
+      int row_got = -1;
+      for (int r = 0; r < ROWS; r++)
+      if ((r >> 3) == line && pair_of(r) == (pair_of(row_read) ^ (1 << b))) row_got = r;
+      fold_read_case(row_read, row_got, 1'b1, $sformatf("pair bit %0d", b));
+    end
+  endtask
+
   // Write mask per 64-bit word on the WB port
   task automatic wmask_cases();
     int row = random_row();
@@ -952,6 +1024,7 @@ module tb_spm;
     ecc_order_case();
     ecc_race_cases();
     ecc_queue_full_case();
+    fold_cases();
     check(inj_grants == inj_dones, $sformatf(
           "%0d injections, %0d done pulses", inj_grants, inj_dones));
 

@@ -7,4 +7,10 @@ localparam [511:0] TAD_SECDED72_COLS = 512'h8fc7e3f1f87c3e1fe0d0b070c8a868985838
 localparam TAD_SECDED72_DATA  = 64;
 localparam TAD_SECDED72_CHECK = 8;
 localparam TAD_SECDED72_CODE  = 72;
+
+// Address fold: byte i is XORed into the check bits when word-address bit i
+// is set. Every fold column has even weight and bit 7 set, so a wrong address
+// leaves an even nonzero syndrome, which no single-bit column matches.
+localparam TAD_SECDED72_ADDR  = 16;
+localparam [127:0] TAD_SECDED72_FOLD = 128'hacaaa9a6a5a39c9a999695938e8d8b87;
 /* verilator lint_on UNUSEDPARAM */

@@ -521,6 +521,8 @@ mod-3 residue of each integer stage    the untruncated sum (products and incomin
 accumulator read-modify-write residue  the path from the accumulator read through the
                                        array to the accumulator write and the PPU input
 PPU multiplier residue                 the requantization product
+start-up self-test                     the stage, accumulator and PPU residue checkers
+                                       themselves, after reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
 
@@ -540,6 +542,108 @@ No mechanism covers, in this release:
 - the CSR block, the reset synchronizer and ``tad_safe`` itself;
 - in the fatal state, the completion of bursts already accepted on
   ``m_axi``: the planned independent burst tracker is not built.
+
+Start-up self-test
+------------------
+
+``tad_res_selftest`` proves, before the first job, that the residue
+checkers can still fire. It drives a short sequence through the datapath
+with the prediction of each checker under test inverted, and expects every
+one of them to raise its alarm. It runs once after reset, starting in the
+cycle after ``tad_spm_filled`` rises, and again when software writes
+``CTRL.SELFTEST`` while no job is fetched, running or aborting.
+
+Each checker under test has an invert input, ``tad_res_st_invert``. With it
+high, the checker compares the residue of the datapath with its own
+prediction advanced by one (0 to 1, 1 to 2, 2 to 0), so a correct datapath
+and a working comparator give a mismatch on every valid word, whatever the
+data. Only the copy of the prediction that goes into the compare is
+advanced. The carried residues that travel on to the next stage, the
+accumulator and the post-processor stay right, so the inversion of one
+checker never leaks into another.
+
+The sequencer pushes one tile command of its own into ``tad_opf``, through
+the same queue as the commands of ``tad_cmd``, with the configuration of
+``tad_cmd`` replaced by INT8 signed operands and INT8 output. The command is
+one output pixel with a 1x1 kernel and 64 input channels, so it runs two
+passes of one row each, loads its parameters, and is both the first and the
+last run:
+
+- pass 0 is seeded with the bias, goes through all eight stages of every
+  channel and is written to accumulator row 0;
+- pass 1 reads row 0 back as its seed, goes through the array again and is
+  sent to ``tad_ppu``, which requantizes it and writes it back.
+
+So one command reaches the stage residue check of every stage, the
+accumulator read-modify-write check (on both passes, the second one through
+the RAM) and the PPU multiplier check. The operands come from a fixed
+region, the top 4 KiB of the scratchpad, which the zero-fill has just
+cleared, and the output row goes back into the same region:
+
+=========================  ===============================  =============
+data                       scratchpad byte address          size
+=========================  ===============================  =============
+A, chunks 0 and 1          ``TAD_SPM_BYTES - 4096``          64 bytes
+output row                 ``TAD_SPM_BYTES - 4096 + 64``     32 bytes
+B, 64 bytes per channel    ``TAD_SPM_BYTES - 4096 + 1024``   64 x channels
+parameters                 ``TAD_SPM_BYTES - 4096 + 3072``   8 x channels
+=========================  ===============================  =============
+
+The values do not matter to the checks, so a self-test started by software
+runs on whatever the region holds, and overwrites its output row. Its
+commands carry no release and no ``c_done``, so ``tad_cmd`` sees none of
+its pulses.
+
+Each checker has a sticky fired bit, and the self-test passes when every
+bit of a reached checker is set. A bit must prove every copy of its
+checker, not just one, so the units give the sequencer an AND over their
+copies next to the usual OR:
+
+- ``tad_array`` pulses ``tad_array_st_column`` in a cycle where every
+  channel of one stage column fired. Only one self-test row is in the array
+  at a time, so the sequencer counts these pulses and sets the array bit at
+  16, eight columns on each of the two passes.
+- ``tad_acc`` and ``tad_ppu`` pulse ``tad_acc_st_all`` and
+  ``tad_ppu_st_all`` when every channel fired in the same cycle.
+
+The sequence ends once ``tad_opf`` and ``tad_ppu`` are idle again and eight
+more cycles have passed for the last alarm, or after 1,024 cycles. It then
+sets STATUS.STDONE and STPASS, and on a failure raises ``alarm_ue``
+through ALARM.SELFTEST. A self-test that times out leaves the datapath in
+an unknown state until reset.
+
+Not every checker is reached yet. The fired bits of the float stage, the
+DMA FIFOs and the lockstep comparators are defined, but read zero and are
+left out of the pass, until their steps are built:
+
+- a float row through the array, once the floating-point stage is built;
+- one word through both DMA data FIFOs, from the R FIFO into the scratchpad
+  DMA port and from the scratchpad into the W FIFO up to its check, with no
+  AXI request;
+- one flipped compared bit in each lockstep comparator
+  (``tad_res_st_lock_flip``), once the comparators are built.
+
+Depthwise and element-wise lanes join the sequence when they are built. The
+transport checks are not part of the self-test.
+
+While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
+array, the accumulator and the post-processor away from ``tad_safe`` and
+the counters, so they never show as real events, and ``tad_csr`` does not
+count the self-test rows. ``tad_cmd`` sees the scratchpad as not yet filled
+until the self-test ends, so a doorbell rung during it waits, as it does
+during the zero-fill. A real ECC or transport event during the self-test
+still reaches ``tad_safe`` as usual.
+
+A testbench can blind one checker by forcing its invert input low for the
+whole sequence, which must then fail:
+
+=======================================================  ======================
+force to 0                                               fired bit left clear
+=======================================================  ======================
+``u_array.g_channel[n].g_stage[s].u_mac.tad_res_st_invert``  ARRAY_INT
+``u_acc.tad_res_st_invert``                              ACC
+``u_ppu.g_lane[n].u_lane.tad_res_st_invert``             PPU
+=======================================================  ======================
 
 Model checking
 --------------

@@ -68,8 +68,9 @@ every queue, clears the alarms and the fatal state, and disarms error
 injection. Neither RAM is cleared by reset itself: after reset the scratchpad
 writes zero with valid check bits into every word (2,048 cycles on the large
 build, 512 on the small), and jobs are held until that zero-fill has finished
-(``STATUS.FILLED``). The accumulator buffer is never read before it is
-written within a job.
+(``STATUS.FILLED``). The start-up self-test (see Self-test) then runs, and
+jobs are held until it has ended too (``STATUS.STDONE``). The accumulator
+buffer is never read before it is written within a job.
 
 The CSR slave accepts a transfer from the first cycle in which the
 synchronized reset is released, two rising edges after ``rst_n`` rises; a
@@ -416,6 +417,7 @@ offset   name            access  reset value
 0x03C    ERR_DETAIL      RO      0
 0x040    ALARM           W1C     0
 0x044    LAST_CAUSE      RO      0
+0x048    SELFTEST_FIRED  RO      0
 0x050    INJ_CTRL        RW      0
 0x054    INJ_ADDR        RW      0
 0x100    counters        RO      0, 16 counters of 64 bits
@@ -433,14 +435,15 @@ bit   name      access  function
 1     ABORT     W1P     abort the running job (no effect when none runs)
 2     RESUME    W1P     leave the halted state and run the descriptor at the head
 3     SKIP      W1P     while halted, advance the head by one
-4     SELFTEST  W1P     start the self-test (not built in this release; ignored)
+4     SELFTEST  W1P     start the self-test; ignored while STATUS.BUSY, STATUS.ABORTING, the zero-fill or a self-test is active
 5     CNTCLR    W1P     clear every counter
 ====  ========  ======  ====================================================
 
 STATUS (RO): bit 0 IDLE (no job and nothing outstanding), bit 1 BUSY (a job
 is being fetched or run), bit 2 HALTED, bit 3 FATAL, bit 4 FILLED (zero-fill
-done), bit 5 STDONE and bit 6 STPASS (self-test, zero in this release), bit
-7 ABORTING.
+done), bit 5 STDONE (the last self-test has ended; low from reset until the
+start-up self-test ends and while a self-test runs), bit 6 STPASS (the last
+self-test passed; valid while STDONE is set), bit 7 ABORTING.
 
 RING_BASE_LO holds address bits 31:7 in bits 31:7 (bits 6:0 read as zero) and
 RING_BASE_HI holds bits 39:32 in bits 7:0. RING_SIZE, RING_HEAD and RING_TAIL
@@ -449,10 +452,58 @@ use bits 15:0. A tail write of a value not below RING_SIZE is ignored.
 IRQ_STATUS and IRQ_ENABLE share their bits: 0 DONE, 1 ERROR, 2 ALARM_CE,
 3 ALARM_UE, 4 FATAL, 5 STDONE. ``irq`` is high while any bit is set in both.
 ALARM_CE and ALARM_UE are set when the alarm output rises, so they fire
-again after the alarm has been cleared and raised anew.
+again after the alarm has been cleared and raised anew. STDONE is set when a
+self-test started by ``CTRL.SELFTEST`` ends, pass or fail. The start-up
+self-test does not set it, because software finds its result in STATUS.
 
 LAST_JOB: bits 15:0 the ring index of the last job that ended, bits 31:16 its
 tag. LAST_CAUSE: bits 4:0 its cause, zero for success.
+
+Self-test
+---------
+
+The self-test runs a tile of its own through the array, the accumulator
+and the post-processor with the prediction of each residue checker
+inverted, and expects every one of them to raise its alarm. Its steps are
+described in the microarchitecture document. It starts in the cycle after
+the zero-fill ends, and again when software writes ``CTRL.SELFTEST`` while
+no job is being fetched, running or aborting. It fails if it has not
+ended within 1,024 cycles.
+
+While it runs, STATUS.STDONE is low, a doorbell waits, and a job starts
+only after it has ended, as during the zero-fill. The alarms it provokes
+set no ALARM bit, count in no counter, abort nothing and are not logged,
+and its rows do not count in ROWS or MAC_ACTIVE. An ECC or transport
+error found during the self-test is reported as usual.
+
+At the end, STATUS.STDONE is set and STPASS tells the result.
+SELFTEST_FIRED (RO) holds one bit per checker, set when that checker fired
+during the last self-test, and is cleared when a self-test starts. The
+self-test passes when every bit marked reached below is set:
+
+====  ==========  ===========  ==================================================
+bit   name        reached      checker
+====  ==========  ===========  ==================================================
+0     ARRAY_INT   yes          integer stage residue, every stage of every channel, both passes
+1     ACC         yes          accumulator read-modify-write residue, every channel
+2     PPU         yes          requantization multiplier residue, every channel
+3     ARRAY_FP    no           float stage significand products (not built)
+4     DMA_RD      no           DMA read FIFO transport check (not built)
+5     DMA_WR      no           DMA write FIFO transport check (not built)
+6     LOCK_CMD    no           ``tad_cmd`` lockstep comparator (not built)
+7     LOCK_DMA    no           DMA control lockstep comparator (not built)
+====  ==========  ===========  ==================================================
+
+Bits not reached read as zero. A failure sets ALARM.SELFTEST and ALARM.UE,
+which raise ``alarm_ue`` (and IRQ_STATUS.ALARM_UE), and leaves
+SELFTEST_FIRED showing which checker stayed silent. No job is aborted and
+the error log is not written.
+
+The self-test reads the top 4 KiB of the scratchpad and writes the 32 bytes
+at scratchpad byte 0x7F040 on the large build (0x1F040 on the small). After reset that region holds zeros. Software that starts a
+self-test must not keep data in those 32 bytes. The accumulator and the
+parameter and weight buffers hold no state between jobs, so the self-test
+changes nothing else that software can see.
 
 Error log
 ---------
@@ -475,7 +526,7 @@ Alarms
 ``alarm_ce`` rises on a corrected ECC error. ``alarm_ue`` rises on an
 uncorrectable ECC error, a residue or transport mismatch, a lockstep
 mismatch, a self-test failure or an abort watchdog expiry, and the running
-job is aborted. Each output is held until software clears it in ALARM:
+job is aborted (a self-test runs with no job). Each output is held until software clears it in ALARM:
 
 ====  ==========  ============================================
 bit   name        meaning
@@ -561,6 +612,11 @@ several safety events in one cycle          one abort request and one log
                                             entry, in the order scratchpad
                                             ECC, accumulator ECC, residue,
                                             transport
+doorbell during a self-test                 the job waits until the self-test
+                                            ends
+CTRL.SELFTEST while a job is fetched,       ignored; STATUS.STDONE, STPASS and
+running or aborting, or during the zero-    SELFTEST_FIRED keep their values
+fill or a self-test
 doorbell during a descriptor fetch          the fetch completes; the new tail
                                             is compared with the head when the
                                             job ends, so no doorbell is lost

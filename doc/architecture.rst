@@ -153,7 +153,8 @@ uncorrectable one first, then the lowest port (DMA, A, B), then the lowest
 word. Injection applies to DMA and WB writes only, never to the zero-fill or
 a corrected write-back.
 
-After reset the scratchpad writes zero with valid check bits into every word
+After reset the scratchpad writes zero data, with the check bits of each
+word's own address (see Address folding), into every word
 (``TAD_SPM_DEPTH`` cycles, 2,048 on the large build) and grants nothing until
 ``tad_spm_filled`` rises. The DMA write data carries transport residues that
 are checked before encoding; the read data of all ports carries residues
@@ -332,7 +333,77 @@ to ``tad_ppu`` at ``t + TAD_ARRAY_OUT + 1``. The bias residue is checked on firs
 is generated at the read and checked, after the array, against the carried
 residue of the stage 7 result predicted from it, so a fault in the
 read-modify-write path raises ``tad_acc_alm_residue``. A corrected error
-raises ``tad_acc_ce``; an uncorrectable one ``tad_acc_ue``.
+raises ``tad_acc_ce``; an uncorrectable one ``tad_acc_ue``. The row index
+is folded into the check bits (see Address folding): the encoder takes it
+from the captured sideband of the result and the decoder from the sideband
+delay line, not from the RAM address ports.
+
+Address folding
+---------------
+
+Both RAM codes fold the word address into the check bits, so a word that
+comes back from the wrong row is flagged as uncorrectable. The encoder XORs
+a fold vector ``F(a)`` into the check bits of a word written at address
+``a``, and the decoder XORs ``F(a')`` of the address it meant to read into
+the syndrome. At the right address the two cancel, so data, syndromes and
+error injection behave exactly as without the fold. A word from another
+address (a RAM decoder fault, a wrong bank-pair or word select) leaves the
+syndrome ``F(a) ^ F(a')``. ``F`` is linear: address bit ``i`` has a fixed
+fold column and ``F(a)`` is the XOR of the columns of the bits set in ``a``.
+
+We chose the columns so that the decoders need no change beyond the XOR:
+
+- every column has even weight, while a single-bit error always gives an
+  odd syndrome, so a fold difference is never taken for a correctable error;
+- one check bit is set in every column, so a difference in an odd number of
+  address bits never cancels, and two distinct columns never cancel either.
+
+A wrong address in one bit, two bits or any odd number of bits is therefore
+always uncorrectable. An even difference of four or more bits can cancel.
+
+=============  ===============  ====================================  ==========================
+code           address          fold columns, address bit 0 upward    bit set in every column
+=============  ===============  ====================================  ==========================
+(72,64)        word address,    the 8-bit values of weight 4 with     check bit 7
+               byte address     bit 7 set, ascending: 0x87, 0x8B,
+               bits 19:3        0x8D, 0x8E, 0x93, 0x95, 0x96, 0x99,
+               (16 bits large,  0x9A, 0x9C, 0xA3, 0xA5, 0xA6, 0xA9,
+               14 small)        0xAA, 0xAC (check bits 71:64)
+(39,32)        row, 8 bits      0x21, 0x22, 0x24, 0x28, 0x30, 0x63,   check bit 5 (code bit 37)
+                                0x65, 0x66 over code bits 38:32
+                                (overall parity in bit 6)
+=============  ===============  ====================================  ==========================
+
+For example, a read of word address 0x0012 that gets the word stored at
+0x0013 (one stuck decoder bit) gives the syndrome ``F(0x0012) ^ F(0x0013)``,
+which is the column of bit 0, 0x87. That has weight 4, so the decoder flags
+a double error, returns the data with ``rerr`` and logs ``ECC_UE`` with
+syndrome 0x87. A read of 0x0012 that gets the word at 0x0011 differs in
+address bits 0 and 1 and gives ``0x87 ^ 0x8B = 0x0C``, weight 2, also
+uncorrectable. In the accumulator the
+even columns keep the overall parity even while the position part is
+nonzero, which the extended Hamming decoder also reports as uncorrectable.
+Among random pairs of distinct addresses, about one in 128 cancels in the
+scratchpad and about one in 32 of the even differences of four or more bits
+in the accumulator.
+
+The zero-fill writes zero data with the fold of each word's address. A
+corrected write-back keeps the stored check bits, which already hold the
+fold of the same address, so it needs no encoder.
+
+The fold covers the path from the address registers at the RAM to the
+decoder. It does not see a wrong address requested by ``tad_opf``,
+``tad_ppu`` or the accumulator control, because the right word is then read
+from the wrong place. A write to the wrong accumulator row is caught when
+the overwritten row is read, but the row that missed its write keeps an
+older value with a valid code. A wrong address together with a single-bit
+error in the same word can give an odd syndrome that matches a column and
+is miscorrected; that takes two independent faults.
+
+``make unit-spm-large`` forces the line register of one bank pair to each
+line-address bit flipped in turn, and the read select of a port to each
+bank-pair bit flipped, and expects an uncorrectable event with the fold
+difference as syndrome. The accumulator fold has no wrong-row test yet.
 
 Post-processor and write-back
 -----------------------------
@@ -437,6 +508,8 @@ mechanism                              covers
 =====================================  =====================================================
 SECDED (72,64) per scratchpad word     scratchpad storage
 SECDED (39,32) per accumulator value   accumulator storage
+address fold in both codes             RAM address decoders, bank-pair and word selects
+                                       between the address registers and the decoder
 mod-3 transport residue per word       words in flight between ECC decode and use: DMA
                                        FIFOs, A FIFO, skew registers, the A register of
                                        each stage column, B buffers and stage B
@@ -448,6 +521,8 @@ mod-3 residue of each integer stage    the untruncated sum (products and incomin
 accumulator read-modify-write residue  the path from the accumulator read through the
                                        array to the accumulator write and the PPU input
 PPU multiplier residue                 the requantization product
+start-up self-test                     the stage, accumulator and PPU residue checkers
+                                       themselves, after reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
 
@@ -456,10 +531,8 @@ No mechanism covers, in this release:
 - ``tad_cmd`` and ``tad_dma_ctrl``, whose delayed lockstep copies are not
   built yet;
 - the address and issue control of ``tad_opf`` and the write address control
-  of ``tad_acc`` and ``tad_ppu``, and the RAM address decoders: a wrong
-  address reads or writes a valid code word. The planned fix extends the
-  lockstep to this logic and folds the word address into the check bits of
-  both RAMs;
+  of ``tad_acc`` and ``tad_ppu``: a wrong requested address reads or writes
+  a valid code word. The planned fix extends the lockstep to this logic;
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
 - part of the A broadcast wires after the column register (see Array and
@@ -469,6 +542,108 @@ No mechanism covers, in this release:
 - the CSR block, the reset synchronizer and ``tad_safe`` itself;
 - in the fatal state, the completion of bursts already accepted on
   ``m_axi``: the planned independent burst tracker is not built.
+
+Start-up self-test
+------------------
+
+``tad_res_selftest`` proves, before the first job, that the residue
+checkers can still fire. It drives a short sequence through the datapath
+with the prediction of each checker under test inverted, and expects every
+one of them to raise its alarm. It runs once after reset, starting in the
+cycle after ``tad_spm_filled`` rises, and again when software writes
+``CTRL.SELFTEST`` while no job is fetched, running or aborting.
+
+Each checker under test has an invert input, ``tad_res_st_invert``. With it
+high, the checker compares the residue of the datapath with its own
+prediction advanced by one (0 to 1, 1 to 2, 2 to 0), so a correct datapath
+and a working comparator give a mismatch on every valid word, whatever the
+data. Only the copy of the prediction that goes into the compare is
+advanced. The carried residues that travel on to the next stage, the
+accumulator and the post-processor stay right, so the inversion of one
+checker never leaks into another.
+
+The sequencer pushes one tile command of its own into ``tad_opf``, through
+the same queue as the commands of ``tad_cmd``, with the configuration of
+``tad_cmd`` replaced by INT8 signed operands and INT8 output. The command is
+one output pixel with a 1x1 kernel and 64 input channels, so it runs two
+passes of one row each, loads its parameters, and is both the first and the
+last run:
+
+- pass 0 is seeded with the bias, goes through all eight stages of every
+  channel and is written to accumulator row 0;
+- pass 1 reads row 0 back as its seed, goes through the array again and is
+  sent to ``tad_ppu``, which requantizes it and writes it back.
+
+So one command reaches the stage residue check of every stage, the
+accumulator read-modify-write check (on both passes, the second one through
+the RAM) and the PPU multiplier check. The operands come from a fixed
+region, the top 4 KiB of the scratchpad, which the zero-fill has just
+cleared, and the output row goes back into the same region:
+
+=========================  ===============================  =============
+data                       scratchpad byte address          size
+=========================  ===============================  =============
+A, chunks 0 and 1          ``TAD_SPM_BYTES - 4096``          64 bytes
+output row                 ``TAD_SPM_BYTES - 4096 + 64``     32 bytes
+B, 64 bytes per channel    ``TAD_SPM_BYTES - 4096 + 1024``   64 x channels
+parameters                 ``TAD_SPM_BYTES - 4096 + 3072``   8 x channels
+=========================  ===============================  =============
+
+The values do not matter to the checks, so a self-test started by software
+runs on whatever the region holds, and overwrites its output row. Its
+commands carry no release and no ``c_done``, so ``tad_cmd`` sees none of
+its pulses.
+
+Each checker has a sticky fired bit, and the self-test passes when every
+bit of a reached checker is set. A bit must prove every copy of its
+checker, not just one, so the units give the sequencer an AND over their
+copies next to the usual OR:
+
+- ``tad_array`` pulses ``tad_array_st_column`` in a cycle where every
+  channel of one stage column fired. Only one self-test row is in the array
+  at a time, so the sequencer counts these pulses and sets the array bit at
+  16, eight columns on each of the two passes.
+- ``tad_acc`` and ``tad_ppu`` pulse ``tad_acc_st_all`` and
+  ``tad_ppu_st_all`` when every channel fired in the same cycle.
+
+The sequence ends once ``tad_opf`` and ``tad_ppu`` are idle again and eight
+more cycles have passed for the last alarm, or after 1,024 cycles. It then
+sets STATUS.STDONE and STPASS, and on a failure raises ``alarm_ue``
+through ALARM.SELFTEST. A self-test that times out leaves the datapath in
+an unknown state until reset.
+
+Not every checker is reached yet. The fired bits of the float stage, the
+DMA FIFOs and the lockstep comparators are defined, but read zero and are
+left out of the pass, until their steps are built:
+
+- a float row through the array, once the floating-point stage is built;
+- one word through both DMA data FIFOs, from the R FIFO into the scratchpad
+  DMA port and from the scratchpad into the W FIFO up to its check, with no
+  AXI request;
+- one flipped compared bit in each lockstep comparator
+  (``tad_res_st_lock_flip``), once the comparators are built.
+
+Depthwise and element-wise lanes join the sequence when they are built. The
+transport checks are not part of the self-test.
+
+While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
+array, the accumulator and the post-processor away from ``tad_safe`` and
+the counters, so they never show as real events, and ``tad_csr`` does not
+count the self-test rows. ``tad_cmd`` sees the scratchpad as not yet filled
+until the self-test ends, so a doorbell rung during it waits, as it does
+during the zero-fill. A real ECC or transport event during the self-test
+still reaches ``tad_safe`` as usual.
+
+A testbench can blind one checker by forcing its invert input low for the
+whole sequence, which must then fail:
+
+=======================================================  ======================
+force to 0                                               fired bit left clear
+=======================================================  ======================
+``u_array.g_channel[n].g_stage[s].u_mac.tad_res_st_invert``  ARRAY_INT
+``u_acc.tad_res_st_invert``                              ACC
+``u_ppu.g_lane[n].u_lane.tad_res_st_invert``             PPU
+=======================================================  ======================
 
 Model checking
 --------------

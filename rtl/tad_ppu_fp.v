@@ -172,11 +172,13 @@ module tad_ppu_fp (
   end
 
   // s4 significand shift, guard and sticky
+  // The exponent field is moved into place here, so the format select that
+  // fans out to every lane stays off the rounding add.
   wire [55:0] tad_ppu_fp_shifted;
   reg [23:0] tad_ppu_fp_kept_s4;
   reg tad_ppu_fp_guard_s4;
   reg tad_ppu_fp_sticky_s4;
-  reg [9:0] tad_ppu_fp_base_s4;
+  reg [CODE_BITS:0] tad_ppu_fp_field_s4;
   reg tad_ppu_fp_sign_s4;
   reg tad_ppu_fp_nan_s4;
 
@@ -186,7 +188,7 @@ module tad_ppu_fp (
     tad_ppu_fp_kept_s4 <= tad_ppu_fp_shifted[55:32];
     tad_ppu_fp_guard_s4 <= tad_ppu_fp_shifted[31];
     tad_ppu_fp_sticky_s4 <= |tad_ppu_fp_shifted[30:0];
-    tad_ppu_fp_base_s4 <= tad_ppu_fp_base_s3;
+    tad_ppu_fp_field_s4 <= {23'd0, tad_ppu_fp_base_s3} << tad_ppu_fp_mbits;
     tad_ppu_fp_sign_s4 <= tad_ppu_fp_sign_s3;
     tad_ppu_fp_nan_s4 <= tad_ppu_fp_nan_s3;
   end
@@ -200,8 +202,8 @@ module tad_ppu_fp (
   assign tad_ppu_fp_round_up = tad_ppu_fp_guard_s4 && (tad_ppu_fp_sticky_s4 || tad_ppu_fp_kept_s4[0]);
 
   always @(posedge clk) begin
-    tad_ppu_fp_code_s5 <= ({23'd0, tad_ppu_fp_base_s4} << tad_ppu_fp_mbits)
-        + {9'd0, tad_ppu_fp_kept_s4} + {{CODE_BITS{1'b0}}, tad_ppu_fp_round_up};
+    tad_ppu_fp_code_s5 <= tad_ppu_fp_field_s4 + {9'd0, tad_ppu_fp_kept_s4}
+        + {{CODE_BITS{1'b0}}, tad_ppu_fp_round_up};
     tad_ppu_fp_sign_s5 <= tad_ppu_fp_sign_s4;
     tad_ppu_fp_nan_s5 <= tad_ppu_fp_nan_s4;
   end

@@ -239,13 +239,17 @@ pass reads input pixel
 
 or a padding row when ``ih`` or ``iw`` is outside the input. All of these
 are kept by counters and added strides, with no multiplier in the row path.
-A padding row holds the pad value in every element. GEMM is the case
-``in_w = out_w = 1``, a 1x1 kernel and stride 1, with one pixel per output
-row.
+A padding row holds the pad value in every element, or +0 for a float job.
+GEMM is the case ``in_w = out_w = 1``, a 1x1 kernel and stride 1, with one
+pixel per output row.
 
-Element ``e`` of chunk ``c`` (32 INT8 or 64 INT4 elements a row) is valid
-when ``c x E + e < in_c``. ``tad_opf`` forces every invalid element of A rows,
-padding rows included, and of B rows to zero.
+Element ``e`` of chunk ``c`` is valid when ``c x E + e < in_c``, where ``E``
+is the number of elements in a row: 64 for INT4, 32 for INT8 and FP8, 16 for
+BF16 and FP16. ``tad_opf`` forces every invalid element of A rows, padding
+rows included, and of B rows to zero. For float jobs this is what keeps stale
+bytes out of the sum. An E4M3 pixel of 40 channels, for example, has 24
+padding bytes in its second chunk, and one old 0x7F byte (an E4M3 NaN) there
+would otherwise turn every output of the pixel into NaN.
 
 The B words of channel ``n`` for pass ``p`` of the run are the 32 bytes at
 ``b_base + n * b_ch_stride + 32 * (p - first)``. They are loaded through the
@@ -334,6 +338,11 @@ residue of the stage 7 result predicted from it, so a fault in the
 read-modify-write path raises ``tad_acc_alm_residue``. A corrected error
 raises ``tad_acc_ce``; an uncorrectable one ``tad_acc_ue``.
 
+Every value is handled as a 32-bit word, so FP32 sums and the FP32 bias pass
+through the buffer, the ECC and the residue checks exactly as INT32 values
+do. For a float job the stage carries the residue of its own output word,
+which is what the check after the array compares.
+
 Post-processor and write-back
 -----------------------------
 
@@ -349,11 +358,48 @@ then gives ``max(y, zp)`` and clamp gives ``min(max(y, cmin), cmax)``. INT32
 output passes ``x`` unchanged (ReLU gives ``max(x, 0)``; clamp does not
 apply). Channels at or beyond ``nvalid`` write zero.
 
+For a float job the lane takes the FP32 sum through ``tad_ppu_fp`` instead,
+in the same six cycles, so ``TAD_PPU_LAT`` does not depend on the format. The
+requantization multiply still runs, with a scale of one and no shift, and its
+result is dropped.
+
+=====  ====================================  ============================================
+cycle  integer path                          float path
+=====  ====================================  ============================================
+1      input register, transport check       the same register
+2      three partial products                ReLU or clamp
+3      product                               exponent in the output format, shift amount
+4      shift by ``h - 1``                    significand shift with guard and sticky
+                                             bits, exponent field placed
+5      rounding, clamp to 12 bits            rounding increment added
+6      zero point, saturation, activation    overflow, saturate bit, NaN and sign
+=====  ====================================  ============================================
+
+The activation compares the sum with ``cmin`` and ``cmax`` as numbers, with
+-0 equal to +0. ReLU gives +0 for -0 as for any sum not above zero, while
+clamp keeps a -0 that lies inside its bounds. With ``cmin`` above ``cmax``, clamp gives ``cmax``
+for every value, as ``min(max(x, cmin), cmax)`` does. A NaN passes both.
+
+The conversion keeps the magnitude as one word of exponent and fraction
+fields and adds the rounding increment to that word. A carry out of the
+fraction then raises the exponent by itself, and a subnormal that rounds up
+becomes the smallest normal number with no special case. A sum below the
+output's normal range gets a longer shift and comes out as a subnormal or a
+signed zero. Overflow is a rounded code beyond the largest finite one, and an
+infinity lands there too because of its exponent. For example, FP32
+0x3F808001 (1 + 2^-8 + 2^-23) becomes BF16 0x3F81, because the dropped bits
+are more than half an ulp, while 0x3F808000 is a tie and stays at the even
+0x3F80. FP32 output runs the same path with nothing to round. It passes an
+infinity unchanged whatever the saturate bit says, and a NaN leaves as
+0x7FC00000.
+
 Finished rows go to a 128-entry output buffer of 256-bit entries. A row takes
 ``ceil(G / 32)`` entries, where ``G`` is ``TAD_CHANNELS`` times the output
-element size in bytes (so 1 for INT8 on either build and 4 for INT32 on the
-large build). ``tad_ppu_credit`` pulses for every entry whose write-back the
-scratchpad has granted. Pixel ``q`` of the tile is written at
+element size in bytes (so 1 for INT8 or FP8 on either build, and 2 for BF16
+or FP16 and 4 for INT32 or FP32 on the large build). A 16-bit row fills
+whole entries on both builds. ``tad_ppu_credit`` pulses for every entry
+whose write-back the scratchpad has granted. Pixel ``q`` of the tile is
+written at
 ``c_base + (q / out_w) * c_line_stride + (q % out_w) * c_pix_stride``, kept
 by counters; where ``G`` is under 32 bytes, the word enables select the
 64-bit words at bits 4:3 of the pixel address. The last group of a tile (the
@@ -366,7 +412,8 @@ entry of a tile whose information has ``c_done`` set has been granted.
 row arriving while the flush is high or within ``TAD_PASS_SPACING`` cycles
 after it rises; ``tad_ppu_idle`` waits for that window. Each lane also checks
 the residue of its requantization product against ``r(x) r(S)`` from the
-carried residue of ``x``.
+carried residue of ``x``. On a float job that check sees only the multiply
+by one, and nothing checks the activation or the conversion.
 
 Command processor
 -----------------
@@ -462,6 +509,8 @@ No mechanism covers, in this release:
   both RAMs;
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
+- the float activation and conversion of ``tad_ppu`` (``tad_ppu_fp``),
+  which has no residue check;
 - part of the A broadcast wires after the column register (see Array and
   stage);
 - the floating-point alignment, addition, normalization and rounding (the

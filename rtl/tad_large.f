@@ -44,6 +44,7 @@ rtl/tad_ram_1r1w.v
 rtl/tad_ram_sp.v
 rtl/tad_res_alarm.v
 rtl/tad_res_chk.v
+rtl/tad_res_fp.v
 rtl/tad_res_gen.v
 rtl/tad_res_stage.v
 rtl/tad_safe.v

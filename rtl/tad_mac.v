@@ -104,6 +104,8 @@ module tad_mac (
 
   wire tad_mac_int4_s1 = (tad_mac_fmt_s1 == TAD_FMT_INT4);
   wire tad_mac_int_s1 = tad_mac_int4_s1 | (tad_mac_fmt_s1 == TAD_FMT_INT8);
+  wire tad_mac_float_s1 = (tad_mac_fmt_s1 == TAD_FMT_E4M3) | (tad_mac_fmt_s1 == TAD_FMT_E5M2) |
+      (tad_mac_fmt_s1 == TAD_FMT_BF16) | (tad_mac_fmt_s1 == TAD_FMT_FP16);
 
   // B transport check and element residues
   wire tad_mac_b_bad_s1;
@@ -247,6 +249,7 @@ module tad_mac (
   wire tad_mac_fp_s5;
   wire [31:0] tad_mac_fp_result;
   wire [2:0] tad_mac_fp_flags;
+  wire tad_mac_fp_prod_bad;
 
   tad_mac_fp u_fp (
       .clk                (clk),
@@ -260,7 +263,8 @@ module tad_mac (
       .tad_mac_acc_s1     (tad_mac_acc_s1),
       .tad_mac_fp_s5      (tad_mac_fp_s5),
       .tad_mac_fp_result  (tad_mac_fp_result),
-      .tad_mac_fp_flags   (tad_mac_fp_flags)
+      .tad_mac_fp_flags   (tad_mac_fp_flags),
+      .tad_mac_fp_prod_bad(tad_mac_fp_prod_bad)
   );
 
   // s5 integer pad and s6 output
@@ -301,9 +305,14 @@ module tad_mac (
       .tad_mac_b_elem_res_s1      (tad_mac_b_elem_res_s1),
       .tad_mac_acc_sign_s1        (tad_mac_acc_s1[31]),
       .tad_mac_acc_res_s1         (tad_mac_acc_res_s1),
+      .tad_mac_acc_s1             (tad_mac_acc_s1),
+      .tad_mac_fp_s1              (tad_mac_float_s1),
+      .tad_mac_fp_prod_bad_s1     (tad_mac_fp_prod_bad),
       .tad_mac_transport_s1       (tad_mac_a_bad_s1 | tad_mac_b_bad_s1),
       .tad_mac_int_s4             (tad_mac_int_s4),
       .tad_mac_sum_s4             (tad_mac_sum_s4),
+      .tad_mac_fp_s5              (tad_mac_fp_s5),
+      .tad_mac_fp_result          (tad_mac_fp_result),
       .tad_res_stage_sum_res      (tad_res_stage_sum_res),
       .tad_res_stage_alm_residue  (tad_res_stage_alm_residue),
       .tad_res_stage_alm_transport(tad_res_stage_alm_transport)

@@ -17,7 +17,8 @@ module tad_mac_fp (
     tad_mac_acc_s1,
     tad_mac_fp_s5,
     tad_mac_fp_result,
-    tad_mac_fp_flags
+    tad_mac_fp_flags,
+    tad_mac_fp_prod_bad
 );
 
   `include "tad_defs.vh"
@@ -55,6 +56,7 @@ module tad_mac_fp (
   output wire tad_mac_fp_s5;
   output wire [31:0] tad_mac_fp_result;
   output wire [2:0] tad_mac_fp_flags;
+  output wire tad_mac_fp_prod_bad;
 
   integer i;
 
@@ -133,6 +135,14 @@ module tad_mac_fp (
       end
     end
   endgenerate
+
+  // Product residue check
+  tad_res_fp u_res_fp (
+      .tad_mac_fp_a_sig   (tad_mac_fp_a_sig),
+      .tad_mac_fp_b_sig   (tad_mac_fp_b_sig),
+      .tad_mac_fp_sig_prod(tad_mac_fp_sig_prod),
+      .tad_res_fp_bad     (tad_mac_fp_prod_bad)
+  );
 
   // Product exponents and bypass classes
   reg signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_prod_exp[0:TAD_MAC_FP_SLOTS-1];

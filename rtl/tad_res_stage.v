@@ -1,10 +1,12 @@
-// Residue predictor and checker of one integer stage.
-// We predict the mod-3 residue of the untruncated stage sum from the element
-// residues of both operands and the carried residue of the incoming sum,
-// compare it with the residue of the sum the datapath built, and hand on the
-// prediction with the wrap correction as the carried residue of the 32-bit
-// output. Transport mismatches found at the stage input travel along so both
-// alarms leave with the row.
+// Residue predictor and checker of one stage.
+// For an integer row we predict the mod-3 residue of the untruncated stage
+// sum from the element residues of both operands and the carried residue of
+// the incoming sum, compare it with the residue of the sum the datapath built,
+// and hand on the prediction with the wrap correction as the carried residue
+// of the 32-bit output. A float row cannot be predicted, so we check its
+// incoming FP32 word against its residue, take the significand product check
+// of the float path, and give the output word the residue of itself.
+// Mismatches travel along so both alarms leave with the row.
 module tad_res_stage (
     clk,
     rst_n,
@@ -17,9 +19,14 @@ module tad_res_stage (
     tad_mac_b_elem_res_s1,
     tad_mac_acc_sign_s1,
     tad_mac_acc_res_s1,
+    tad_mac_acc_s1,
+    tad_mac_fp_s1,
+    tad_mac_fp_prod_bad_s1,
     tad_mac_transport_s1,
     tad_mac_int_s4,
     tad_mac_sum_s4,
+    tad_mac_fp_s5,
+    tad_mac_fp_result,
     tad_res_stage_sum_res,
     tad_res_stage_alm_residue,
     tad_res_stage_alm_transport
@@ -39,9 +46,14 @@ module tad_res_stage (
   input wire [2*TAD_RES_NIBBLES-1:0] tad_mac_b_elem_res_s1;
   input wire tad_mac_acc_sign_s1;
   input wire [1:0] tad_mac_acc_res_s1;
+  input wire [31:0] tad_mac_acc_s1;
+  input wire tad_mac_fp_s1;
+  input wire tad_mac_fp_prod_bad_s1;
   input wire tad_mac_transport_s1;
   input wire tad_mac_int_s4;
   input wire [TAD_RES_SUM_BITS-1:0] tad_mac_sum_s4;
+  input wire tad_mac_fp_s5;
+  input wire [31:0] tad_mac_fp_result;
   output wire [1:0] tad_res_stage_sum_res;
   output wire tad_res_stage_alm_residue;
   output wire tad_res_stage_alm_transport;
@@ -150,6 +162,20 @@ module tad_res_stage (
 
   assign tad_res_sum_full = tad_res_add(tad_res_sum_low, tad_res_wrap_res);
 
+  // Residues of float words
+  wire [1:0] tad_res_fp_acc_res;
+  wire [1:0] tad_res_fp_out_res;
+
+  tad_res_gen u_acc_gen (
+      .tad_res_word   (tad_mac_acc_s1),
+      .tad_res_gen_res(tad_res_fp_acc_res)
+  );
+
+  tad_res_gen u_out_gen (
+      .tad_res_word   (tad_mac_fp_result),
+      .tad_res_gen_res(tad_res_fp_out_res)
+  );
+
   // Compare and output residue
   reg [1:0] tad_res_sum_res_s5;
   reg [1:0] tad_res_sum_res_s6;
@@ -162,7 +188,7 @@ module tad_res_stage (
           tad_res_add(tad_res_predict_s4, tad_res_neg(tad_res_wrap_res)) : 2'd0;
     end
     if (tad_mac_valid_s5) begin
-      tad_res_sum_res_s6 <= tad_res_sum_res_s5;
+      tad_res_sum_res_s6 <= tad_mac_fp_s5 ? tad_res_fp_out_res : tad_res_sum_res_s5;
     end
   end
 
@@ -177,10 +203,35 @@ module tad_res_stage (
     end
   end
 
+  // Float product check pipe
+  reg tad_res_fp_bad_s2;
+  reg tad_res_fp_bad_s3;
+  reg tad_res_fp_bad_s4;
+  reg tad_res_fp_bad_s5;
+  reg tad_res_fp_bad_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_res_fp_bad_s2 <= 1'b0;
+      tad_res_fp_bad_s3 <= 1'b0;
+      tad_res_fp_bad_s4 <= 1'b0;
+      tad_res_fp_bad_s5 <= 1'b0;
+      tad_res_fp_bad_s6 <= 1'b0;
+    end else begin
+      tad_res_fp_bad_s2 <= tad_mac_valid_s1 & tad_mac_fp_prod_bad_s1;
+      tad_res_fp_bad_s3 <= tad_res_fp_bad_s2;
+      tad_res_fp_bad_s4 <= tad_res_fp_bad_s3;
+      tad_res_fp_bad_s5 <= tad_res_fp_bad_s4;
+      tad_res_fp_bad_s6 <= tad_res_fp_bad_s5;
+    end
+  end
+
   // Transport alarm pipe
-  // The incoming sum has no word check of its own, because a wrong word
-  // already skews the prediction. Only the code 3, which the prediction reads
-  // as 0, is flagged here.
+  // An integer incoming sum has no word check of its own, because a wrong
+  // word already skews the prediction. Only the code 3, which the prediction
+  // reads as 0, is flagged for it. A float incoming word is checked whole.
+  wire tad_res_fp_acc_bad = tad_mac_fp_s1 & (tad_res_fp_acc_res != tad_mac_acc_res_s1);
+
   reg tad_res_transport_s2;
   reg tad_res_transport_s3;
   reg tad_res_transport_s4;
@@ -195,7 +246,8 @@ module tad_res_stage (
       tad_res_transport_s5 <= 1'b0;
       tad_res_transport_s6 <= 1'b0;
     end else begin
-      tad_res_transport_s2 <= tad_mac_valid_s1 & (tad_mac_transport_s1 | (&tad_mac_acc_res_s1));
+      tad_res_transport_s2 <= tad_mac_valid_s1 &
+          (tad_mac_transport_s1 | (&tad_mac_acc_res_s1) | tad_res_fp_acc_bad);
       tad_res_transport_s3 <= tad_res_transport_s2;
       tad_res_transport_s4 <= tad_res_transport_s3;
       tad_res_transport_s5 <= tad_res_transport_s4;
@@ -204,7 +256,7 @@ module tad_res_stage (
   end
 
   assign tad_res_stage_sum_res = tad_res_sum_res_s6;
-  assign tad_res_stage_alm_residue = tad_res_mismatch_s6;
+  assign tad_res_stage_alm_residue = tad_res_mismatch_s6 | tad_res_fp_bad_s6;
   assign tad_res_stage_alm_transport = tad_res_transport_s6;
 
 endmodule

@@ -18,10 +18,10 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-corners: read_slang -I . tad_mac_residue_fv.sv tad_mac.v tad_mac_fp.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-slot_a: read_slang -I . -D FV_SLOT_A tad_mac_residue_fv.sv tad_mac.v tad_mac_fp.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-slot_b: read_slang -I . -D FV_SLOT_B tad_mac_residue_fv.sv tad_mac.v tad_mac_fp.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-acc_word: read_slang -I . -D FV_ACC_WORD tad_mac_residue_fv.sv tad_mac.v tad_mac_fp.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+corners: read_slang -I . tad_mac_residue_fv.sv tad_mac.v tad_mac_fp.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+slot_a: read_slang -I . -D FV_SLOT_A tad_mac_residue_fv.sv tad_mac.v tad_mac_fp.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+slot_b: read_slang -I . -D FV_SLOT_B tad_mac_residue_fv.sv tad_mac.v tad_mac_fp.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+acc_word: read_slang -I . -D FV_ACC_WORD tad_mac_residue_fv.sv tad_mac.v tad_mac_fp.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
 prep -top tad_mac_residue_fv
 async2sync
 
@@ -32,6 +32,7 @@ tad_mac_residue_fv.sv
 ../../rtl/tad_mac_fp_unpack.v
 ../../rtl/tad_mac_fp_round.v
 ../../rtl/tad_res_stage.v
+../../rtl/tad_res_fp.v
 ../../rtl/tad_res_chk.v
 ../../rtl/tad_res_gen.v
 ../../rtl/include/tad_defs.vh

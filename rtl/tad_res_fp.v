@@ -1,0 +1,82 @@
+// Mod-3 check of the float significand multipliers.
+// Each slot's product must have the residue of the product of its operand
+// residues. The check reads the same multiplier wire as the datapath.
+module tad_res_fp (
+    tad_mac_fp_a_sig,
+    tad_mac_fp_b_sig,
+    tad_mac_fp_sig_prod,
+    tad_res_fp_bad
+);
+
+  localparam TAD_RES_FP_SLOTS = 4;
+  localparam TAD_RES_FP_SIG_BITS = 11;
+  localparam TAD_RES_FP_PROD_BITS = 22;
+
+  input wire [TAD_RES_FP_SLOTS*TAD_RES_FP_SIG_BITS-1:0] tad_mac_fp_a_sig;
+  input wire [TAD_RES_FP_SLOTS*TAD_RES_FP_SIG_BITS-1:0] tad_mac_fp_b_sig;
+  input wire [TAD_RES_FP_SLOTS*TAD_RES_FP_PROD_BITS-1:0] tad_mac_fp_sig_prod;
+  output wire tad_res_fp_bad;
+
+  // Mod-3 sum of two codes, 3 read as 0
+  function automatic [1:0] tad_res_fp_add;
+    input [1:0] x;
+    input [1:0] y;
+    reg [2:0] total;
+    begin
+      total = {1'b0, x} + {1'b0, y};
+      tad_res_fp_add = (total >= 3'd6) ? total[1:0] - 2'd2
+                     : (total >= 3'd3) ? total[1:0] - 2'd3
+                     : total[1:0];
+    end
+  endfunction
+
+  function automatic [1:0] tad_res_fp_mul;
+    input [1:0] x;
+    input [1:0] y;
+    begin
+      tad_res_fp_mul = (x == 2'd1) ? tad_res_fp_add(y, 2'd0)
+                     : (x == 2'd2) ? tad_res_fp_add(y, y)
+                     : 2'd0;
+    end
+  endfunction
+
+  // Residue of a 24-bit value as a tree of base-4 digit sums
+  function automatic [1:0] tad_res_fp_mod3;
+    input [23:0] value;
+    reg [1:0] level0[0:11];
+    reg [1:0] level1[0:5];
+    reg [1:0] level2[0:2];
+    integer k;
+    begin
+      for (k = 0; k < 12; k = k + 1) begin
+        level0[k] = tad_res_fp_add(value[2*k+:2], 2'd0);
+      end
+      for (k = 0; k < 6; k = k + 1) begin
+        level1[k] = tad_res_fp_add(level0[2*k], level0[2*k+1]);
+      end
+      for (k = 0; k < 3; k = k + 1) begin
+        level2[k] = tad_res_fp_add(level1[2*k], level1[2*k+1]);
+      end
+      tad_res_fp_mod3 = tad_res_fp_add(tad_res_fp_add(level2[0], level2[1]), level2[2]);
+    end
+  endfunction
+
+  // Compare per slot
+  reg [TAD_RES_FP_SLOTS-1:0] tad_res_fp_slot_bad;
+  reg [1:0] tad_res_fp_expect;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < TAD_RES_FP_SLOTS; i = i + 1) begin
+      tad_res_fp_expect = tad_res_fp_mul(
+          tad_res_fp_mod3({13'd0, tad_mac_fp_a_sig[TAD_RES_FP_SIG_BITS*i+:TAD_RES_FP_SIG_BITS]}),
+          tad_res_fp_mod3({13'd0, tad_mac_fp_b_sig[TAD_RES_FP_SIG_BITS*i+:TAD_RES_FP_SIG_BITS]})
+      );
+      tad_res_fp_slot_bad[i] = tad_res_fp_expect !=
+          tad_res_fp_mod3({2'd0, tad_mac_fp_sig_prod[TAD_RES_FP_PROD_BITS*i+:TAD_RES_FP_PROD_BITS]});
+    end
+  end
+
+  assign tad_res_fp_bad = |tad_res_fp_slot_bad;
+
+endmodule

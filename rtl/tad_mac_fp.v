@@ -42,7 +42,9 @@ module tad_mac_fp (
   localparam TAD_MAC_FP_PLACE_FP16 = TAD_MAC_FP_LEAD - 20;
   localparam TAD_MAC_FP_PLACE_ACC = TAD_MAC_FP_LEAD - 23;
 
-  localparam [TAD_MAC_FP_EXP_BITS-1:0] TAD_MAC_FP_EXP_NONE = {1'b1, {(TAD_MAC_FP_EXP_BITS - 1) {1'b0}}};
+  localparam [TAD_MAC_FP_EXP_BITS-1:0] TAD_MAC_FP_EXP_NONE = {
+    1'b1, {(TAD_MAC_FP_EXP_BITS - 1) {1'b0}}
+  };
 
   input wire clk;
   input wire tad_mac_valid_s1;
@@ -332,6 +334,16 @@ module tad_mac_fp (
     end
   endfunction
 
+  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_addend[0:TAD_MAC_FP_SLOTS];
+
+  always @(*) begin
+    for (i = 0; i < TAD_MAC_FP_SLOTS; i = i + 1) begin
+      tad_mac_fp_addend[i] = tad_mac_fp_signed(tad_mac_fp_term_s3[i], tad_mac_fp_term_sign_s3[i]);
+    end
+    tad_mac_fp_addend[TAD_MAC_FP_SLOTS] =
+        tad_mac_fp_signed(tad_mac_fp_acc_term_s3, tad_mac_fp_acc_sign_s3);
+  end
+
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum_s4;
   reg signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
   reg tad_mac_fp_nan_s4;
@@ -341,12 +353,8 @@ module tad_mac_fp (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s3) begin
-      tad_mac_fp_sum_s4 <=
-          (tad_mac_fp_signed(tad_mac_fp_term_s3[0], tad_mac_fp_term_sign_s3[0]) +
-           tad_mac_fp_signed(tad_mac_fp_term_s3[1], tad_mac_fp_term_sign_s3[1])) +
-          (tad_mac_fp_signed(tad_mac_fp_term_s3[2], tad_mac_fp_term_sign_s3[2]) +
-           tad_mac_fp_signed(tad_mac_fp_term_s3[3], tad_mac_fp_term_sign_s3[3])) +
-          tad_mac_fp_signed(tad_mac_fp_acc_term_s3, tad_mac_fp_acc_sign_s3);
+      tad_mac_fp_sum_s4 <= (tad_mac_fp_addend[0] + tad_mac_fp_addend[1]) +
+          (tad_mac_fp_addend[2] + tad_mac_fp_addend[3]) + tad_mac_fp_addend[TAD_MAC_FP_SLOTS];
       tad_mac_fp_max_s4 <= tad_mac_fp_max_s3;
       tad_mac_fp_nan_s4 <= tad_mac_fp_nan_s3;
       tad_mac_fp_pos_inf_s4 <= tad_mac_fp_pos_inf_s3;
@@ -357,17 +365,17 @@ module tad_mac_fp (
 
   // s5 normalize and s6 round
   tad_mac_fp_round u_round (
-      .clk               (clk),
-      .tad_mac_valid_s4  (tad_mac_valid_s4),
-      .tad_mac_fp_sum_s4 (tad_mac_fp_sum_s4),
-      .tad_mac_fp_max_s4 (tad_mac_fp_max_s4),
-      .tad_mac_fp_nan_s4 (tad_mac_fp_nan_s4),
+      .clk                  (clk),
+      .tad_mac_valid_s4     (tad_mac_valid_s4),
+      .tad_mac_fp_sum_s4    (tad_mac_fp_sum_s4),
+      .tad_mac_fp_max_s4    (tad_mac_fp_max_s4),
+      .tad_mac_fp_nan_s4    (tad_mac_fp_nan_s4),
       .tad_mac_fp_pos_inf_s4(tad_mac_fp_pos_inf_s4),
       .tad_mac_fp_neg_inf_s4(tad_mac_fp_neg_inf_s4),
-      .tad_mac_fp_s4     (tad_mac_fp_s4),
-      .tad_mac_fp_s5     (tad_mac_fp_s5),
-      .tad_mac_fp_result (tad_mac_fp_result),
-      .tad_mac_fp_flags  (tad_mac_fp_flags)
+      .tad_mac_fp_s4        (tad_mac_fp_s4),
+      .tad_mac_fp_s5        (tad_mac_fp_s5),
+      .tad_mac_fp_result    (tad_mac_fp_result),
+      .tad_mac_fp_flags     (tad_mac_fp_flags)
   );
 
 endmodule

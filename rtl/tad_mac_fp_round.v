@@ -28,13 +28,13 @@ module tad_mac_fp_round (
   localparam [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_TOP_OFFSET = TAD_FP_WINDOW - 45;
   localparam [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_FP32_BIAS = 127;
   localparam signed [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_FP32_FIELD_MAX = 255;
-  localparam [31:0] TAD_MAC_FP_POS_INF = 32'h7F80_0000;
-  localparam [31:0] TAD_MAC_FP_NEG_INF = 32'hFF80_0000;
+  localparam signed [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_FIELD_MIN = 0;
+  localparam [30:0] TAD_MAC_FP_INF = 31'h7F80_0000;
 
   input wire clk;
   input wire tad_mac_valid_s4;
   input wire [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum_s4;
-  input wire signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
+  input wire [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
   input wire tad_mac_fp_nan_s4;
   input wire tad_mac_fp_pos_inf_s4;
   input wire tad_mac_fp_neg_inf_s4;
@@ -51,14 +51,17 @@ module tad_mac_fp_round (
       {TAD_FP_WINDOW{1'b0}} - tad_mac_fp_low : tad_mac_fp_low;
 
   reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_lzc;
+  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_count;
   integer i;
 
   always @(*) begin
-    tad_mac_fp_lzc = TAD_FP_WINDOW[TAD_MAC_FP_LZC_BITS-1:0];
+    tad_mac_fp_lzc   = TAD_FP_WINDOW;
+    tad_mac_fp_count = TAD_FP_WINDOW - 1;
     for (i = 0; i < TAD_FP_WINDOW; i = i + 1) begin
       if (tad_mac_fp_mag[i]) begin
-        tad_mac_fp_lzc = TAD_FP_WINDOW[TAD_MAC_FP_LZC_BITS-1:0] - 1'b1 - i[TAD_MAC_FP_LZC_BITS-1:0];
+        tad_mac_fp_lzc = tad_mac_fp_count;
       end
+      tad_mac_fp_count = tad_mac_fp_count - 1'b1;
     end
   end
 
@@ -84,7 +87,7 @@ module tad_mac_fp_round (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s4) begin
-      tad_mac_fp_mant_s5 <= tad_mac_fp_norm[TAD_FP_WINDOW-1-:TAD_MAC_FP_MANT_BITS];
+      tad_mac_fp_mant_s5 <= tad_mac_fp_norm[TAD_FP_WINDOW-1:TAD_FP_WINDOW-TAD_MAC_FP_MANT_BITS];
       tad_mac_fp_guard_s5 <= tad_mac_fp_norm[TAD_FP_WINDOW-1-TAD_MAC_FP_MANT_BITS];
       tad_mac_fp_sticky_s5 <= |tad_mac_fp_norm[TAD_FP_WINDOW-2-TAD_MAC_FP_MANT_BITS:0];
       tad_mac_fp_exp_s5 <= tad_mac_fp_lead_exp;
@@ -110,19 +113,19 @@ module tad_mac_fp_round (
   wire signed [TAD_MAC_FP_WIDE_BITS-1:0] tad_mac_fp_field = tad_mac_fp_exp_s5 + TAD_MAC_FP_FP32_BIAS +
       {{(TAD_MAC_FP_WIDE_BITS - 1) {1'b0}}, tad_mac_fp_carry};
   wire tad_mac_fp_over = (tad_mac_fp_field >= TAD_MAC_FP_FP32_FIELD_MAX);
-  wire tad_mac_fp_under = (tad_mac_fp_field <= $signed({TAD_MAC_FP_WIDE_BITS{1'b0}}));
+  wire tad_mac_fp_under = (tad_mac_fp_field <= TAD_MAC_FP_FIELD_MIN);
 
   always @(*) begin
     if (tad_mac_fp_nan_s5) begin
       tad_mac_fp_result = TAD_FP32_QNAN;
     end else if (tad_mac_fp_pos_inf_s5) begin
-      tad_mac_fp_result = TAD_MAC_FP_POS_INF;
+      tad_mac_fp_result = {1'b0, TAD_MAC_FP_INF};
     end else if (tad_mac_fp_neg_inf_s5) begin
-      tad_mac_fp_result = TAD_MAC_FP_NEG_INF;
+      tad_mac_fp_result = {1'b1, TAD_MAC_FP_INF};
     end else if (tad_mac_fp_zero_s5) begin
       tad_mac_fp_result = 32'd0;
     end else if (tad_mac_fp_over) begin
-      tad_mac_fp_result = {tad_mac_fp_sign_s5, TAD_MAC_FP_POS_INF[30:0]};
+      tad_mac_fp_result = {tad_mac_fp_sign_s5, TAD_MAC_FP_INF};
     end else if (tad_mac_fp_under) begin
       tad_mac_fp_result = {tad_mac_fp_sign_s5, 31'd0};
     end else begin

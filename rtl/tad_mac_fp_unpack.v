@@ -43,10 +43,10 @@ module tad_mac_fp_unpack (
     tad_mac_fp_nan  = {TAD_MAC_FP_SLOTS{1'b0}};
 
     for (i = 0; i < TAD_MAC_FP_SLOTS; i = i + 1) begin
-      tad_mac_fp_byte = tad_mac_fp_word[8*i+:8];
-      tad_mac_fp_half = tad_mac_fp_word[16*(i%2)+:16];
+      tad_mac_fp_byte  = tad_mac_fp_word[8*i+:8];
+      tad_mac_fp_half  = tad_mac_fp_word[16*(i%2)+:16];
       tad_mac_fp_field = 8'd0;
-      tad_mac_fp_frac = 10'd0;
+      tad_mac_fp_frac  = 10'd0;
 
       case (tad_mac_fp_fmt)
         // E4M3 has no infinity, and only S.1111.111 is NaN

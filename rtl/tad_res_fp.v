@@ -34,9 +34,8 @@ module tad_res_fp (
     input [1:0] x;
     input [1:0] y;
     begin
-      tad_res_fp_mul = (x == 2'd1) ? tad_res_fp_add(y, 2'd0)
-                     : (x == 2'd2) ? tad_res_fp_add(y, y)
-                     : 2'd0;
+      tad_res_fp_mul = (x == 2'd1) ?
+          tad_res_fp_add(y, 2'd0) : (x == 2'd2) ? tad_res_fp_add(y, y) : 2'd0;
     end
   endfunction
 
@@ -69,11 +68,14 @@ module tad_res_fp (
   always @(*) begin
     for (i = 0; i < TAD_RES_FP_SLOTS; i = i + 1) begin
       tad_res_fp_expect = tad_res_fp_mul(
-          tad_res_fp_mod3({13'd0, tad_mac_fp_a_sig[TAD_RES_FP_SIG_BITS*i+:TAD_RES_FP_SIG_BITS]}),
-          tad_res_fp_mod3({13'd0, tad_mac_fp_b_sig[TAD_RES_FP_SIG_BITS*i+:TAD_RES_FP_SIG_BITS]})
+        tad_res_fp_mod3(
+          {13'd0, tad_mac_fp_a_sig[TAD_RES_FP_SIG_BITS*i+:TAD_RES_FP_SIG_BITS]}
+        ),
+        tad_res_fp_mod3(
+          {13'd0, tad_mac_fp_b_sig[TAD_RES_FP_SIG_BITS*i+:TAD_RES_FP_SIG_BITS]})
       );
-      tad_res_fp_slot_bad[i] = tad_res_fp_expect !=
-          tad_res_fp_mod3({2'd0, tad_mac_fp_sig_prod[TAD_RES_FP_PROD_BITS*i+:TAD_RES_FP_PROD_BITS]});
+      tad_res_fp_slot_bad[i] = tad_res_fp_expect != tad_res_fp_mod3(
+          {2'd0, tad_mac_fp_sig_prod[TAD_RES_FP_PROD_BITS*i+:TAD_RES_FP_PROD_BITS]});
     end
   end
 

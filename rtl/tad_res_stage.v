@@ -232,11 +232,11 @@ module tad_res_stage (
   // reads as 0, is flagged for it. A float incoming word is checked whole.
   wire tad_res_fp_acc_bad = tad_mac_fp_s1 & (tad_res_fp_acc_res != tad_mac_acc_res_s1);
 
-  reg tad_res_transport_s2;
-  reg tad_res_transport_s3;
-  reg tad_res_transport_s4;
-  reg tad_res_transport_s5;
-  reg tad_res_transport_s6;
+  reg  tad_res_transport_s2;
+  reg  tad_res_transport_s3;
+  reg  tad_res_transport_s4;
+  reg  tad_res_transport_s5;
+  reg  tad_res_transport_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

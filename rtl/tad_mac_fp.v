@@ -17,7 +17,8 @@ module tad_mac_fp (
     tad_mac_acc_s1,
     tad_mac_fp_s5,
     tad_mac_fp_result,
-    tad_mac_fp_flags
+    tad_mac_fp_flags,
+    tad_mac_fp_prod_bad
 );
 
   `include "tad_defs.vh"
@@ -41,7 +42,9 @@ module tad_mac_fp (
   localparam TAD_MAC_FP_PLACE_FP16 = TAD_MAC_FP_LEAD - 20;
   localparam TAD_MAC_FP_PLACE_ACC = TAD_MAC_FP_LEAD - 23;
 
-  localparam [TAD_MAC_FP_EXP_BITS-1:0] TAD_MAC_FP_EXP_NONE = {1'b1, {(TAD_MAC_FP_EXP_BITS - 1) {1'b0}}};
+  localparam [TAD_MAC_FP_EXP_BITS-1:0] TAD_MAC_FP_EXP_NONE = {
+    1'b1, {(TAD_MAC_FP_EXP_BITS - 1) {1'b0}}
+  };
 
   input wire clk;
   input wire tad_mac_valid_s1;
@@ -55,6 +58,7 @@ module tad_mac_fp (
   output wire tad_mac_fp_s5;
   output wire [31:0] tad_mac_fp_result;
   output wire [2:0] tad_mac_fp_flags;
+  output wire tad_mac_fp_prod_bad;
 
   integer i;
 
@@ -133,6 +137,14 @@ module tad_mac_fp (
       end
     end
   endgenerate
+
+  // Product residue check
+  tad_res_fp u_res_fp (
+      .tad_mac_fp_a_sig   (tad_mac_fp_a_sig),
+      .tad_mac_fp_b_sig   (tad_mac_fp_b_sig),
+      .tad_mac_fp_sig_prod(tad_mac_fp_sig_prod),
+      .tad_res_fp_bad     (tad_mac_fp_prod_bad)
+  );
 
   // Product exponents and bypass classes
   reg signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_prod_exp[0:TAD_MAC_FP_SLOTS-1];
@@ -322,6 +334,16 @@ module tad_mac_fp (
     end
   endfunction
 
+  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_addend[0:TAD_MAC_FP_SLOTS];
+
+  always @(*) begin
+    for (i = 0; i < TAD_MAC_FP_SLOTS; i = i + 1) begin
+      tad_mac_fp_addend[i] = tad_mac_fp_signed(tad_mac_fp_term_s3[i], tad_mac_fp_term_sign_s3[i]);
+    end
+    tad_mac_fp_addend[TAD_MAC_FP_SLOTS] =
+        tad_mac_fp_signed(tad_mac_fp_acc_term_s3, tad_mac_fp_acc_sign_s3);
+  end
+
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum_s4;
   reg signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
   reg tad_mac_fp_nan_s4;
@@ -331,12 +353,8 @@ module tad_mac_fp (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s3) begin
-      tad_mac_fp_sum_s4 <=
-          (tad_mac_fp_signed(tad_mac_fp_term_s3[0], tad_mac_fp_term_sign_s3[0]) +
-           tad_mac_fp_signed(tad_mac_fp_term_s3[1], tad_mac_fp_term_sign_s3[1])) +
-          (tad_mac_fp_signed(tad_mac_fp_term_s3[2], tad_mac_fp_term_sign_s3[2]) +
-           tad_mac_fp_signed(tad_mac_fp_term_s3[3], tad_mac_fp_term_sign_s3[3])) +
-          tad_mac_fp_signed(tad_mac_fp_acc_term_s3, tad_mac_fp_acc_sign_s3);
+      tad_mac_fp_sum_s4 <= (tad_mac_fp_addend[0] + tad_mac_fp_addend[1]) +
+          (tad_mac_fp_addend[2] + tad_mac_fp_addend[3]) + tad_mac_fp_addend[TAD_MAC_FP_SLOTS];
       tad_mac_fp_max_s4 <= tad_mac_fp_max_s3;
       tad_mac_fp_nan_s4 <= tad_mac_fp_nan_s3;
       tad_mac_fp_pos_inf_s4 <= tad_mac_fp_pos_inf_s3;
@@ -347,17 +365,17 @@ module tad_mac_fp (
 
   // s5 normalize and s6 round
   tad_mac_fp_round u_round (
-      .clk               (clk),
-      .tad_mac_valid_s4  (tad_mac_valid_s4),
-      .tad_mac_fp_sum_s4 (tad_mac_fp_sum_s4),
-      .tad_mac_fp_max_s4 (tad_mac_fp_max_s4),
-      .tad_mac_fp_nan_s4 (tad_mac_fp_nan_s4),
+      .clk                  (clk),
+      .tad_mac_valid_s4     (tad_mac_valid_s4),
+      .tad_mac_fp_sum_s4    (tad_mac_fp_sum_s4),
+      .tad_mac_fp_max_s4    (tad_mac_fp_max_s4),
+      .tad_mac_fp_nan_s4    (tad_mac_fp_nan_s4),
       .tad_mac_fp_pos_inf_s4(tad_mac_fp_pos_inf_s4),
       .tad_mac_fp_neg_inf_s4(tad_mac_fp_neg_inf_s4),
-      .tad_mac_fp_s4     (tad_mac_fp_s4),
-      .tad_mac_fp_s5     (tad_mac_fp_s5),
-      .tad_mac_fp_result (tad_mac_fp_result),
-      .tad_mac_fp_flags  (tad_mac_fp_flags)
+      .tad_mac_fp_s4        (tad_mac_fp_s4),
+      .tad_mac_fp_s5        (tad_mac_fp_s5),
+      .tad_mac_fp_result    (tad_mac_fp_result),
+      .tad_mac_fp_flags     (tad_mac_fp_flags)
   );
 
 endmodule

@@ -15,9 +15,10 @@ def build(t):
     t.memcfg(latency=150, bp_aw=64, bp_w=64, bp_b=64, bp_ar=64, bp_r=64, seed=4207)
     ch = t.channels
 
-    # 3x3, padding 1, 24 channels in two chunks, N over two groups, BF16 out
+    # 3x3, padding 1, 24 channels in two chunks, N over two groups, BF16 out; the pad
+    # value field is set, and float jobs must pad with +0 all the same
     case = conv_case(t, 9, 10, 24, ch + 6, pad=(1, 1, 1, 1), tile=3, pix_gap=32, line_gap=64,
-                     afmt=tm.BF16, ofmt=tm.BF16, tag=0x4200)
+                     padv=0x55, afmt=tm.BF16, ofmt=tm.BF16, tag=0x4200)
     run_case(t, case)
 
     # dilation 2 and padding 2, FP16 out saturated with ReLU

@@ -16,14 +16,16 @@ def build(t):
     t.memcfg(latency=80, bp_aw=32, bp_w=32, bp_b=32, bp_ar=32, bp_r=32, seed=1107)
     ch = t.channels
 
-    # 40 channels: the second chunk of every pixel and weight tap is 24 bytes of NaN
+    # 40 channels: the second chunk of every pixel and weight tap is 24 bytes of NaN,
+    # and the pad value field holds NaN too, which float jobs ignore
     case = conv_case(t, 8, 9, 40, ch + 2, pad=(1, 1, 1, 1), tile=4, pix_gap=32, line_gap=32,
-                     afmt=tm.E4M3, ofmt=tm.BF16, pad_byte=E4M3_NAN, tag=0x1170)
+                     padv=E4M3_NAN, afmt=tm.E4M3, ofmt=tm.BF16, pad_byte=E4M3_NAN, tag=0x1170)
     run_case(t, case)
 
     # 5 channels, the input resident, K split into runs of one pass
     case = conv_case(t, 7, 7, 5, ch, kernel=(3, 3), pad=(1, 1, 1, 1), tile=7, brun=1,
-                     a_where="spm", afmt=tm.E4M3, ofmt=tm.E4M3, pad_byte=E4M3_NAN, tag=0x1171)
+                     a_where="spm", padv=E4M3_NAN, afmt=tm.E4M3, ofmt=tm.E4M3,
+                     pad_byte=E4M3_NAN, tag=0x1171)
     run_case(t, case)
 
     # the same shape as a GEMM with K = 33

@@ -38,7 +38,9 @@ module tad_acc (
     tad_acc_err_addr,
     tad_acc_err_syn,
     tad_acc_alm_residue,
-    tad_acc_alm_transport
+    tad_acc_alm_transport,
+    tad_res_st_invert,
+    tad_acc_st_all
 );
 
   `include "tad_defs.vh"
@@ -85,6 +87,9 @@ module tad_acc (
   output wire [6:0] tad_acc_err_syn;
   output wire tad_acc_alm_residue;
   output wire tad_acc_alm_transport;
+  // self-test
+  input wire tad_res_st_invert;
+  output wire tad_acc_st_all;
 
   localparam TAD_ACC_WIDTH = TAD_CHANNELS * TAD_ACC_CODE;
   localparam TAD_ACC_SYN_BITS = 7;
@@ -329,8 +334,23 @@ module tad_acc (
   wire [TAD_ACC_CODE-1:0] tad_acc_inj_flip;
   reg tad_acc_inj_done_s53;
   reg tad_acc_alm_residue_s53;
+  reg tad_acc_st_all_s53;
 
   assign tad_acc_wr_next = tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52;
+
+  // The self-test advances the carried residue by one before the compare
+  wire [TAD_CHANNELS*2-1:0] tad_acc_cap_expect;
+
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_expect
+      wire [1:0] tad_acc_cap_res;
+      assign tad_acc_cap_res = tad_acc_cap_res_s52[n*2+:2];
+      assign tad_acc_cap_expect[n*2+:2] = !tad_res_st_invert ? tad_acc_cap_res
+                                        : (tad_acc_cap_res == 2'd2) ? 2'd0
+                                        : (tad_acc_cap_res == 2'd3) ? 2'd1
+                                        : tad_acc_cap_res + 2'd1;
+    end
+  endgenerate
 
   // flip bits past the code word select nothing
   assign tad_acc_inj_flip = ({{(TAD_ACC_CODE - 1) {1'b0}}, 1'b1} << tad_csr_inj_bit0)
@@ -349,7 +369,7 @@ module tad_acc (
           .tad_res_gen_res(tad_acc_cap_gen[n*2+:2])
       );
 
-      assign tad_acc_cap_bad[n] = tad_acc_cap_gen[n*2+:2] != tad_acc_cap_res_s52[n*2+:2];
+      assign tad_acc_cap_bad[n] = tad_acc_cap_gen[n*2+:2] != tad_acc_cap_expect[n*2+:2];
 
       tad_secded39_enc #(
           .ADDR_BITS(TAD_ACC_AW)
@@ -371,11 +391,13 @@ module tad_acc (
       tad_acc_wr_idx_s53 <= {TAD_ACC_AW{1'b0}};
       tad_acc_inj_done_s53 <= 1'b0;
       tad_acc_alm_residue_s53 <= 1'b0;
+      tad_acc_st_all_s53 <= 1'b0;
     end else begin
       tad_acc_wr_en_s53 <= tad_acc_wr_next;
       tad_acc_wr_idx_s53 <= tad_acc_cap_idx_s52;
       tad_acc_inj_done_s53 <= tad_acc_inj_hit;
       tad_acc_alm_residue_s53 <= tad_acc_cap_valid_s52 && (|tad_acc_cap_bad);
+      tad_acc_st_all_s53 <= tad_acc_cap_valid_s52 && (&tad_acc_cap_bad);
     end
   end
 
@@ -385,5 +407,6 @@ module tad_acc (
 
   assign tad_acc_inj_done = tad_acc_inj_done_s53;
   assign tad_acc_alm_residue = tad_acc_alm_residue_s53;
+  assign tad_acc_st_all = tad_acc_st_all_s53;
 
 endmodule

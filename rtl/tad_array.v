@@ -18,12 +18,14 @@ module tad_array (
     tad_opf_b_res,
     tad_acc_seed,
     tad_acc_seed_res,
+    tad_res_st_invert,
     tad_array_valid,
     tad_array_sum,
     tad_array_sum_res,
     tad_array_flags,
     tad_array_alm_residue,
-    tad_array_alm_transport
+    tad_array_alm_transport,
+    tad_array_st_column
 );
 
   `include "tad_defs.vh"
@@ -42,12 +44,14 @@ module tad_array (
   input wire [TAD_CHANNELS*TAD_STAGES*2-1:0] tad_opf_b_res;
   input wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
   input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
+  input wire tad_res_st_invert;
   output wire tad_array_valid;
   output wire [TAD_CHANNELS*32-1:0] tad_array_sum;
   output wire [TAD_CHANNELS*2-1:0] tad_array_sum_res;
   output wire [TAD_CHANNELS*3-1:0] tad_array_flags;
   output wire tad_array_alm_residue;
   output wire tad_array_alm_transport;
+  output wire tad_array_st_column;
 
   // Stage outputs, index 8n+s
   // Only the last stage's flags and one valid leave the array, so the rest
@@ -123,6 +127,7 @@ module tad_array (
             .tad_mac_b_res        (tad_opf_b_res[2*(TAD_STAGES*n+s)+:2]),
             .tad_mac_acc          (tad_array_acc_in),
             .tad_mac_acc_res      (tad_array_acc_res_in),
+            .tad_res_st_invert    (tad_res_st_invert),
             .tad_mac_out_valid    (tad_mac_out_valid[TAD_STAGES*n+s]),
             .tad_mac_sum          (tad_mac_sum[32*(TAD_STAGES*n+s)+:32]),
             .tad_mac_sum_res      (tad_mac_sum_res[2*(TAD_STAGES*n+s)+:2]),
@@ -157,5 +162,29 @@ module tad_array (
 
   assign tad_array_alm_residue   = tad_array_alm_residue_q;
   assign tad_array_alm_transport = tad_array_alm_transport_q;
+
+  // Self-test: every channel of one stage column fired in the same cycle
+  wire [TAD_STAGES-1:0] tad_array_st_column_all;
+  reg tad_array_st_column_q;
+
+  generate
+    for (s = 0; s < TAD_STAGES; s = s + 1) begin : g_st_column
+      wire [TAD_CHANNELS-1:0] tad_array_st_column_alm;
+      for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_channel
+        assign tad_array_st_column_alm[n] = tad_mac_alm_residue[TAD_STAGES*n+s];
+      end
+      assign tad_array_st_column_all[s] = &tad_array_st_column_alm;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_array_st_column_q <= 1'b0;
+    end else begin
+      tad_array_st_column_q <= |tad_array_st_column_all;
+    end
+  end
+
+  assign tad_array_st_column = tad_array_st_column_q;
 
 endmodule

@@ -19,6 +19,7 @@ module tad_mac (
     tad_mac_b_res,
     tad_mac_acc,
     tad_mac_acc_res,
+    tad_res_st_invert,
     tad_mac_out_valid,
     tad_mac_sum,
     tad_mac_sum_res,
@@ -48,6 +49,7 @@ module tad_mac (
   input wire [1:0] tad_mac_b_res;
   input wire [31:0] tad_mac_acc;
   input wire [1:0] tad_mac_acc_res;
+  input wire tad_res_st_invert;
   output wire tad_mac_out_valid;
   output wire [31:0] tad_mac_sum;
   output wire [1:0] tad_mac_sum_res;
@@ -285,6 +287,7 @@ module tad_mac (
       .tad_mac_transport_s1       (tad_mac_a_bad_s1 | tad_mac_b_bad_s1),
       .tad_mac_int_s4             (tad_mac_int_s4),
       .tad_mac_sum_s4             (tad_mac_sum_s4),
+      .tad_res_st_invert          (tad_res_st_invert),
       .tad_res_stage_sum_res      (tad_res_stage_sum_res),
       .tad_res_stage_alm_residue  (tad_res_stage_alm_residue),
       .tad_res_stage_alm_transport(tad_res_stage_alm_transport)

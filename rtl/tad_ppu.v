@@ -45,7 +45,9 @@ module tad_ppu (
     tad_cmd_flush,
     tad_ppu_idle,
     tad_ppu_alm_residue,
-    tad_ppu_alm_transport
+    tad_ppu_alm_transport,
+    tad_res_st_invert,
+    tad_ppu_st_all
 );
 
   `include "tad_defs.vh"
@@ -100,6 +102,9 @@ module tad_ppu (
   // alarms
   output wire tad_ppu_alm_residue;
   output wire tad_ppu_alm_transport;
+  // self-test
+  input wire tad_res_st_invert;
+  output wire tad_ppu_st_all;
 
   localparam BANKS = TAD_CHANNELS / 8;
   localparam BANK_BITS = $clog2(BANKS);
@@ -370,6 +375,7 @@ module tad_ppu (
           .tad_ppu_lane_scale     (tad_ppu_scale[n*16+:16]),
           .tad_ppu_lane_scale_res (tad_ppu_scale_res[n*2+:2]),
           .tad_ppu_lane_shift     (tad_ppu_shift[n*6+:6]),
+          .tad_res_st_invert      (tad_res_st_invert),
           .tad_ppu_lane_bad_s1    (tad_ppu_lane_bad_s1[n]),
           .tad_ppu_lane_mul_bad_s4(tad_ppu_lane_mul_bad_s4[n]),
           .tad_ppu_lane_y_s6      (tad_ppu_lane_y_s6[n*32+:32])
@@ -380,19 +386,23 @@ module tad_ppu (
   // alarms
   reg tad_ppu_alm_transport_s2;
   reg tad_ppu_alm_residue_s5;
+  reg tad_ppu_st_all_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_ppu_alm_transport_s2 <= 1'b0;
       tad_ppu_alm_residue_s5   <= 1'b0;
+      tad_ppu_st_all_s5        <= 1'b0;
     end else begin
       tad_ppu_alm_transport_s2 <= tad_ppu_valid_pipe[1] && (|tad_ppu_lane_bad_s1);
       tad_ppu_alm_residue_s5   <= tad_ppu_valid_pipe[4] && (|tad_ppu_lane_mul_bad_s4);
+      tad_ppu_st_all_s5        <= tad_ppu_valid_pipe[4] && (&tad_ppu_lane_mul_bad_s4);
     end
   end
 
   assign tad_ppu_alm_transport = tad_ppu_alm_transport_s2 || tad_ppu_param_alm_transport;
   assign tad_ppu_alm_residue   = tad_ppu_alm_residue_s5;
+  assign tad_ppu_st_all        = tad_ppu_st_all_s5;
 
   // pack the row into buffer entries
   wire [1:0] tad_ppu_pack_offset;

@@ -19,6 +19,7 @@ module tad_ppu_lane (
     tad_ppu_lane_scale,
     tad_ppu_lane_scale_res,
     tad_ppu_lane_shift,
+    tad_res_st_invert,
     tad_ppu_lane_bad_s1,
     tad_ppu_lane_mul_bad_s4,
     tad_ppu_lane_y_s6
@@ -48,6 +49,7 @@ module tad_ppu_lane (
   input wire [15:0] tad_ppu_lane_scale;
   input wire [1:0] tad_ppu_lane_scale_res;
   input wire [5:0] tad_ppu_lane_shift;
+  input wire tad_res_st_invert;
   output wire tad_ppu_lane_bad_s1;
   output wire tad_ppu_lane_mul_bad_s4;
   output wire [31:0] tad_ppu_lane_y_s6;
@@ -171,11 +173,18 @@ module tad_ppu_lane (
   reg signed [SCALED_BITS-1:0] tad_ppu_lane_scaled_s4;
   reg tad_ppu_lane_round_s4;
   reg tad_ppu_lane_mul_bad_q_s4;
+  wire [1:0] tad_ppu_lane_advanced_s3;
+  wire [1:0] tad_ppu_lane_compare_s3;
+
+  // The self-test advances the compared prediction by one
+  assign tad_ppu_lane_advanced_s3 = mod3_add(tad_ppu_lane_pred_s3, 2'd1);
+  assign tad_ppu_lane_compare_s3 = tad_res_st_invert ? tad_ppu_lane_advanced_s3
+                                                     : tad_ppu_lane_pred_s3;
 
   always @(posedge clk) begin
     tad_ppu_lane_scaled_s4 <= $signed({tad_ppu_lane_p_s3, 1'b0}) >>> tad_ppu_lane_shift_s3;
     tad_ppu_lane_round_s4 <= tad_ppu_lane_shift_s3 != 6'd0;
-    tad_ppu_lane_mul_bad_q_s4 <= tad_ppu_lane_p_res != tad_ppu_lane_pred_s3;
+    tad_ppu_lane_mul_bad_q_s4 <= tad_ppu_lane_p_res != tad_ppu_lane_compare_s3;
   end
 
   assign tad_ppu_lane_mul_bad_s4 = tad_ppu_lane_mul_bad_q_s4;

@@ -20,6 +20,7 @@ module tad_res_stage (
     tad_mac_transport_s1,
     tad_mac_int_s4,
     tad_mac_sum_s4,
+    tad_res_st_invert,
     tad_res_stage_sum_res,
     tad_res_stage_alm_residue,
     tad_res_stage_alm_transport
@@ -42,6 +43,7 @@ module tad_res_stage (
   input wire tad_mac_transport_s1;
   input wire tad_mac_int_s4;
   input wire [TAD_RES_SUM_BITS-1:0] tad_mac_sum_s4;
+  input wire tad_res_st_invert;
   output wire [1:0] tad_res_stage_sum_res;
   output wire tad_res_stage_alm_residue;
   output wire tad_res_stage_alm_transport;
@@ -151,6 +153,14 @@ module tad_res_stage (
   assign tad_res_sum_full = tad_res_add(tad_res_sum_low, tad_res_wrap_res);
 
   // Compare and output residue
+  // The self-test advances only the compared copy of the prediction, so the
+  // carried residue stays right for the stages behind
+  wire [1:0] tad_res_advanced_s4;
+  wire [1:0] tad_res_compare_s4;
+
+  assign tad_res_advanced_s4 = tad_res_add(tad_res_predict_s4, 2'd1);
+  assign tad_res_compare_s4  = tad_res_st_invert ? tad_res_advanced_s4 : tad_res_predict_s4;
+
   reg [1:0] tad_res_sum_res_s5;
   reg [1:0] tad_res_sum_res_s6;
   reg tad_res_mismatch_s5;
@@ -172,7 +182,7 @@ module tad_res_stage (
       tad_res_mismatch_s6 <= 1'b0;
     end else begin
       tad_res_mismatch_s5 <= tad_mac_valid_s4 & tad_mac_int_s4 &
-          (tad_res_sum_full != tad_res_predict_s4);
+          (tad_res_sum_full != tad_res_compare_s4);
       tad_res_mismatch_s6 <= tad_res_mismatch_s5;
     end
   end

@@ -190,6 +190,7 @@ module tb_mac;
       .tad_mac_b_res        (mac_b_res),
       .tad_mac_acc          (mac_acc),
       .tad_mac_acc_res      (mac_acc_res),
+      .tad_res_st_invert    (1'b0),
       .tad_mac_out_valid    (mac_out_valid),
       .tad_mac_sum          (mac_sum),
       .tad_mac_sum_res      (mac_sum_res),
@@ -573,12 +574,14 @@ module tb_mac;
       .tad_opf_b_res          (array_b_res),
       .tad_acc_seed           (array_seed),
       .tad_acc_seed_res       (array_seed_res),
+      .tad_res_st_invert      (1'b0),
       .tad_array_valid        (array_valid),
       .tad_array_sum          (array_sum),
       .tad_array_sum_res      (array_sum_res),
       .tad_array_flags        (array_flags),
       .tad_array_alm_residue  (array_alm_residue),
-      .tad_array_alm_transport(array_alm_transport)
+      .tad_array_alm_transport(array_alm_transport),
+      .tad_array_st_column    ()
   );
 
   typedef struct {

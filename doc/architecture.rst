@@ -634,16 +634,18 @@ until the self-test ends, so a doorbell rung during it waits, as it does
 during the zero-fill. A real ECC or transport event during the self-test
 still reaches ``tad_safe`` as usual.
 
-A testbench can blind one checker by forcing its invert input low for the
-whole sequence, which must then fail:
+A testbench can blind one copy of a checker by forcing its mismatch flop or
+wire low for the whole sequence, which must then fail with only that fired
+bit clear. The invert inputs are not a good place for this, because a
+simulator may merge a port with the net of every unit it feeds.
 
-=======================================================  ======================
-force to 0                                               fired bit left clear
-=======================================================  ======================
-``u_array.g_channel[n].g_stage[s].u_mac.tad_res_st_invert``  ARRAY_INT
-``u_acc.tad_res_st_invert``                              ACC
-``u_ppu.g_lane[n].u_lane.tad_res_st_invert``             PPU
-=======================================================  ======================
+===================================================================  ===========
+force to 0 (under ``tad_top``)                                       bit clear
+===================================================================  ===========
+``u_array.g_channel[n].g_stage[s].u_mac.u_res.tad_res_mismatch_s5``  ARRAY_INT
+``u_acc.tad_acc_cap_bad[n]``                                         ACC
+``u_ppu.g_lane[n].u_lane.tad_ppu_lane_mul_bad_q_s4``                 PPU
+===================================================================  ===========
 
 Model checking
 --------------

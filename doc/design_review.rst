@@ -59,7 +59,8 @@ First review
      - high
      - A sequence that reaches every checker, a sticky fired bit per checker,
        pass when all are set.
-     - ``selftest`` (planned; the self-test is not built)
+     - ``selftest`` (planned; the float, DMA FIFO and lockstep steps are
+       not built)
    * - 6
      - STORE reads a word with a single-bit error, the corrected write-back is
        queued, a newer tile writes the word, and the queued write-back puts
@@ -164,8 +165,9 @@ Second review
      - high
      - The delayed lockstep is extended to the ``tad_opf`` address and issue
        control and to the accumulator and write-back address control, and the
-       word address is folded into the check bits of both RAMs. Not built yet:
-       until then the specification lists this logic as uncovered.
+       word address is folded into the check bits of both RAMs. The fold is
+       built (RAM decoders and selects); the lockstep is not, and until then
+       the specification lists that logic as uncovered.
      - ``lockstep_opf_addr`` (planned)
    * - S2
      - A 3x3 INT8 convolution of 512 channels on the small build needs 72 KiB

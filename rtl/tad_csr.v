@@ -78,7 +78,12 @@ module tad_csr (
     tad_safe_ev_ecc_ue,
     tad_safe_ev_residue,
     tad_safe_ev_transport,
-    tad_safe_ev_lockstep
+    tad_safe_ev_lockstep,
+    tad_res_st_busy,
+    tad_res_st_done,
+    tad_res_st_pass,
+    tad_res_st_fired,
+    tad_res_st_irq
 );
 
   `include "tad_defs.vh"
@@ -167,6 +172,12 @@ module tad_csr (
   input wire tad_safe_ev_residue;
   input wire tad_safe_ev_transport;
   input wire tad_safe_ev_lockstep;
+  // self-test
+  input wire tad_res_st_busy;
+  input wire tad_res_st_done;
+  input wire tad_res_st_pass;
+  input wire [TAD_ST_BITS-1:0] tad_res_st_fired;
+  input wire tad_res_st_irq;
 
   localparam [31:0] BUILD_VALUE = (TAD_L << 24) | ((TAD_SPM_BYTES >> 10) << 8) | TAD_CHANNELS;
   localparam [11:0] CNT_END = TAD_CSR_CNT_BASE + 8 * TAD_CNT_NUM;
@@ -424,7 +435,7 @@ module tad_csr (
   assign tad_csr_irq_set[TAD_IRQ_ALARM_CE] = tad_safe_alarm[TAD_ALM_CE] && !tad_csr_alarm_ce_prev;
   assign tad_csr_irq_set[TAD_IRQ_ALARM_UE] = tad_safe_alarm[TAD_ALM_UE] && !tad_csr_alarm_ue_prev;
   assign tad_csr_irq_set[TAD_IRQ_FATAL] = tad_safe_fatal && !tad_csr_fatal_prev;
-  assign tad_csr_irq_set[TAD_IRQ_STDONE] = 1'b0;
+  assign tad_csr_irq_set[TAD_IRQ_STDONE] = tad_res_st_irq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,14 +506,17 @@ module tad_csr (
   end
 
   // Counters
+  // The rows of the self-test are not work of a job, so they count nowhere
+  wire tad_csr_job_rows = !tad_res_st_busy;
+
   assign tad_csr_cnt_event[TAD_CNT_BUSY] = tad_cmd_ev_busy;
-  assign tad_csr_cnt_event[TAD_CNT_ROWS] = tad_opf_ev_issue;
-  assign tad_csr_cnt_event[TAD_CNT_MAC_ACTIVE] = tad_opf_ev_active;
-  assign tad_csr_cnt_event[TAD_CNT_STALL_A] = tad_opf_ev_stall_a;
-  assign tad_csr_cnt_event[TAD_CNT_STALL_B] = tad_opf_ev_stall_b;
-  assign tad_csr_cnt_event[TAD_CNT_STALL_PARAM] = tad_opf_ev_stall_param;
-  assign tad_csr_cnt_event[TAD_CNT_STALL_SPACING] = tad_opf_ev_stall_spacing;
-  assign tad_csr_cnt_event[TAD_CNT_STALL_CREDIT] = tad_opf_ev_stall_credit;
+  assign tad_csr_cnt_event[TAD_CNT_ROWS] = tad_opf_ev_issue && tad_csr_job_rows;
+  assign tad_csr_cnt_event[TAD_CNT_MAC_ACTIVE] = tad_opf_ev_active && tad_csr_job_rows;
+  assign tad_csr_cnt_event[TAD_CNT_STALL_A] = tad_opf_ev_stall_a && tad_csr_job_rows;
+  assign tad_csr_cnt_event[TAD_CNT_STALL_B] = tad_opf_ev_stall_b && tad_csr_job_rows;
+  assign tad_csr_cnt_event[TAD_CNT_STALL_PARAM] = tad_opf_ev_stall_param && tad_csr_job_rows;
+  assign tad_csr_cnt_event[TAD_CNT_STALL_SPACING] = tad_opf_ev_stall_spacing && tad_csr_job_rows;
+  assign tad_csr_cnt_event[TAD_CNT_STALL_CREDIT] = tad_opf_ev_stall_credit && tad_csr_job_rows;
   assign tad_csr_cnt_event[TAD_CNT_DMA_RD_BYTES] = tad_dma_ev_rd_beat;
   assign tad_csr_cnt_event[TAD_CNT_DMA_WR_BYTES] = tad_dma_ev_wr_beat;
   assign tad_csr_cnt_event[TAD_CNT_JOBS] = tad_cmd_job_done;
@@ -527,8 +541,8 @@ module tad_csr (
   assign tad_csr_status_word = {
     24'd0,
     tad_cmd_aborting,
-    1'b0,
-    1'b0,
+    tad_res_st_pass && tad_res_st_done,
+    tad_res_st_done,
     tad_spm_filled,
     tad_safe_fatal,
     tad_cmd_halted,
@@ -570,6 +584,8 @@ module tad_csr (
       TAD_CSR_ALARM:
       tad_csr_rd_word_s1 = {{(32 - TAD_ALM_BITS) {1'b0}}, tad_safe_alarm & ALARM_MASK};
       TAD_CSR_LAST_CAUSE: tad_csr_rd_word_s1 = {27'd0, tad_csr_last_cause};
+      TAD_CSR_SELFTEST_FIRED:
+      tad_csr_rd_word_s1 = {{(32 - TAD_ST_BITS) {1'b0}}, tad_res_st_fired & TAD_ST_REACHED};
       TAD_CSR_INJ_CTRL: tad_csr_rd_word_s1 = tad_csr_inj_ctrl_word;
       TAD_CSR_INJ_ADDR: tad_csr_rd_word_s1 = tad_csr_inj_addr_q;
       default: tad_csr_rd_word_s1 = 32'd0;

@@ -18,6 +18,7 @@ module tad_safe (
     tad_res_alm_transport,
     tad_cmd_busy,
     tad_cmd_aborting,
+    tad_res_st_fail,
     alarm_ce,
     alarm_ue,
     tad_safe_alarm,
@@ -56,6 +57,7 @@ module tad_safe (
   input wire tad_res_alm_transport;
   input wire tad_cmd_busy;
   input wire tad_cmd_aborting;
+  input wire tad_res_st_fail;
   output wire alarm_ce;
   output wire alarm_ue;
   output wire [TAD_ALM_BITS-1:0] tad_safe_alarm;
@@ -73,11 +75,10 @@ module tad_safe (
   output wire tad_safe_ev_transport;
   output wire tad_safe_ev_lockstep;
 
-  // The lockstep comparator and the self-test are not built in this
-  // release. Their sources are held at zero so that the LOCKSTEP and
-  // SELFTEST alarm bits and the lockstep counter stay clear.
+  // The lockstep comparator is not built in this release. Its source is
+  // held at zero so that the LOCKSTEP alarm bit and counter stay clear.
   wire tad_safe_lockstep_mismatch = 1'b0;
-  wire tad_safe_selftest_fail = 1'b0;
+  wire tad_safe_selftest_fail = tad_res_st_fail;
 
   // Job state is not needed until the lockstep comparator is built
   wire tad_safe_unused = tad_cmd_busy;

@@ -76,7 +76,7 @@ module tad_secded39_dec #(
   end
 
   assign tad_secded39_dec_plain = tad_secded39_dec_code ^ {tad_secded39_dec_fold, {DATA_BITS{1'b0}}};
-  assign tad_secded39_dec_raw   = tad_secded39_dec_plain[DATA_BITS-1:0];
+  assign tad_secded39_dec_raw = tad_secded39_dec_plain[DATA_BITS-1:0];
   assign tad_secded39_dec_check = tad_secded39_dec_plain[DATA_BITS+CHECK_BITS-1:DATA_BITS];
 
   // syndrome

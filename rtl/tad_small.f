@@ -42,6 +42,7 @@ rtl/tad_ram_sp.v
 rtl/tad_res_alarm.v
 rtl/tad_res_chk.v
 rtl/tad_res_gen.v
+rtl/tad_res_selftest.v
 rtl/tad_res_stage.v
 rtl/tad_safe.v
 rtl/tad_secded39_dec.v

@@ -66,6 +66,7 @@ module tad_top (
 
   `include "tad_defs.vh"
   `include "tad_csr.vh"
+  `include "tad_selftest.vh"
 
   input wire clk;
   input wire rst_n;
@@ -412,6 +413,20 @@ module tad_top (
   wire tad_res_alm_residue;
   wire tad_res_alm_transport;
 
+  // tad_res_selftest
+  wire tad_res_st_filled;
+  wire tad_res_st_busy;
+  wire tad_res_st_tile_valid;
+  wire tad_res_st_invert;
+  wire tad_res_st_done;
+  wire tad_res_st_pass;
+  wire [TAD_ST_BITS-1:0] tad_res_st_fired;
+  wire tad_res_st_fail;
+  wire tad_res_st_irq;
+  wire tad_array_st_column;
+  wire tad_acc_st_all;
+  wire tad_ppu_st_all;
+
   tad_csr u_csr (
       .clk(clk),
       .rst_n(tad_top_rst_n),
@@ -488,7 +503,12 @@ module tad_top (
       .tad_safe_ev_ecc_ue(tad_safe_ev_ecc_ue),
       .tad_safe_ev_residue(tad_safe_ev_residue),
       .tad_safe_ev_transport(tad_safe_ev_transport),
-      .tad_safe_ev_lockstep(tad_safe_ev_lockstep)
+      .tad_safe_ev_lockstep(tad_safe_ev_lockstep),
+      .tad_res_st_busy(tad_res_st_busy),
+      .tad_res_st_done(tad_res_st_done),
+      .tad_res_st_pass(tad_res_st_pass),
+      .tad_res_st_fired(tad_res_st_fired),
+      .tad_res_st_irq(tad_res_st_irq)
   );
 
   tad_cmd u_cmd (
@@ -516,7 +536,7 @@ module tad_top (
       .tad_cmd_job_tag(tad_cmd_job_tag),
       .tad_cmd_job_addr(tad_cmd_job_addr),
       .tad_cmd_job_detail(tad_cmd_job_detail),
-      .tad_spm_filled(tad_spm_filled),
+      .tad_spm_filled(tad_res_st_filled),
       .tad_safe_abort_req(tad_safe_abort_req),
       .tad_safe_abort_cause(tad_safe_abort_cause),
       .tad_safe_fatal(tad_safe_fatal),
@@ -750,47 +770,47 @@ module tad_top (
   tad_opf u_opf (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_afmt(tad_cmd_cfg_afmt),
-      .tad_cmd_cfg_padv(tad_cmd_cfg_padv),
-      .tad_cmd_tile_valid(tad_cmd_tile_valid),
+      .tad_cmd_cfg_afmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_afmt),
+      .tad_cmd_cfg_padv(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_padv),
+      .tad_cmd_tile_valid(tad_cmd_tile_valid | tad_res_st_tile_valid),
       .tad_opf_tile_ready(tad_opf_tile_ready),
-      .tad_cmd_tile_a_base(tad_cmd_tile_a_base),
-      .tad_cmd_tile_a_pix_stride(tad_cmd_tile_a_pix_stride),
-      .tad_cmd_tile_a_line_stride(tad_cmd_tile_a_line_stride),
-      .tad_cmd_tile_band_row0(tad_cmd_tile_band_row0),
-      .tad_cmd_tile_in_h(tad_cmd_tile_in_h),
-      .tad_cmd_tile_in_w(tad_cmd_tile_in_w),
-      .tad_cmd_tile_in_c(tad_cmd_tile_in_c),
-      .tad_cmd_tile_oh0(tad_cmd_tile_oh0),
-      .tad_cmd_tile_rows(tad_cmd_tile_rows),
-      .tad_cmd_tile_out_w(tad_cmd_tile_out_w),
-      .tad_cmd_tile_pixels(tad_cmd_tile_pixels),
-      .tad_cmd_tile_kh(tad_cmd_tile_kh),
-      .tad_cmd_tile_kw(tad_cmd_tile_kw),
-      .tad_cmd_tile_sh(tad_cmd_tile_sh),
-      .tad_cmd_tile_sw(tad_cmd_tile_sw),
-      .tad_cmd_tile_dh(tad_cmd_tile_dh),
-      .tad_cmd_tile_dw(tad_cmd_tile_dw),
-      .tad_cmd_tile_pt(tad_cmd_tile_pt),
-      .tad_cmd_tile_pl(tad_cmd_tile_pl),
-      .tad_cmd_tile_chunks(tad_cmd_tile_chunks),
-      .tad_cmd_tile_pass_count(tad_cmd_tile_pass_count),
-      .tad_cmd_tile_kr0(tad_cmd_tile_kr0),
-      .tad_cmd_tile_kc0(tad_cmd_tile_kc0),
-      .tad_cmd_tile_chunk0(tad_cmd_tile_chunk0),
-      .tad_cmd_tile_b_base(tad_cmd_tile_b_base),
-      .tad_cmd_tile_b_ch_stride(tad_cmd_tile_b_ch_stride),
-      .tad_cmd_tile_param_addr(tad_cmd_tile_param_addr),
-      .tad_cmd_tile_load_params(tad_cmd_tile_load_params),
-      .tad_cmd_tile_first_run(tad_cmd_tile_first_run),
-      .tad_cmd_tile_last_run(tad_cmd_tile_last_run),
-      .tad_cmd_tile_nvalid(tad_cmd_tile_nvalid),
-      .tad_cmd_tile_c_base(tad_cmd_tile_c_base),
-      .tad_cmd_tile_c_pix_stride(tad_cmd_tile_c_pix_stride),
-      .tad_cmd_tile_c_line_stride(tad_cmd_tile_c_line_stride),
-      .tad_cmd_tile_a_release(tad_cmd_tile_a_release),
-      .tad_cmd_tile_b_release(tad_cmd_tile_b_release),
-      .tad_cmd_tile_c_done(tad_cmd_tile_c_done),
+      .tad_cmd_tile_a_base(tad_res_st_busy ? TAD_ST_A_BASE : tad_cmd_tile_a_base),
+      .tad_cmd_tile_a_pix_stride(tad_res_st_busy ? TAD_ST_A_STRIDE : tad_cmd_tile_a_pix_stride),
+      .tad_cmd_tile_a_line_stride(tad_res_st_busy ? TAD_ST_A_STRIDE : tad_cmd_tile_a_line_stride),
+      .tad_cmd_tile_band_row0(tad_res_st_busy ? 16'd0 : tad_cmd_tile_band_row0),
+      .tad_cmd_tile_in_h(tad_res_st_busy ? 16'd1 : tad_cmd_tile_in_h),
+      .tad_cmd_tile_in_w(tad_res_st_busy ? 16'd1 : tad_cmd_tile_in_w),
+      .tad_cmd_tile_in_c(tad_res_st_busy ? TAD_ST_IN_C : tad_cmd_tile_in_c),
+      .tad_cmd_tile_oh0(tad_res_st_busy ? 16'd0 : tad_cmd_tile_oh0),
+      .tad_cmd_tile_rows(tad_res_st_busy ? 9'd1 : tad_cmd_tile_rows),
+      .tad_cmd_tile_out_w(tad_res_st_busy ? 9'd1 : tad_cmd_tile_out_w),
+      .tad_cmd_tile_pixels(tad_res_st_busy ? 9'd1 : tad_cmd_tile_pixels),
+      .tad_cmd_tile_kh(tad_res_st_busy ? 4'd1 : tad_cmd_tile_kh),
+      .tad_cmd_tile_kw(tad_res_st_busy ? 4'd1 : tad_cmd_tile_kw),
+      .tad_cmd_tile_sh(tad_res_st_busy ? 4'd1 : tad_cmd_tile_sh),
+      .tad_cmd_tile_sw(tad_res_st_busy ? 4'd1 : tad_cmd_tile_sw),
+      .tad_cmd_tile_dh(tad_res_st_busy ? 4'd1 : tad_cmd_tile_dh),
+      .tad_cmd_tile_dw(tad_res_st_busy ? 4'd1 : tad_cmd_tile_dw),
+      .tad_cmd_tile_pt(tad_res_st_busy ? 4'd0 : tad_cmd_tile_pt),
+      .tad_cmd_tile_pl(tad_res_st_busy ? 4'd0 : tad_cmd_tile_pl),
+      .tad_cmd_tile_chunks(tad_res_st_busy ? TAD_ST_CHUNKS : tad_cmd_tile_chunks),
+      .tad_cmd_tile_pass_count(tad_res_st_busy ? TAD_ST_PASSES : tad_cmd_tile_pass_count),
+      .tad_cmd_tile_kr0(tad_res_st_busy ? 4'd0 : tad_cmd_tile_kr0),
+      .tad_cmd_tile_kc0(tad_res_st_busy ? 4'd0 : tad_cmd_tile_kc0),
+      .tad_cmd_tile_chunk0(tad_res_st_busy ? 12'd0 : tad_cmd_tile_chunk0),
+      .tad_cmd_tile_b_base(tad_res_st_busy ? TAD_ST_B_BASE : tad_cmd_tile_b_base),
+      .tad_cmd_tile_b_ch_stride(tad_res_st_busy ? TAD_ST_B_CH_STRIDE : tad_cmd_tile_b_ch_stride),
+      .tad_cmd_tile_param_addr(tad_res_st_busy ? TAD_ST_PARAM_ADDR : tad_cmd_tile_param_addr),
+      .tad_cmd_tile_load_params(tad_res_st_busy ? 1'b1 : tad_cmd_tile_load_params),
+      .tad_cmd_tile_first_run(tad_res_st_busy ? 1'b1 : tad_cmd_tile_first_run),
+      .tad_cmd_tile_last_run(tad_res_st_busy ? 1'b1 : tad_cmd_tile_last_run),
+      .tad_cmd_tile_nvalid(tad_res_st_busy ? TAD_ST_NVALID : tad_cmd_tile_nvalid),
+      .tad_cmd_tile_c_base(tad_res_st_busy ? TAD_ST_C_BASE : tad_cmd_tile_c_base),
+      .tad_cmd_tile_c_pix_stride(tad_res_st_busy ? TAD_ST_C_STRIDE : tad_cmd_tile_c_pix_stride),
+      .tad_cmd_tile_c_line_stride(tad_res_st_busy ? TAD_ST_C_STRIDE : tad_cmd_tile_c_line_stride),
+      .tad_cmd_tile_a_release(tad_res_st_busy ? 1'b0 : tad_cmd_tile_a_release),
+      .tad_cmd_tile_b_release(tad_res_st_busy ? 1'b0 : tad_cmd_tile_b_release),
+      .tad_cmd_tile_c_done(tad_res_st_busy ? 1'b0 : tad_cmd_tile_c_done),
       .tad_opf_a_release(tad_opf_a_release),
       .tad_opf_b_release(tad_opf_b_release),
       .tad_cmd_flush(tad_cmd_flush),
@@ -835,7 +855,7 @@ module tad_top (
       .tad_opf_tinfo_nvalid(tad_opf_tinfo_nvalid),
       .tad_opf_tinfo_c_done(tad_opf_tinfo_c_done),
       .tad_ppu_credit(tad_ppu_credit),
-      .tad_cmd_cfg_ofmt(tad_cmd_cfg_ofmt),
+      .tad_cmd_cfg_ofmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_ofmt),
       .tad_opf_ev_issue(tad_opf_ev_issue),
       .tad_opf_ev_active(tad_opf_ev_active),
       .tad_opf_ev_stall_a(tad_opf_ev_stall_a),
@@ -849,9 +869,9 @@ module tad_top (
   tad_array u_array (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_afmt(tad_cmd_cfg_afmt),
-      .tad_cmd_cfg_asigned(tad_cmd_cfg_asigned),
-      .tad_cmd_cfg_bsigned(tad_cmd_cfg_bsigned),
+      .tad_cmd_cfg_afmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_afmt),
+      .tad_cmd_cfg_asigned(tad_res_st_busy | tad_cmd_cfg_asigned),
+      .tad_cmd_cfg_bsigned(tad_res_st_busy | tad_cmd_cfg_bsigned),
       .tad_opf_stage_valid(tad_opf_stage_valid),
       .tad_opf_a_word(tad_opf_a_word),
       .tad_opf_a_res(tad_opf_a_res),
@@ -859,12 +879,14 @@ module tad_top (
       .tad_opf_b_res(tad_opf_b_res),
       .tad_acc_seed(tad_acc_seed),
       .tad_acc_seed_res(tad_acc_seed_res),
+      .tad_res_st_invert(tad_res_st_invert),
       .tad_array_valid(tad_array_valid),
       .tad_array_sum(tad_array_sum),
       .tad_array_sum_res(tad_array_sum_res),
       .tad_array_flags(tad_array_flags),
       .tad_array_alm_residue(tad_array_alm_residue),
-      .tad_array_alm_transport(tad_array_alm_transport)
+      .tad_array_alm_transport(tad_array_alm_transport),
+      .tad_array_st_column(tad_array_st_column)
   );
 
   tad_acc u_acc (
@@ -902,18 +924,20 @@ module tad_top (
       .tad_acc_err_addr(tad_acc_err_addr),
       .tad_acc_err_syn(tad_acc_err_syn),
       .tad_acc_alm_residue(tad_acc_alm_residue),
-      .tad_acc_alm_transport(tad_acc_alm_transport)
+      .tad_acc_alm_transport(tad_acc_alm_transport),
+      .tad_res_st_invert(tad_res_st_invert),
+      .tad_acc_st_all(tad_acc_st_all)
   );
 
   tad_ppu u_ppu (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_ofmt(tad_cmd_cfg_ofmt),
-      .tad_cmd_cfg_osigned(tad_cmd_cfg_osigned),
-      .tad_cmd_cfg_act(tad_cmd_cfg_act),
-      .tad_cmd_cfg_ozp(tad_cmd_cfg_ozp),
-      .tad_cmd_cfg_cmin(tad_cmd_cfg_cmin),
-      .tad_cmd_cfg_cmax(tad_cmd_cfg_cmax),
+      .tad_cmd_cfg_ofmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_ofmt),
+      .tad_cmd_cfg_osigned(tad_res_st_busy | tad_cmd_cfg_osigned),
+      .tad_cmd_cfg_act(tad_res_st_busy ? TAD_ACT_NONE : tad_cmd_cfg_act),
+      .tad_cmd_cfg_ozp(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_ozp),
+      .tad_cmd_cfg_cmin(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_cmin),
+      .tad_cmd_cfg_cmax(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_cmax),
       .tad_opf_param_valid(tad_opf_param_valid),
       .tad_opf_param_half(tad_opf_param_half),
       .tad_opf_param_index(tad_opf_param_index),
@@ -948,7 +972,9 @@ module tad_top (
       .tad_cmd_flush(tad_cmd_flush),
       .tad_ppu_idle(tad_ppu_idle),
       .tad_ppu_alm_residue(tad_ppu_alm_residue),
-      .tad_ppu_alm_transport(tad_ppu_alm_transport)
+      .tad_ppu_alm_transport(tad_ppu_alm_transport),
+      .tad_res_st_invert(tad_res_st_invert),
+      .tad_ppu_st_all(tad_ppu_st_all)
   );
 
   tad_safe u_safe (
@@ -966,6 +992,7 @@ module tad_top (
       .tad_res_alm_transport(tad_res_alm_transport),
       .tad_cmd_busy(tad_cmd_busy),
       .tad_cmd_aborting(tad_cmd_aborting),
+      .tad_res_st_fail(tad_res_st_fail),
       .alarm_ce(alarm_ce),
       .alarm_ue(alarm_ue),
       .tad_safe_alarm(tad_safe_alarm),
@@ -987,6 +1014,7 @@ module tad_top (
   tad_res_alarm u_res_alarm (
       .clk(clk),
       .rst_n(tad_top_rst_n),
+      .tad_res_st_busy(tad_res_st_busy),
       .tad_spm_alm_transport(tad_spm_alm_transport),
       .tad_dma_alm_transport(tad_dma_alm_transport),
       .tad_opf_alm_transport(tad_opf_alm_transport),
@@ -998,6 +1026,29 @@ module tad_top (
       .tad_ppu_alm_transport(tad_ppu_alm_transport),
       .tad_res_alm_residue(tad_res_alm_residue),
       .tad_res_alm_transport(tad_res_alm_transport)
+  );
+
+  tad_res_selftest u_res_selftest (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_spm_filled(tad_spm_filled),
+      .tad_csr_selftest(tad_csr_selftest),
+      .tad_cmd_busy(tad_cmd_busy),
+      .tad_opf_tile_ready(tad_opf_tile_ready),
+      .tad_opf_idle(tad_opf_idle),
+      .tad_ppu_idle(tad_ppu_idle),
+      .tad_array_st_column(tad_array_st_column),
+      .tad_acc_st_all(tad_acc_st_all),
+      .tad_ppu_st_all(tad_ppu_st_all),
+      .tad_res_st_filled(tad_res_st_filled),
+      .tad_res_st_busy(tad_res_st_busy),
+      .tad_res_st_tile_valid(tad_res_st_tile_valid),
+      .tad_res_st_invert(tad_res_st_invert),
+      .tad_res_st_done(tad_res_st_done),
+      .tad_res_st_pass(tad_res_st_pass),
+      .tad_res_st_fired(tad_res_st_fired),
+      .tad_res_st_fail(tad_res_st_fail),
+      .tad_res_st_irq(tad_res_st_irq)
   );
 
 endmodule

@@ -23,6 +23,7 @@
 #define TAD_CSR_ERR_DETAIL   0x03Cu
 #define TAD_CSR_ALARM        0x040u
 #define TAD_CSR_LAST_CAUSE   0x044u
+#define TAD_CSR_SELFTEST_FIRED 0x048u
 #define TAD_CSR_INJ_CTRL     0x050u
 #define TAD_CSR_INJ_ADDR     0x054u
 #define TAD_CSR_CNT_BASE     0x100u
@@ -132,6 +133,19 @@
 #define TAD_ALM_LOCKSTEP_MASK  (1u << TAD_ALM_LOCKSTEP)
 #define TAD_ALM_SELFTEST_MASK  (1u << TAD_ALM_SELFTEST)
 #define TAD_ALM_WATCHDOG_MASK  (1u << TAD_ALM_WATCHDOG)
+
+/* SELFTEST_FIRED: a checker the self-test made fire */
+#define TAD_ST_ARRAY_INT  0
+#define TAD_ST_ACC        1
+#define TAD_ST_PPU        2
+#define TAD_ST_ARRAY_FP   3
+#define TAD_ST_DMA_RD     4
+#define TAD_ST_DMA_WR     5
+#define TAD_ST_LOCK_CMD   6
+#define TAD_ST_LOCK_DMA   7
+#define TAD_ST_BITS       8
+/* Checkers reached in this release; a pass needs every one of them */
+#define TAD_ST_REACHED    0x07u
 
 /* INJ_CTRL */
 #define TAD_INJ_ARM      0

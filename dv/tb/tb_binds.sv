@@ -45,3 +45,4 @@ bind tad_fifo tad_fifo_checker u_fifo_checker (
     .empty(empty)
 );
 
+bind tad_res_selftest tad_res_selftest_checker u_selftest_checker (.*);

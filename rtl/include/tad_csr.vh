@@ -19,6 +19,7 @@ localparam [11:0] TAD_CSR_ERR_ADDR_HI = 12'h038;
 localparam [11:0] TAD_CSR_ERR_DETAIL  = 12'h03C;
 localparam [11:0] TAD_CSR_ALARM       = 12'h040;
 localparam [11:0] TAD_CSR_LAST_CAUSE  = 12'h044;
+localparam [11:0] TAD_CSR_SELFTEST_FIRED = 12'h048;
 localparam [11:0] TAD_CSR_INJ_CTRL    = 12'h050;
 localparam [11:0] TAD_CSR_INJ_ADDR    = 12'h054;
 localparam [11:0] TAD_CSR_CNT_BASE    = 12'h100;
@@ -69,6 +70,19 @@ localparam TAD_ALM_LOCKSTEP  = 12;
 localparam TAD_ALM_SELFTEST  = 13;
 localparam TAD_ALM_WATCHDOG  = 14;
 localparam TAD_ALM_BITS      = 15;
+
+// SELFTEST_FIRED: one bit per checker the self-test drives
+localparam TAD_ST_ARRAY_INT  = 0;
+localparam TAD_ST_ACC        = 1;
+localparam TAD_ST_PPU        = 2;
+localparam TAD_ST_ARRAY_FP   = 3;
+localparam TAD_ST_DMA_RD     = 4;
+localparam TAD_ST_DMA_WR     = 5;
+localparam TAD_ST_LOCK_CMD   = 6;
+localparam TAD_ST_LOCK_DMA   = 7;
+localparam TAD_ST_BITS       = 8;
+// Checkers the sequence reaches in this release; the others read zero
+localparam [TAD_ST_BITS-1:0] TAD_ST_REACHED = 8'b0000_0111;
 
 // INJ_CTRL
 localparam TAD_INJ_ARM        = 0;

@@ -1,0 +1,26 @@
+// Self-test tile command: one pixel, 1x1 kernel, 64 INT8 channels in two
+// passes, operands and output in the top 4 KiB of the scratchpad
+// Each module includes all of these and uses a subset
+/* verilator lint_off UNUSEDPARAM */
+localparam [19:0] TAD_ST_REGION      = TAD_SPM_BYTES - 4096;
+localparam [19:0] TAD_ST_A_BASE      = TAD_ST_REGION;
+localparam [19:0] TAD_ST_C_BASE      = TAD_ST_REGION + 64;
+localparam [19:0] TAD_ST_B_BASE      = TAD_ST_REGION + 1024;
+localparam [19:0] TAD_ST_PARAM_ADDR  = TAD_ST_REGION + 3072;
+localparam [19:0] TAD_ST_A_STRIDE    = 20'd64;
+localparam [19:0] TAD_ST_B_CH_STRIDE = 20'd64;
+localparam [19:0] TAD_ST_C_STRIDE    = 20'd32;
+localparam [15:0] TAD_ST_IN_C        = 16'd64;
+localparam [11:0] TAD_ST_CHUNKS      = 12'd2;
+localparam [TAD_CH_BITS:0] TAD_ST_NVALID = TAD_CHANNELS;
+localparam [15:0] TAD_ST_PASSES      = 16'd2;
+
+// Sequence timing, in cycles
+localparam TAD_ST_LIMIT = 1024;
+localparam TAD_ST_SETTLE = 8;
+
+// Expected all-channel pulses: every stage column on both passes, and the
+// accumulator capture of both passes
+localparam TAD_ST_COLUMN_PULSES = 2 * TAD_STAGES;
+localparam TAD_ST_ACC_PULSES = 2;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,222 @@
+// Start-up self-test sequencer. After the zero-fill, and on CTRL.SELFTEST
+// while no job runs, it pushes one tile command of its own into tad_opf and
+// holds the invert input of the residue checkers high, so every stage, the
+// accumulator and the post-processor must report a mismatch. The all-channel
+// pulses of each unit set sticky fired bits, and the self-test passes when
+// every reached checker has fired. Jobs see the scratchpad as unfilled until
+// the sequence has ended.
+module tad_res_selftest (
+    clk,
+    rst_n,
+    tad_spm_filled,
+    tad_csr_selftest,
+    tad_cmd_busy,
+    tad_opf_tile_ready,
+    tad_opf_idle,
+    tad_ppu_idle,
+    tad_array_st_column,
+    tad_acc_st_all,
+    tad_ppu_st_all,
+    tad_res_st_filled,
+    tad_res_st_busy,
+    tad_res_st_tile_valid,
+    tad_res_st_invert,
+    tad_res_st_done,
+    tad_res_st_pass,
+    tad_res_st_fired,
+    tad_res_st_fail,
+    tad_res_st_irq
+);
+
+  `include "tad_defs.vh"
+  `include "tad_csr.vh"
+  `include "tad_selftest.vh"
+
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_PUSH = 3'd1;
+  localparam [2:0] STATE_RUN = 3'd2;
+  localparam [2:0] STATE_SETTLE = 3'd3;
+  localparam [2:0] STATE_END = 3'd4;
+
+  localparam TIME_BITS = $clog2(TAD_ST_LIMIT + 1);
+  localparam [TIME_BITS-1:0] TIME_LIMIT = TAD_ST_LIMIT;
+  localparam [TIME_BITS-1:0] SETTLE_CYCLES = TAD_ST_SETTLE;
+  localparam COLUMN_BITS = $clog2(TAD_ST_COLUMN_PULSES + 1);
+  localparam [COLUMN_BITS-1:0] COLUMN_PULSES = TAD_ST_COLUMN_PULSES;
+  localparam [1:0] ACC_PULSES = TAD_ST_ACC_PULSES;
+
+  input wire clk;
+  input wire rst_n;
+  input wire tad_spm_filled;
+  input wire tad_csr_selftest;
+  input wire tad_cmd_busy;
+  input wire tad_opf_tile_ready;
+  input wire tad_opf_idle;
+  input wire tad_ppu_idle;
+  input wire tad_array_st_column;
+  input wire tad_acc_st_all;
+  input wire tad_ppu_st_all;
+  output wire tad_res_st_filled;
+  output wire tad_res_st_busy;
+  output wire tad_res_st_tile_valid;
+  output wire tad_res_st_invert;
+  output wire tad_res_st_done;
+  output wire tad_res_st_pass;
+  output wire [TAD_ST_BITS-1:0] tad_res_st_fired;
+  output wire tad_res_st_fail;
+  output wire tad_res_st_irq;
+
+  reg [2:0] tad_res_st_state;
+  reg tad_res_st_startup;
+  reg tad_res_st_by_csr;
+  reg tad_res_st_worked;
+  reg [TIME_BITS-1:0] tad_res_st_time;
+  reg [TIME_BITS-1:0] tad_res_st_settle;
+  reg [COLUMN_BITS-1:0] tad_res_st_columns;
+  reg [1:0] tad_res_st_acc_seen;
+  reg [TAD_ST_BITS-1:0] tad_res_st_fired_q;
+  reg tad_res_st_done_q;
+  reg tad_res_st_pass_q;
+  reg tad_res_st_fail_q;
+  reg tad_res_st_irq_q;
+
+  wire tad_res_st_start;
+  wire tad_res_st_timeout;
+  wire tad_res_st_quiet;
+  wire [TAD_ST_BITS-1:0] tad_res_st_fired_next;
+  wire tad_res_st_all_fired;
+
+  // Start after the zero-fill, or on request with no job in the engine
+  assign tad_res_st_start = (tad_res_st_state == STATE_IDLE) && tad_spm_filled &&
+      (tad_res_st_startup || (tad_csr_selftest && !tad_cmd_busy));
+
+  // tad_cmd decides a fetch from this in the same cycle, so the request
+  // itself already holds it off
+  assign tad_res_st_filled = tad_spm_filled && !tad_res_st_startup &&
+      (tad_res_st_state == STATE_IDLE) && !tad_csr_selftest;
+
+  assign tad_res_st_timeout = (tad_res_st_time == TIME_LIMIT);
+  assign tad_res_st_quiet = tad_opf_idle && tad_ppu_idle;
+
+  // Fired bits
+  assign tad_res_st_fired_next[TAD_ST_ARRAY_INT] = (tad_res_st_columns == COLUMN_PULSES);
+  assign tad_res_st_fired_next[TAD_ST_ACC] = (tad_res_st_acc_seen == ACC_PULSES);
+  assign tad_res_st_fired_next[TAD_ST_PPU] = tad_res_st_fired_q[TAD_ST_PPU] | tad_ppu_st_all;
+  assign tad_res_st_fired_next[TAD_ST_BITS-1:TAD_ST_ARRAY_FP] = {(TAD_ST_BITS - TAD_ST_ARRAY_FP) {1'b0}};
+
+  // Sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_res_st_state <= STATE_IDLE;
+      tad_res_st_startup <= 1'b1;
+      tad_res_st_by_csr <= 1'b0;
+      tad_res_st_worked <= 1'b0;
+      tad_res_st_time <= {TIME_BITS{1'b0}};
+      tad_res_st_settle <= {TIME_BITS{1'b0}};
+    end else begin
+      if (tad_res_st_state != STATE_IDLE && !tad_res_st_timeout) begin
+        tad_res_st_time <= tad_res_st_time + 1'b1;
+      end
+
+      case (tad_res_st_state)
+        STATE_IDLE: begin
+          if (tad_res_st_start) begin
+            tad_res_st_state <= STATE_PUSH;
+            tad_res_st_by_csr <= !tad_res_st_startup;
+            tad_res_st_startup <= 1'b0;
+            tad_res_st_worked <= 1'b0;
+            tad_res_st_time <= {TIME_BITS{1'b0}};
+          end
+        end
+
+        STATE_PUSH: begin
+          if (tad_res_st_timeout) begin
+            tad_res_st_state <= STATE_END;
+          end else if (tad_opf_tile_ready) begin
+            tad_res_st_state <= STATE_RUN;
+          end
+        end
+
+        // The idle flags may still show the quiet of before the push, so
+        // the end waits until tad_opf has been seen busy
+        STATE_RUN: begin
+          if (!tad_opf_idle) begin
+            tad_res_st_worked <= 1'b1;
+          end
+          if (tad_res_st_timeout) begin
+            tad_res_st_state <= STATE_END;
+          end else if (tad_res_st_quiet && tad_res_st_worked) begin
+            tad_res_st_state  <= STATE_SETTLE;
+            tad_res_st_settle <= {TIME_BITS{1'b0}};
+          end
+        end
+
+        STATE_SETTLE: begin
+          tad_res_st_settle <= tad_res_st_settle + 1'b1;
+          if (tad_res_st_settle == SETTLE_CYCLES) begin
+            tad_res_st_state <= STATE_END;
+          end
+        end
+
+        default: begin
+          tad_res_st_state <= STATE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Fired bits and pulse counts, cleared at the start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_res_st_columns  <= {COLUMN_BITS{1'b0}};
+      tad_res_st_acc_seen <= 2'd0;
+      tad_res_st_fired_q  <= {TAD_ST_BITS{1'b0}};
+    end else if (tad_res_st_start) begin
+      tad_res_st_columns  <= {COLUMN_BITS{1'b0}};
+      tad_res_st_acc_seen <= 2'd0;
+      tad_res_st_fired_q  <= {TAD_ST_BITS{1'b0}};
+    end else if (tad_res_st_state != STATE_IDLE) begin
+      if (tad_array_st_column && tad_res_st_columns != COLUMN_PULSES) begin
+        tad_res_st_columns <= tad_res_st_columns + 1'b1;
+      end
+      if (tad_acc_st_all && tad_res_st_acc_seen != ACC_PULSES) begin
+        tad_res_st_acc_seen <= tad_res_st_acc_seen + 1'b1;
+      end
+      tad_res_st_fired_q <= tad_res_st_fired_next;
+    end
+  end
+
+  // Result
+  assign tad_res_st_all_fired = ((tad_res_st_fired_q & TAD_ST_REACHED) == TAD_ST_REACHED);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_res_st_done_q <= 1'b0;
+      tad_res_st_pass_q <= 1'b0;
+      tad_res_st_fail_q <= 1'b0;
+      tad_res_st_irq_q  <= 1'b0;
+    end else begin
+      tad_res_st_fail_q <= 1'b0;
+      tad_res_st_irq_q  <= 1'b0;
+      if (tad_res_st_start) begin
+        tad_res_st_done_q <= 1'b0;
+        tad_res_st_pass_q <= 1'b0;
+      end else if (tad_res_st_state == STATE_END) begin
+        tad_res_st_done_q <= 1'b1;
+        tad_res_st_pass_q <= tad_res_st_all_fired;
+        tad_res_st_fail_q <= !tad_res_st_all_fired;
+        tad_res_st_irq_q  <= tad_res_st_by_csr;
+      end
+    end
+  end
+
+  assign tad_res_st_busy = (tad_res_st_state != STATE_IDLE);
+  assign tad_res_st_tile_valid = (tad_res_st_state == STATE_PUSH) && !tad_res_st_timeout;
+  assign tad_res_st_invert = tad_res_st_busy;
+  assign tad_res_st_done = tad_res_st_done_q;
+  assign tad_res_st_pass = tad_res_st_pass_q;
+  assign tad_res_st_fired = tad_res_st_fired_q;
+  assign tad_res_st_fail = tad_res_st_fail_q;
+  assign tad_res_st_irq = tad_res_st_irq_q;
+
+endmodule

@@ -79,8 +79,12 @@ stated in `formal/mac/tad_mac_residue.sby`).
 
 - Floating-point formats are not built; descriptors that use them end with
   UNSUPPORTED. The stage rules and the error bound are specified.
-- Depthwise convolution, element-wise jobs, the start-up self-test and the
-  lockstep copies of the command processor and DMA control are not built.
+- Depthwise convolution, element-wise jobs and the lockstep copies of the
+  command processor and DMA control are not built.
+- The start-up self-test reaches the integer stage, accumulator and PPU
+  residue checkers only. Its steps for the float stage, the DMA data FIFOs
+  and the lockstep comparators are not built, and their fired bits are left
+  out of the pass.
 - Raw netlist timing at the slow corner is still negative on a few paths in
   the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
   small), although the synthesis tool's layout estimate meets the clock. The
@@ -103,9 +107,10 @@ stated in `formal/mac/tad_mac_residue.sby`).
   survive their tests and are equivalent by reasoning, but no proof has
   finished; they are listed in `dv/mutants/waivers.tsv` as known, beside the
   two waived equivalent rows.
-- Faults in the operand, accumulator and write-back address logic are not
-  covered by any mechanism yet (lockstep of that logic and address-folded
-  check bits are specified, not built).
+- Faults in the operand, accumulator and write-back address control are not
+  covered by any mechanism yet (lockstep of that logic is specified, not
+  built). The address folded into the check bits covers the RAM address
+  decoders and selects, but the accumulator fold has no wrong-row test yet.
 - No top-level test places a safety event inside the 16-cycle window
   between a job's last write response and its completion; the nearest an
   injected error lands is four cycles before the response.

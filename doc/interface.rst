@@ -328,7 +328,8 @@ passes both unchanged.
 The result is then converted to the output format with rounding to nearest
 even, as IEEE 754 converts between binary formats, so a value below the
 output's normal range becomes a subnormal of that format or zero. FP32 output
-passes the result unchanged. With the saturate bit set, a value whose rounded
+passes the result unchanged, infinities included, whatever the saturate bit.
+For the narrower formats, with the saturate bit set, a value whose rounded
 magnitude is beyond the format's largest finite number, and an infinity,
 become that number with the sign kept; otherwise they become infinity. E4M3
 has no infinity and always saturates (largest finite 448). NaN stays NaN, in

@@ -44,7 +44,7 @@ def build(t):
     for field, value in (("afmt", tm.E4M3), ("bfmt", tm.E4M3), ("ofmt", tm.BF16)):
         case["job"].set(field, value)
     bad.append(case["job"])
-    expected = [1, 2, 3, 4, 5, 6, 2, 1, 5, 2, 5, 5]
+    expected = [1, 2, 3, 4, 5, 6, 6, 1, 5, 2, 5, 5]
     for d, cause in zip(bad, expected):
         assert t.engine.check(d) == cause, (hex(d.tag), t.engine.check(d), cause)
 

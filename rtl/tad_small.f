@@ -24,6 +24,9 @@ rtl/tad_dma_res_chk.v
 rtl/tad_dma_wfifo.v
 rtl/tad_fifo.v
 rtl/tad_mac.v
+rtl/tad_mac_fp.v
+rtl/tad_mac_fp_round.v
+rtl/tad_mac_fp_unpack.v
 rtl/tad_opf.v
 rtl/tad_opf_agen.v
 rtl/tad_opf_aret.v
@@ -34,6 +37,7 @@ rtl/tad_opf_nibbles.v
 rtl/tad_opf_rowmask.v
 rtl/tad_opf_skew.v
 rtl/tad_ppu.v
+rtl/tad_ppu_fp.v
 rtl/tad_ppu_lane.v
 rtl/tad_ppu_param.v
 rtl/tad_ppu_wb.v
@@ -41,7 +45,9 @@ rtl/tad_ram_1r1w.v
 rtl/tad_ram_sp.v
 rtl/tad_res_alarm.v
 rtl/tad_res_chk.v
+rtl/tad_res_fp.v
 rtl/tad_res_gen.v
+rtl/tad_res_selftest.v
 rtl/tad_res_stage.v
 rtl/tad_safe.v
 rtl/tad_secded39_dec.v

@@ -646,16 +646,16 @@ runs at one row per cycle like INT8, so the large build does 1,024 FP8 or 512
 BF16 or FP16 multiply-accumulates per cycle.
 
 - Denormal inputs (A, B and the incoming FP32 value) are flushed to zero.
-- Products are exact. A product's exponent is kept in a wide signed field, so
-  a product below the FP32 normal range (exponent below -126) still takes
-  part in the sum.
+- Products are exact. A product's exponent is the sum of its operands'
+  unbiased exponents, kept in a wide signed field, so a product below the
+  FP32 normal range (exponent below -126) still takes part in the sum.
 - The products and the incoming value are aligned to the largest exponent
   ``E`` among them, in a window of W = 49 bits from bit position ``E + 4``
   down to ``E - 44``. A term's bits shifted below the window are ORed into
   its bottom bit (the sticky rule), before the term is negated for the sum.
 - The sum is rounded once, to nearest even, to FP32.
-- A result below the FP32 normal range is flushed to a zero with the sign of
-  the sum; no stage emits a denormal. An exact zero sum is +0.
+- The range is checked after rounding. A result below the FP32 normal range
+  is flushed to a zero with the sign of the sum; no stage emits a denormal. An exact zero sum is +0.
 - Overflow gives a signed infinity. Infinity times zero, infinity minus
   infinity and any NaN input give the canonical NaN 0x7FC00000.
 - E4M3 has no infinity: exponent 1111 with mantissa 111 is NaN, and the other

@@ -101,16 +101,19 @@ First review
      - The window and sticky rule are fixed and the bound is stated with the
        exact condition under which it holds; the case is named. The
        requirement is not rewritten.
-     - ``mac_fp_cancel`` (planned; the FP stage is not built), listed as a
-       known issue against the requirement
+     - ``mac_fp_cancel`` in ``tb_mac`` (make targets
+       ``known-mac-fp_cancel-large`` and ``-small``), which reports the miss
+       against the rational sum; listed as a known issue against the
+       requirement
    * - 11
      - FP8 with a channel count that is not a multiple of the row: a stale
        padding byte can be an E4M3 NaN and poisons the sum.
      - high
      - ``tad_opf`` forces A elements beyond the channel count and B elements
        beyond K to zero.
-     - ``tb_opf`` (masking), ``gemm_ragged`` and ``conv_small`` (INT8);
-       ``conv_fp8_nan_pad`` (planned)
+     - ``tb_opf`` (INT8 masking, E4M3 over stale 0x7F bytes, BF16
+       masking), ``gemm_ragged`` and ``conv_small`` (INT8),
+       ``conv_fp8_nan_pad`` (E4M3 with every padding byte 0x7F)
    * - 12
      - Abort while a C tile waits for a C slot: STORE is stopped and never
        frees the slot, so the drain never ends.

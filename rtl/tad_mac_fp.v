@@ -3,8 +3,8 @@
 // largest exponent E and each term's shift are found, and NaN and infinity
 // are settled from the exponent fields. s3 aligns the products and the
 // incoming FP32 value into the 49-bit window below E+4 with a sticky bottom
-// bit, s4 adds them, s5 normalizes, and the rounding to FP32 is handed to
-// tad_mac as the value of its s6 register.
+// bit and compresses them to carry-save form, s4 adds, s5 normalizes, and the
+// rounding to FP32 is handed to tad_mac as the value of its s6 register.
 module tad_mac_fp (
     clk,
     tad_mac_valid_s1,
@@ -294,10 +294,65 @@ module tad_mac_fp (
     {TAD_MAC_FP_PLACE_ACC{1'b0}}
   };
 
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_term_s3[0:TAD_MAC_FP_SLOTS-1];
-  reg [TAD_MAC_FP_SLOTS-1:0] tad_mac_fp_term_sign_s3;
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_acc_term_s3;
-  reg tad_mac_fp_acc_sign_s3;
+  // Signed terms in carry-save form
+  // Each term enters as its one's complement when negative, and the count of
+  // negative terms supplies the missing ones in s4. The three 3:2 layers keep
+  // the s3 register at two sum-wide words instead of five terms.
+  function automatic [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_compress;
+    input [TAD_MAC_FP_SUM_BITS-1:0] x;
+    input [TAD_MAC_FP_SUM_BITS-1:0] y;
+    input [TAD_MAC_FP_SUM_BITS-1:0] z;
+    reg [TAD_MAC_FP_SUM_BITS-2:0] majority;
+    begin
+      majority = (x[TAD_MAC_FP_SUM_BITS-2:0] & y[TAD_MAC_FP_SUM_BITS-2:0]) |
+          (x[TAD_MAC_FP_SUM_BITS-2:0] & z[TAD_MAC_FP_SUM_BITS-2:0]) |
+          (y[TAD_MAC_FP_SUM_BITS-2:0] & z[TAD_MAC_FP_SUM_BITS-2:0]);
+      tad_mac_fp_compress = {x ^ y ^ z, majority, 1'b0};
+    end
+  endfunction
+
+  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_addend[0:TAD_MAC_FP_SLOTS];
+  reg [TAD_MAC_FP_SLOTS:0] tad_mac_fp_negative;
+  reg [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_layer0;
+  reg [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_layer1;
+  reg [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_layer2;
+  reg [2:0] tad_mac_fp_negatives;
+
+  always @(*) begin
+    for (i = 0; i < TAD_MAC_FP_SLOTS; i = i + 1) begin
+      tad_mac_fp_negative[i] = tad_mac_fp_prod_sign_s2[i];
+      tad_mac_fp_addend[i] = {1'b0, tad_mac_fp_align(
+        tad_mac_fp_placed[i],
+        tad_mac_fp_prod_shift_s2[TAD_MAC_FP_SHIFT_BITS*i+:TAD_MAC_FP_SHIFT_BITS]
+      )} ^ {TAD_MAC_FP_SUM_BITS{tad_mac_fp_negative[i]}};
+    end
+    tad_mac_fp_negative[TAD_MAC_FP_SLOTS] = tad_mac_fp_acc_sign_s2;
+    tad_mac_fp_addend[TAD_MAC_FP_SLOTS] =
+        {1'b0, tad_mac_fp_align(tad_mac_fp_acc_placed, tad_mac_fp_acc_shift_s2)} ^
+        {TAD_MAC_FP_SUM_BITS{tad_mac_fp_negative[TAD_MAC_FP_SLOTS]}};
+
+    tad_mac_fp_layer0 =
+        tad_mac_fp_compress(tad_mac_fp_addend[0], tad_mac_fp_addend[1], tad_mac_fp_addend[2]);
+    tad_mac_fp_layer1 = tad_mac_fp_compress(
+      tad_mac_fp_layer0[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS],
+      tad_mac_fp_layer0[TAD_MAC_FP_SUM_BITS-1:0],
+      tad_mac_fp_addend[3]
+    );
+    tad_mac_fp_layer2 = tad_mac_fp_compress(
+      tad_mac_fp_layer1[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS],
+      tad_mac_fp_layer1[TAD_MAC_FP_SUM_BITS-1:0],
+      tad_mac_fp_addend[TAD_MAC_FP_SLOTS]
+    );
+
+    tad_mac_fp_negatives = 3'd0;
+    for (i = 0; i <= TAD_MAC_FP_SLOTS; i = i + 1) begin
+      tad_mac_fp_negatives = tad_mac_fp_negatives + {2'd0, tad_mac_fp_negative[i]};
+    end
+  end
+
+  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_part_sum_s3;
+  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_part_carry_s3;
+  reg [2:0] tad_mac_fp_negatives_s3;
   reg signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s3;
   reg tad_mac_fp_nan_s3;
   reg tad_mac_fp_pos_inf_s3;
@@ -306,15 +361,9 @@ module tad_mac_fp (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s2) begin
-      for (i = 0; i < TAD_MAC_FP_SLOTS; i = i + 1) begin
-        tad_mac_fp_term_s3[i] <= tad_mac_fp_align(
-            tad_mac_fp_placed[i],
-            tad_mac_fp_prod_shift_s2[TAD_MAC_FP_SHIFT_BITS*i+:TAD_MAC_FP_SHIFT_BITS]
-        );
-      end
-      tad_mac_fp_term_sign_s3 <= tad_mac_fp_prod_sign_s2;
-      tad_mac_fp_acc_term_s3 <= tad_mac_fp_align(tad_mac_fp_acc_placed, tad_mac_fp_acc_shift_s2);
-      tad_mac_fp_acc_sign_s3 <= tad_mac_fp_acc_sign_s2;
+      tad_mac_fp_part_sum_s3 <= tad_mac_fp_layer2[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS];
+      tad_mac_fp_part_carry_s3 <= tad_mac_fp_layer2[TAD_MAC_FP_SUM_BITS-1:0];
+      tad_mac_fp_negatives_s3 <= tad_mac_fp_negatives;
       tad_mac_fp_max_s3 <= tad_mac_fp_max_s2;
       tad_mac_fp_nan_s3 <= tad_mac_fp_nan_s2;
       tad_mac_fp_pos_inf_s3 <= tad_mac_fp_pos_inf_s2;
@@ -325,25 +374,7 @@ module tad_mac_fp (
 
   // s4 signed sum
   // Five terms below 2^46 each cannot reach 2^49, so one sign bit above the
-  // window is enough.
-  function automatic [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_signed;
-    input [TAD_FP_WINDOW-1:0] term;
-    input negative;
-    begin
-      tad_mac_fp_signed = negative ? {TAD_MAC_FP_SUM_BITS{1'b0}} - {1'b0, term} : {1'b0, term};
-    end
-  endfunction
-
-  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_addend[0:TAD_MAC_FP_SLOTS];
-
-  always @(*) begin
-    for (i = 0; i < TAD_MAC_FP_SLOTS; i = i + 1) begin
-      tad_mac_fp_addend[i] = tad_mac_fp_signed(tad_mac_fp_term_s3[i], tad_mac_fp_term_sign_s3[i]);
-    end
-    tad_mac_fp_addend[TAD_MAC_FP_SLOTS] =
-        tad_mac_fp_signed(tad_mac_fp_acc_term_s3, tad_mac_fp_acc_sign_s3);
-  end
-
+  // window is enough and the carry out of the top is dropped.
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum_s4;
   reg signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
   reg tad_mac_fp_nan_s4;
@@ -353,8 +384,8 @@ module tad_mac_fp (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s3) begin
-      tad_mac_fp_sum_s4 <= (tad_mac_fp_addend[0] + tad_mac_fp_addend[1]) +
-          (tad_mac_fp_addend[2] + tad_mac_fp_addend[3]) + tad_mac_fp_addend[TAD_MAC_FP_SLOTS];
+      tad_mac_fp_sum_s4 <= tad_mac_fp_part_sum_s3 + tad_mac_fp_part_carry_s3 +
+          {{(TAD_MAC_FP_SUM_BITS - 3) {1'b0}}, tad_mac_fp_negatives_s3};
       tad_mac_fp_max_s4 <= tad_mac_fp_max_s3;
       tad_mac_fp_nan_s4 <= tad_mac_fp_nan_s3;
       tad_mac_fp_pos_inf_s4 <= tad_mac_fp_pos_inf_s3;

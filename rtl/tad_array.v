@@ -3,8 +3,8 @@
 // products to the output of stage s-1 (the seed for stage 0). The operand
 // skew is applied upstream, so each stage column registers its A word
 // straight from the bus, checks it once and broadcasts it with its element
-// residues to the stages of every channel. The result of every channel is the
-// output of its stage 7.
+// residues and its parity to the stages of every channel. The result of every
+// channel is the output of its stage 7.
 module tad_array (
     clk,
     rst_n,
@@ -65,6 +65,7 @@ module tad_array (
   wire [TAD_ROW_BITS-1:0] tad_array_a_s1;
   wire [TAD_STAGES*16-1:0] tad_array_a_elem_res_s1;
   wire [TAD_STAGES-1:0] tad_array_a_bad_s1;
+  wire [TAD_STAGES-1:0] tad_array_a_par_s1;
 
   genvar n;
   genvar s;
@@ -72,6 +73,7 @@ module tad_array (
     for (s = 0; s < TAD_STAGES; s = s + 1) begin : g_column
       reg [31:0] tad_array_a_word_s1;
       reg [ 1:0] tad_array_a_res_s1;
+      reg        tad_array_a_parity_s1;
       reg        tad_array_int4_s1;
       reg        tad_array_asigned_s1;
 
@@ -79,6 +81,7 @@ module tad_array (
         if (tad_opf_stage_valid[s]) begin
           tad_array_a_word_s1  <= tad_opf_a_word[32*s+:32];
           tad_array_a_res_s1   <= tad_opf_a_res[2*s+:2];
+          tad_array_a_parity_s1 <= ^tad_opf_a_word[32*s+:32];
           tad_array_int4_s1    <= (tad_cmd_cfg_afmt == TAD_FMT_INT4);
           tad_array_asigned_s1 <= tad_cmd_cfg_asigned;
         end
@@ -94,6 +97,7 @@ module tad_array (
       );
 
       assign tad_array_a_s1[32*s+:32] = tad_array_a_word_s1;
+      assign tad_array_a_par_s1[s] = tad_array_a_parity_s1;
     end
 
     for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_channel
@@ -119,6 +123,7 @@ module tad_array (
             .tad_mac_a_s1         (tad_array_a_s1[32*s+:32]),
             .tad_mac_a_elem_res_s1(tad_array_a_elem_res_s1[16*s+:16]),
             .tad_mac_a_bad_s1     (tad_array_a_bad_s1[s]),
+            .tad_mac_a_par_s1     (tad_array_a_par_s1[s]),
             .tad_mac_b            (tad_opf_b_word[32*(TAD_STAGES*n+s)+:32]),
             .tad_mac_b_res        (tad_opf_b_res[2*(TAD_STAGES*n+s)+:2]),
             .tad_mac_acc          (tad_array_acc_in),

@@ -15,6 +15,7 @@ module tad_mac (
     tad_mac_a_s1,
     tad_mac_a_elem_res_s1,
     tad_mac_a_bad_s1,
+    tad_mac_a_par_s1,
     tad_mac_b,
     tad_mac_b_res,
     tad_mac_acc,
@@ -44,6 +45,7 @@ module tad_mac (
   input wire [31:0] tad_mac_a_s1;
   input wire [15:0] tad_mac_a_elem_res_s1;
   input wire tad_mac_a_bad_s1;
+  input wire tad_mac_a_par_s1;
   input wire [31:0] tad_mac_b;
   input wire [1:0] tad_mac_b_res;
   input wire [31:0] tad_mac_acc;
@@ -284,11 +286,13 @@ module tad_mac (
     end
   end
 
+  // A branch check
+  // The prediction takes the A element residues of the column register, so a
+  // fault on this stage's own branch of the broadcast word could move the sum
+  // by a multiple of 3 unseen. The column's parity of the word closes that.
+  wire tad_mac_a_branch_bad_s1 = (^tad_mac_a_s1) ^ tad_mac_a_par_s1;
+
   // Residue prediction and alarms
-  // The prediction takes the A element residues of the column register,
-  // while the products use this stage's own branch of the broadcast word. A
-  // fault on that branch shows as a mismatch unless it moves the sum by a
-  // multiple of 3.
   wire [1:0] tad_res_stage_sum_res;
   wire tad_res_stage_alm_residue;
   wire tad_res_stage_alm_transport;
@@ -308,7 +312,7 @@ module tad_mac (
       .tad_mac_acc_s1             (tad_mac_acc_s1),
       .tad_mac_fp_s1              (tad_mac_float_s1),
       .tad_mac_fp_prod_bad_s1     (tad_mac_fp_prod_bad),
-      .tad_mac_transport_s1       (tad_mac_a_bad_s1 | tad_mac_b_bad_s1),
+      .tad_mac_transport_s1       (tad_mac_a_bad_s1 | tad_mac_a_branch_bad_s1 | tad_mac_b_bad_s1),
       .tad_mac_int_s4             (tad_mac_int_s4),
       .tad_mac_sum_s4             (tad_mac_sum_s4),
       .tad_mac_fp_s5              (tad_mac_fp_s5),

@@ -77,6 +77,7 @@ module tad_mac_residue_fv (
       .tad_mac_a_s1         (col_a_s1),
       .tad_mac_a_elem_res_s1(col_a_elem_res_s1),
       .tad_mac_a_bad_s1     (col_a_bad_s1),
+      .tad_mac_a_par_s1     (^col_a_s1),
       .tad_mac_b            (b),
       .tad_mac_b_res        (residue(b)),
       .tad_mac_acc          (acc_seen),

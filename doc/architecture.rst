@@ -296,6 +296,64 @@ as configured, adds the products and the incoming value with no truncation
 (at least 35 bits) and wraps to 32 bits at the output. It outputs a zero
 bypass flag when every product is zero.
 
+The float path is the instance ``u_fp`` of ``tad_mac_fp`` inside each stage.
+It shares the stage's input registers and its s6 output register with the
+integer path, and the row's format picks which result is loaded into s6.
+Each wide step has its own cycle:
+
+=====  ==============================  ==============================================
+cycle  integer path                    float path
+=====  ==============================  ==============================================
+s1     B word and incoming sum          same registers; the A word comes registered
+       registered                       from its column
+s2     5x5 sub-products                 element decode, significand products, exponent
+                                        sums, largest exponent E, the shift of each
+                                        term, NaN and infinity
+s3     sum of the slot products         alignment into the window with the sticky bit
+s4     untruncated sum                  signed sum of the five terms
+s5     padding                          magnitude, leading-one shift, exponent
+s6     output register                  rounding, range and bypass selection into the
+                                        output register
+=====  ==============================  ==============================================
+
+E4M3 and E5M2 words hold four elements (element i in bits ``8i+7:8i``), BF16
+and FP16 words two (element i in bits ``16i+15:16i``). An element with a zero
+exponent field is taken as zero, which flushes denormals, and so is an
+incoming FP32 value with a zero exponent field. Slots 0 and 1 have 11x11
+significand multipliers and serve every format, while slots 2 and 3 have 4x4
+multipliers and serve FP8 only. The products are exact.
+
+We take a product's exponent to be the sum of its two unbiased operand
+exponents, even when its significand product is 2 or more, because E has to
+be known before the multiply ends. The sums are kept in a 10-bit signed
+field, so a BF16 product down at 2^-252 is still aligned correctly. The
+incoming value keeps its own exponent, and zero terms do not take part. E is
+the largest of these exponents, and the window has bit 0 at position E-44
+and bit 48 at E+4. With a shift of zero, a product's leading bit lands in
+window bit 44 or 45 and the incoming value's in bit 44. Each term is shifted
+right by its distance from E (saturated at 63, where the whole term is
+sticky), and the bits shifted out are ORed into window bit 0 before the
+term's sign is applied. Five terms below 2^46 cannot reach 2^49, so the sum
+is 50 bits signed.
+
+The sum's magnitude is normalized to 24 bits with a guard and a sticky bit
+and rounded once to nearest even. The range checks look at the rounded
+exponent, so a sum that rounds up to 2^-126 stays normal. A rounded result
+below 2^-126 becomes a zero with the sign of the sum, a biased exponent of
+255 or more becomes an infinity with that sign, and an exact zero sum gives
++0. For example, a BF16 row with A = 0x3FC03F80 (1.0 and 1.5), B =
+0x40003F80 (1.0 and 2.0) and the incoming value 0x3F800000 has product
+exponents 0 and 1, so E = 1, and the stage returns 5.0 (0x40A00000).
+
+NaN and infinity are settled in s2 from the exponent fields and carried
+beside the datapath, and they replace the sum at s6. A NaN element or
+incoming value, infinity times zero in one slot, or infinities of both signs
+give 0x7FC00000 (``TAD_FP32_QNAN``). Otherwise an infinite term gives an
+infinity of its sign. E4M3 has no infinity: only exponent 1111 with mantissa
+111 is NaN. ``tad_mac_flags`` carries the NaN, infinity and zero flags of the
+output word (bits ``TAD_FLAG_NAN``, ``TAD_FLAG_INF`` and ``TAD_FLAG_ZERO``),
+decoded from its exponent field. An integer row sets only the zero flag.
+
 Each stage column registers its A word once, checks that register's
 transport residue once, and computes the residues of its elements once; the
 registered word goes to the multipliers of every channel and the element
@@ -311,13 +369,28 @@ output itself. A stage's residue and transport alarms pulse in the cycle its
 row leaves the stage; ``tad_array`` ORs them and registers the result, one
 cycle after ``tad_array_valid``.
 
-Note the limit of the shared A check. A fault on the broadcast wires between
-the column register and one channel's multipliers changes that channel's
-product, and the residue check catches it only when the paired B element is
-not a nonzero multiple of 3. The unit testbench measures this: of the
-injected single-wire faults that changed a sum, about 30% raised no alarm. A
-parity check of each stage's A word against the column would close it for
-about 0.6% of standard-cell area; it is not built.
+The column also registers the parity of the incoming A word beside the word
+and sends it to every channel (``tad_mac_a_par_s1`` at the stage). Each stage
+compares it with the parity of the word it received (``tad_mac_a_s1``) and
+raises its transport alarm on a mismatch. Without this check a fault on the
+broadcast wires after the column register would escape the residue check
+whenever the paired B element is a nonzero multiple of 3, because the
+prediction uses the column's element residues. The parity catches any odd
+number of wrong bits on one stage's branch, so every single stuck wire.
+
+A float row cannot have the residue of its sum predicted, so the checks
+change for it. Every significand product is checked instead (``tad_res_fp``):
+the residue of each slot of the multiplier output must equal the product of
+the residues of its two operand significands, and a mismatch raises the
+residue alarm with the row. The multiplier output is the flat wire
+``tad_mac_fp_sig_prod`` in ``u_fp`` (4 x 22 bits, slot i in bits
+``[22i+21:22i]``, FP8 in slots 0 to 3 and the 16-bit formats in slots 0 and
+1). It is the combinational output that both the datapath and the check
+read, so a testbench can force a fault onto it. The incoming FP32 word is
+checked whole against its carried residue at s1, and a mismatch raises the
+transport alarm. The carried residue of the output is generated from the
+output word as it is loaded into s6. The words through the chain and the
+accumulator thus carry a residue exactly as INT32 words do.
 
 Accumulator
 -----------
@@ -440,11 +513,14 @@ SECDED (39,32) per accumulator value   accumulator storage
 mod-3 transport residue per word       words in flight between ECC decode and use: DMA
                                        FIFOs, A FIFO, skew registers, the A register of
                                        each stage column, B buffers and stage B
-                                       registers, accumulator seed, PPU input,
-                                       write-back data
+                                       registers, accumulator seed, incoming FP32 word
+                                       of each float stage, PPU input, write-back data
 mod-3 residue of each integer stage    the untruncated sum (products and incoming value),
                                        predicted from the operand words and the carried
                                        residue only
+A word parity per stage                the A broadcast wires from each column register to
+                                       the multipliers of every channel
+mod-3 residue of each float product    the significand multipliers of the float stages
 accumulator read-modify-write residue  the path from the accumulator read through the
                                        array to the accumulator write and the PPU input
 PPU multiplier residue                 the requantization product
@@ -462,10 +538,9 @@ No mechanism covers, in this release:
   both RAMs;
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
-- part of the A broadcast wires after the column register (see Array and
-  stage);
-- the floating-point alignment, addition, normalization and rounding (the
-  floating-point path is not built);
+- the float element decode, exponent logic, alignment, addition,
+  normalization and rounding, whose output residue is generated from the
+  output word;
 - the CSR block, the reset synchronizer and ``tad_safe`` itself;
 - in the fatal state, the completion of bursts already accepted on
   ``m_axi``: the planned independent burst tracker is not built.

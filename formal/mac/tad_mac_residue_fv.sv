@@ -1,5 +1,6 @@
-// Formal harness: one fault-free INT8 stage never raises an alarm, and a
-// wrong incoming word under its right residue always raises the residue alarm
+// Formal harness: one fault-free INT8 or float stage never raises an alarm,
+// and in INT8 a wrong incoming word under its right residue always raises the
+// residue alarm
 module tad_mac_residue_fv (
     input logic clk,
     input logic rst_n,
@@ -10,7 +11,8 @@ module tad_mac_residue_fv (
     input logic [31:0] b,
     input logic [31:0] acc,
     input logic acc_flip,
-    input logic [4:0] acc_flip_bit
+    input logic [4:0] acc_flip_bit,
+    input logic fmt_pick
 );
 
   // Bit j of a word weighs 2^j, which is 1 mod 3 for even j and 2 for odd j
@@ -59,6 +61,17 @@ module tad_mac_residue_fv (
   logic [31:0] acc_seen;
   logic flip_row;
 
+  // Row format, free per row between the two formats of a float task
+  logic [3:0] afmt;
+
+`ifdef FV_FP8
+  assign afmt = fmt_pick ? 4'd3 : 4'd2;
+`elsif FV_FP16
+  assign afmt = fmt_pick ? 4'd5 : 4'd4;
+`else
+  assign afmt = 4'd1;
+`endif
+
 `ifdef FV_ACC_WORD
   assign flip_row = in_valid & acc_flip;
   assign acc_seen = acc_flip ? acc ^ (32'd1 << acc_flip_bit) : acc;
@@ -70,7 +83,7 @@ module tad_mac_residue_fv (
   tad_mac u_mac (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .tad_cmd_cfg_afmt     (4'd1),
+      .tad_cmd_cfg_afmt     (afmt),
       .tad_cmd_cfg_asigned  (asigned),
       .tad_cmd_cfg_bsigned  (bsigned),
       .tad_mac_in_valid     (in_valid),
@@ -104,8 +117,19 @@ module tad_mac_residue_fv (
     return corner(word[7:0]) && corner(word[15:8]) && corner(word[23:16]) && corner(word[31:24]);
   endfunction
 
-  // The incoming sum has a free low byte under the top patterns that wrap
+  // The incoming sum has a free low byte under the top patterns that wrap.
+  // A float task leaves every operand and the incoming word free, except that
+  // the 16-bit formats keep only the top three fraction bits of each element
+  // free, for the same reason.
   always @(*) begin
+`ifdef FV_FP8
+`elsif FV_FP16
+    if (fmt_pick) begin
+      assume (a[6:0] == 7'd0 && a[22:16] == 7'd0 && b[6:0] == 7'd0 && b[22:16] == 7'd0);
+    end else begin
+      assume (a[3:0] == 4'd0 && a[19:16] == 4'd0 && b[3:0] == 4'd0 && b[19:16] == 4'd0);
+    end
+`else
     assume (acc[31:8] == 24'h000000 || acc[31:8] == 24'hffffff || acc[31:8] == 24'h7fffff ||
             acc[31:8] == 24'h800000);
 `ifdef FV_SLOT_A
@@ -114,6 +138,7 @@ module tad_mac_residue_fv (
     assume (a[31:8] == 24'h0 && b[31:8] == 24'h0 && corner(a[7:0]));
 `else
     assume (corners(a) && corners(b));
+`endif
 `endif
   end
 

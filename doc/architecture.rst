@@ -309,8 +309,9 @@ s1     B word and incoming sum          same registers; the A word comes registe
 s2     5x5 sub-products                 element decode, significand products, exponent
                                         sums, largest exponent E, the shift of each
                                         term, NaN and infinity
-s3     sum of the slot products         alignment into the window with the sticky bit
-s4     untruncated sum                  signed sum of the five terms
+s3     sum of the slot products         alignment into the window with the sticky bit,
+                                        then the five terms in carry-save form
+s4     untruncated sum                  carry-propagate sum
 s5     padding                          magnitude, leading-one shift, exponent
 s6     output register                  rounding, range and bypass selection into the
                                         output register
@@ -334,7 +335,8 @@ window bit 44 or 45 and the incoming value's in bit 44. Each term is shifted
 right by its distance from E (saturated at 63, where the whole term is
 sticky), and the bits shifted out are ORed into window bit 0 before the
 term's sign is applied. Five terms below 2^46 cannot reach 2^49, so the sum
-is 50 bits signed.
+is 50 bits signed. A negative term enters the carry-save layers as its one's
+complement, and s4 adds the count of negative terms with the two words.
 
 The sum's magnitude is normalized to 24 bits with a guard and a sticky bit
 and rounded once to nearest even. The range checks look at the rounded

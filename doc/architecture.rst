@@ -378,7 +378,10 @@ raises its transport alarm on a mismatch. Without this check a fault on the
 broadcast wires after the column register would escape the residue check
 whenever the paired B element is a nonzero multiple of 3, because the
 prediction uses the column's element residues. The parity catches any odd
-number of wrong bits on one stage's branch, so every single stuck wire.
+number of wrong bits in the word a stage receives, so every single stuck wire
+up to the stage input. Inside the stage the parity tree and the multipliers
+read the same net, and a fault on a multiplier's own input pin is left to the
+residue check.
 
 A float row cannot have the residue of its sum predicted, so the checks
 change for it. Every significand product is checked instead (``tad_res_fp``):
@@ -540,6 +543,8 @@ No mechanism covers, in this release:
   both RAMs;
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
+- inside each stage, the A input pins of the integer multipliers when the
+  paired B element is a nonzero multiple of 3 (see Array and stage);
 - the float element decode, exponent logic, alignment, addition,
   normalization and rounding, whose output residue is generated from the
   output word;

@@ -314,8 +314,9 @@ s1     B word and incoming sum          same registers; the A word comes registe
 s2     5x5 sub-products                 element decode, significand products, exponent
                                         sums, largest exponent E, the shift of each
                                         term, NaN and infinity
-s3     sum of the slot products         alignment into the window with the sticky bit
-s4     untruncated sum                  signed sum of the five terms
+s3     sum of the slot products         alignment into the window with the sticky bit,
+                                        then the five terms in carry-save form
+s4     untruncated sum                  carry-propagate sum
 s5     padding                          magnitude, leading-one shift, exponent
 s6     output register                  rounding, range and bypass selection into the
                                         output register
@@ -339,7 +340,8 @@ window bit 44 or 45 and the incoming value's in bit 44. Each term is shifted
 right by its distance from E (saturated at 63, where the whole term is
 sticky), and the bits shifted out are ORed into window bit 0 before the
 term's sign is applied. Five terms below 2^46 cannot reach 2^49, so the sum
-is 50 bits signed.
+is 50 bits signed. A negative term enters the carry-save layers as its one's
+complement, and s4 adds the count of negative terms with the two words.
 
 The sum's magnitude is normalized to 24 bits with a guard and a sticky bit
 and rounded once to nearest even. The range checks look at the rounded
@@ -381,7 +383,10 @@ raises its transport alarm on a mismatch. Without this check a fault on the
 broadcast wires after the column register would escape the residue check
 whenever the paired B element is a nonzero multiple of 3, because the
 prediction uses the column's element residues. The parity catches any odd
-number of wrong bits on one stage's branch, so every single stuck wire.
+number of wrong bits in the word a stage receives, so every single stuck wire
+up to the stage input. Inside the stage the parity tree and the multipliers
+read the same net, and a fault on a multiplier's own input pin is left to the
+residue check.
 
 A float row cannot have the residue of its sum predicted, so the checks
 change for it. Every significand product is checked instead (``tad_res_fp``):
@@ -660,8 +665,8 @@ No mechanism covers, in this release:
   checked multiply;
 - the float activation and conversion of ``tad_ppu`` (``tad_ppu_fp``),
   which has no residue check;
-- part of the A broadcast wires after the column register (see Array and
-  stage);
+- inside each stage, the A input pins of the integer multipliers when the
+  paired B element is a nonzero multiple of 3 (see Array and stage);
 - the float element decode, exponent logic, alignment, addition,
   normalization and rounding, whose output residue is generated from the
   output word;

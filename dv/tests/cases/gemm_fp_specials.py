@@ -41,7 +41,7 @@ def build(t):
     jobs = [(tm.BF16, 0, tm.ACT_NONE), (tm.BF16, 1, tm.ACT_NONE), (tm.FP16, 0, tm.ACT_NONE),
             (tm.FP16, 1, tm.ACT_NONE), (tm.E4M3, 0, tm.ACT_NONE), (tm.E5M2, 0, tm.ACT_NONE),
             (tm.E5M2, 1, tm.ACT_NONE), (tm.FP32, 0, tm.ACT_NONE), (tm.FP16, 0, tm.ACT_RELU),
-            (tm.E4M3, 0, tm.ACT_CLAMP)]
+            (tm.E4M3, 0, tm.ACT_CLAMP), (tm.FP32, 1, tm.ACT_NONE)]
     for number, (ofmt, fsat, act) in enumerate(jobs):
         case = t.gemm_case(8, ch, 32, afmt=tm.BF16, ofmt=ofmt, fsat=fsat, act=act, cmin=-5,
                            cmax=5, acts=acts, weights=weights, params=params, tile=8,

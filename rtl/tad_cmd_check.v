@@ -357,6 +357,8 @@ module tad_cmd_check (
   // Sums and flags of the evaluation
   reg [PROD_BITS:0] a_part;
   reg [PROD_BITS:0] c_part;
+  reg [PROD_BITS:0] a_start;
+  reg [PROD_BITS:0] c_start;
   reg [PROD_BITS:0] a_end;
   reg [PROD_BITS:0] c_end;
   reg [PROD_BITS:0] b_end;
@@ -589,29 +591,9 @@ module tad_cmd_check (
         end
       end
 
-      // Region ends and slot needs
       CHK_SUM1: begin
-        a_part <= {1'b0, prod[3]} + {1'b0, prod[4]};
-        c_part <= {1'b0, prod[5]} + {1'b0, prod[6]};
-        b_end <= {1'b0, prod[7]} + {17'd0, tad_cmd_chk_b_addr};
-        a_stg_end <= {1'b0, a_stg} + {a_slot, 1'b0};
-        b_stg_end <= {1'b0, b_stg} + {b_slot, 1'b0};
-        c_stg_end <= {1'b0, c_stg} + {c_slot, 1'b0};
-        fit_h <= prod[10][17:0] + {10'd0, tad_cmd_chk_span};
-        fit_w <= prod[11][17:0] + {10'd0, fit_w_const};
-        room_h <= {2'd0, tad_cmd_chk_in_h} + {14'd0, pt} + {14'd0, pb};
-        room_w <= {2'd0, tad_cmd_chk_in_w} + {14'd0, pl} + {14'd0, pr};
         tad_cmd_chk_run <= ((brun == 16'd0) || ({4'd0, brun} >= passes_full)) ?
             passes_full[15:0] : brun;
-      end
-      CHK_SUM2: begin
-        a_end <= a_part + {17'd0, tad_cmd_chk_a_addr};
-        c_end <= c_part + {17'd0, tad_cmd_chk_c_addr};
-        b_slot_need <= ({11'd0, tad_cmd_chk_run, 5'd0} + 32'd8) << TAD_CH_BITS;
-      end
-      CHK_SUM3: begin
-        a_end <= a_end + {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_ab}};
-        c_end <= c_end + {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_cb}};
       end
 
       CHK_EVAL: begin
@@ -639,6 +621,31 @@ module tad_cmd_check (
 
       default: ;
     endcase
+  end
+
+  // Region ends and slot needs
+  // These stages run every cycle with no enable. Their sources are constant
+  // from the end of the products, and SUM1 to SUM3 give each stage its
+  // cycle. An enable by state would let synthesis share one adder between
+  // stages and put the state decode in front of it.
+  always @(posedge clk) begin
+    a_part <= {1'b0, prod[3]} + {1'b0, prod[4]};
+    c_part <= {1'b0, prod[5]} + {1'b0, prod[6]};
+    b_end <= {1'b0, prod[7]} + {17'd0, tad_cmd_chk_b_addr};
+    a_stg_end <= {1'b0, a_stg} + {a_slot, 1'b0};
+    b_stg_end <= {1'b0, b_stg} + {b_slot, 1'b0};
+    c_stg_end <= {1'b0, c_stg} + {c_slot, 1'b0};
+    fit_h <= prod[10][17:0] + {10'd0, tad_cmd_chk_span};
+    fit_w <= prod[11][17:0] + {10'd0, fit_w_const};
+    room_h <= {2'd0, tad_cmd_chk_in_h} + {14'd0, pt} + {14'd0, pb};
+    room_w <= {2'd0, tad_cmd_chk_in_w} + {14'd0, pl} + {14'd0, pr};
+
+    a_start <= a_part + {17'd0, tad_cmd_chk_a_addr};
+    c_start <= c_part + {17'd0, tad_cmd_chk_c_addr};
+    b_slot_need <= ({11'd0, tad_cmd_chk_run, 5'd0} + 32'd8) << TAD_CH_BITS;
+
+    a_end <= a_start + {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_ab}};
+    c_end <= c_start + {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_cb}};
   end
 
 endmodule

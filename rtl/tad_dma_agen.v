@@ -37,6 +37,7 @@ module tad_dma_agen (
 
   localparam BEATS_BITS = 6;
   localparam RUN_BITS = 32;
+  localparam BURST_BITS = TAD_AXI_AW + TAD_SPM_BEAT_AW + BEATS_BITS + 1;
 
   input wire clk;
   input wire rst_n;
@@ -88,12 +89,12 @@ module tad_dma_agen (
   reg [15:0] tad_dma_agen_lines_left;
   reg [15:0] tad_dma_agen_planes_left;
 
-  // Burst register
-  reg tad_dma_agen_out_valid;
-  reg [TAD_AXI_AW-1:0] tad_dma_agen_out_addr;
-  reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_out_spm;
-  reg [BEATS_BITS-1:0] tad_dma_agen_out_beats;
-  reg tad_dma_agen_out_last;
+  // Burst queue
+  reg [1:0] tad_dma_agen_queued;
+  reg [BURST_BITS-1:0] tad_dma_agen_head;
+  reg [BURST_BITS-1:0] tad_dma_agen_spare;
+  wire [BURST_BITS-1:0] tad_dma_agen_burst;
+  wire tad_dma_agen_pop;
 
   wire tad_dma_agen_load;
   wire tad_dma_agen_step;
@@ -129,7 +130,8 @@ module tad_dma_agen (
 
   assign cmd_ready = (tad_dma_agen_state == STATE_IDLE) && !flush;
   assign tad_dma_agen_load = cmd_valid && cmd_ready;
-  assign tad_dma_agen_step = (tad_dma_agen_state == STATE_RUN) && (!tad_dma_agen_out_valid || burst_ready);
+  assign tad_dma_agen_step = (tad_dma_agen_state == STATE_RUN) && (tad_dma_agen_queued != 2'd2);
+  assign tad_dma_agen_pop = (tad_dma_agen_queued != 2'd0) && burst_ready;
 
   // Lines that touch on both sides form one run
   assign tad_dma_agen_cmd_merge = (cmd_dram_lstride == {12'd0, cmd_len}) && (cmd_spm_lstride == cmd_len);
@@ -149,8 +151,7 @@ module tad_dma_agen (
   // Run length of merged lines
   assign tad_dma_agen_run_product = tad_dma_agen_len_beats * tad_dma_agen_lines;
 
-  // The walk takes the burst size off what is left of the run, so a late
-  // burst_ready only selects the result
+  // Run left after this burst
   assign tad_dma_agen_sum_a = tad_dma_agen_left;
   assign tad_dma_agen_sum_b = {{(RUN_BITS - BEATS_BITS) {1'b1}}, -tad_dma_agen_limit};
   assign tad_dma_agen_sum = tad_dma_agen_sum_a + tad_dma_agen_sum_b;
@@ -291,33 +292,41 @@ module tad_dma_agen (
     end
   end
 
-  // Burst register
+  // Burst queue
+  // The walk advances on the registered fill level alone, so the late
+  // burst_ready of the AR or AW channel reaches only these two entries and
+  // not the walk registers. With ready held high one entry stays in use and
+  // a burst still leaves every cycle.
+  assign tad_dma_agen_burst = {
+    tad_dma_agen_addr,
+    tad_dma_agen_spm,
+    tad_dma_agen_beats,
+    tad_dma_agen_line_end && tad_dma_agen_last_line && tad_dma_agen_last_plane
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_dma_agen_out_valid <= 1'b0;
+      tad_dma_agen_queued <= 2'd0;
     end else if (flush) begin
-      tad_dma_agen_out_valid <= 1'b0;
-    end else if (tad_dma_agen_step) begin
-      tad_dma_agen_out_valid <= 1'b1;
-    end else if (burst_ready) begin
-      tad_dma_agen_out_valid <= 1'b0;
+      tad_dma_agen_queued <= 2'd0;
+    end else begin
+      tad_dma_agen_queued <= tad_dma_agen_queued + {1'b0, tad_dma_agen_step} - {1'b0, tad_dma_agen_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (tad_dma_agen_step) begin
-      tad_dma_agen_out_addr <= tad_dma_agen_addr;
-      tad_dma_agen_out_spm <= tad_dma_agen_spm;
-      tad_dma_agen_out_beats <= tad_dma_agen_beats;
-      tad_dma_agen_out_last  <= tad_dma_agen_line_end && tad_dma_agen_last_line && tad_dma_agen_last_plane;
+    if (tad_dma_agen_step && ((tad_dma_agen_queued == 2'd0) || tad_dma_agen_pop)) begin
+      tad_dma_agen_head <= tad_dma_agen_burst;
+    end else if (tad_dma_agen_pop) begin
+      tad_dma_agen_head <= tad_dma_agen_spare;
+    end
+    if (tad_dma_agen_step && (tad_dma_agen_queued == 2'd1) && !tad_dma_agen_pop) begin
+      tad_dma_agen_spare <= tad_dma_agen_burst;
     end
   end
 
-  assign burst_valid = tad_dma_agen_out_valid;
-  assign burst_addr = tad_dma_agen_out_addr;
-  assign burst_spm = tad_dma_agen_out_spm;
-  assign burst_beats = tad_dma_agen_out_beats;
-  assign burst_last = tad_dma_agen_out_last;
-  assign busy = (tad_dma_agen_state != STATE_IDLE) || tad_dma_agen_out_valid;
+  assign burst_valid = (tad_dma_agen_queued != 2'd0);
+  assign {burst_addr, burst_spm, burst_beats, burst_last} = tad_dma_agen_head;
+  assign busy = (tad_dma_agen_state != STATE_IDLE) || (tad_dma_agen_queued != 2'd0);
 
 endmodule

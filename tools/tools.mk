@@ -12,3 +12,6 @@ ELAB_LINT  := gatesyn lint --rules chip --no-latches --portable
 
 # Version lines for tools/README.rst
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# Equivalence proof of a mutant row: the unit and its mutant copy synthesized alike, compared from reset
+MUTANT_EQUIV = $(PYTHON) tools/mutant_equiv.py

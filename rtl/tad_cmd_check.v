@@ -78,6 +78,8 @@ module tad_cmd_check (
 
   localparam PROD_COUNT = 19;
   localparam PROD_BITS = 56;
+  localparam CLIP_BITS = 24;
+  localparam REGION_BITS = CLIP_BITS + 3;
 
   input wire clk;
   input wire rst_n;
@@ -248,6 +250,16 @@ module tad_cmd_check (
   assign tad_cmd_chk_c_rowbytes = prod[17][19:0];
   assign tad_cmd_chk_a_rowbytes = prod[18][19:0];
 
+  // The region sums only decide whether a region passes the scratchpad end,
+  // so a term of 2^24 or more counts as 2^24 and the adders stay narrow
+  function [REGION_BITS-1:0] clip;
+    input [PROD_BITS-1:0] value;
+    begin
+      clip = (value[PROD_BITS-1:CLIP_BITS] != 0) ? (1 << CLIP_BITS) :
+          {3'd0, value[CLIP_BITS-1:0]};
+    end
+  endfunction
+
   function [15:0] dec_sat;
     input [15:0] value;
     begin
@@ -355,13 +367,13 @@ module tad_cmd_check (
   end
 
   // Sums and flags of the evaluation
-  reg [PROD_BITS:0] a_part;
-  reg [PROD_BITS:0] c_part;
-  reg [PROD_BITS:0] a_start;
-  reg [PROD_BITS:0] c_start;
-  reg [PROD_BITS:0] a_end;
-  reg [PROD_BITS:0] c_end;
-  reg [PROD_BITS:0] b_end;
+  reg [REGION_BITS-1:0] a_part;
+  reg [REGION_BITS-1:0] c_part;
+  reg [REGION_BITS-1:0] a_start;
+  reg [REGION_BITS-1:0] c_start;
+  reg [REGION_BITS-1:0] a_end;
+  reg [REGION_BITS-1:0] c_end;
+  reg [REGION_BITS-1:0] b_end;
   reg [20:0] a_stg_end;
   reg [20:0] b_stg_end;
   reg [20:0] c_stg_end;
@@ -629,9 +641,9 @@ module tad_cmd_check (
   // cycle. An enable by state would let synthesis share one adder between
   // stages and put the state decode in front of it.
   always @(posedge clk) begin
-    a_part <= {1'b0, prod[3]} + {1'b0, prod[4]};
-    c_part <= {1'b0, prod[5]} + {1'b0, prod[6]};
-    b_end <= {1'b0, prod[7]} + {17'd0, tad_cmd_chk_b_addr};
+    a_part <= clip(prod[3]) + clip(prod[4]);
+    c_part <= clip(prod[5]) + clip(prod[6]);
+    b_end <= clip(prod[7]) + clip({16'd0, tad_cmd_chk_b_addr});
     a_stg_end <= {1'b0, a_stg} + {a_slot, 1'b0};
     b_stg_end <= {1'b0, b_stg} + {b_slot, 1'b0};
     c_stg_end <= {1'b0, c_stg} + {c_slot, 1'b0};
@@ -640,12 +652,12 @@ module tad_cmd_check (
     room_h <= {2'd0, tad_cmd_chk_in_h} + {14'd0, pt} + {14'd0, pb};
     room_w <= {2'd0, tad_cmd_chk_in_w} + {14'd0, pl} + {14'd0, pr};
 
-    a_start <= a_part + {17'd0, tad_cmd_chk_a_addr};
-    c_start <= c_part + {17'd0, tad_cmd_chk_c_addr};
+    a_start <= a_part + clip({16'd0, tad_cmd_chk_a_addr});
+    c_start <= c_part + clip({16'd0, tad_cmd_chk_c_addr});
     b_slot_need <= ({11'd0, tad_cmd_chk_run, 5'd0} + 32'd8) << TAD_CH_BITS;
 
-    a_end <= a_start + {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_ab}};
-    c_end <= c_start + {33'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_cb}};
+    a_end <= a_start + {3'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_ab}};
+    c_end <= c_start + {3'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_cb}};
   end
 
 endmodule

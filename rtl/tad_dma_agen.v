@@ -2,8 +2,8 @@
 // and bytes of the command at the head of its queue and hands out INCR bursts
 // of at most TAD_AXI_MAX_BEATS beats that stay inside one 4 KiB page, one
 // burst per cycle. Lines whose strides equal the length on both sides are
-// walked as one run, whose length (lines x length) is formed in the setup
-// cycle from the captured command. The DRAM addresses of the next line and
+// walked as one run, whose length (lines x length) is formed from the
+// captured command over two setup cycles. The DRAM addresses of the next line and
 // plane are kept one step ahead, so a line or plane change only selects them.
 module tad_dma_agen (
     clk,
@@ -34,6 +34,7 @@ module tad_dma_agen (
   localparam STATE_IDLE = 2'd0;
   localparam STATE_SETUP = 2'd1;
   localparam STATE_RUN = 2'd2;
+  localparam STATE_SIZE = 2'd3;
 
   localparam BEATS_BITS = 6;
   localparam RUN_BITS = 32;
@@ -63,6 +64,9 @@ module tad_dma_agen (
 
   reg [1:0] tad_dma_agen_state;
   reg tad_dma_agen_setup;
+  reg tad_dma_agen_size;
+  reg [23:0] tad_dma_agen_part_low;
+  reg [23:0] tad_dma_agen_part_high;
 
   // Command held for the walk
   reg [15:0] tad_dma_agen_len_beats;
@@ -149,7 +153,7 @@ module tad_dma_agen (
                                                           : tad_dma_agen_addr + (TAD_AXI_MAX_BEATS * 16);
 
   // Run length of merged lines
-  assign tad_dma_agen_run_product = tad_dma_agen_len_beats * tad_dma_agen_lines;
+  assign tad_dma_agen_run_product = {8'd0, tad_dma_agen_part_low} + {tad_dma_agen_part_high, 8'd0};
 
   // Run left after this burst
   assign tad_dma_agen_sum_a = tad_dma_agen_left;
@@ -178,6 +182,9 @@ module tad_dma_agen (
           end
         end
         STATE_SETUP: begin
+          tad_dma_agen_state <= STATE_SIZE;
+        end
+        STATE_SIZE: begin
           tad_dma_agen_state <= STATE_RUN;
         end
         STATE_RUN: begin
@@ -192,12 +199,22 @@ module tad_dma_agen (
     end
   end
 
-  // A copy of the setup state, for a short enable path
+  // Copies of the setup states, for short enable paths
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_dma_agen_setup <= 1'b0;
+      tad_dma_agen_size  <= 1'b0;
     end else begin
-      tad_dma_agen_setup <= tad_dma_agen_load;
+      tad_dma_agen_setup <= tad_dma_agen_load && !flush;
+      tad_dma_agen_size  <= tad_dma_agen_setup && !flush;
+    end
+  end
+
+  // Run length in two halves of the line count
+  always @(posedge clk) begin
+    if (tad_dma_agen_setup) begin
+      tad_dma_agen_part_low  <= tad_dma_agen_len_beats * tad_dma_agen_lines[7:0];
+      tad_dma_agen_part_high <= tad_dma_agen_len_beats * tad_dma_agen_lines[15:8];
     end
   end
 
@@ -252,6 +269,7 @@ module tad_dma_agen (
       tad_dma_agen_plane_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide;
       tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide
           + tad_dma_agen_lstride_wide;
+    end else if (tad_dma_agen_size) begin
       if (tad_dma_agen_merge) begin
         tad_dma_agen_run_beats  <= tad_dma_agen_run_product;
         tad_dma_agen_left       <= tad_dma_agen_run_product;

@@ -1002,17 +1002,20 @@ module tb_dma;
     wait_quiet("1-D write");
     compare_all("1-D write");
 
-    // Two and three dimensions, with and without merged lines
+    // Two and three dimensions, with and without merged lines, one merged
+    // run over more than 256 lines
     push_read(make(RD_BASE + 40'h1_0000, 'h4000, 'h150, 7, 1, 'h1030, 0, 'h200, 0), ok());
     push_read(make(RD_BASE + 40'h2_0f80, 'h6000, 'h80, 40, 1, 'h80, 0, 'h80, 0), ok());
     push_read(make(RD_BASE + 40'h3_0010, 'h8000, 'h60, 5, 4, 'h400, 'h3010, 'h70, 'h400), ok());
     push_read(make(RD_BASE + 40'h4_0000, 'h9000, 'h10, 9, 3, 'h10, 'h2000, 'h10, 'h100), ok());
+    push_read(make(RD_BASE + 40'h5_0000, 'hA000, 'h10, 300, 1, 'h10, 0, 'h10, 0), ok());
     wait_quiet("2-D and 3-D reads");
     compare_all("2-D and 3-D reads");
     push_write(make(WR_BASE + 40'h1_0020, 'h4000, 'h150, 7, 1, 'h1000, 0, 'h200, 0), ok());
     push_write(make(WR_BASE + 40'h2_0f80, 'h6000, 'h80, 40, 1, 'h80, 0, 'h80, 0), ok());
     push_write(make(WR_BASE + 40'h3_0ff0, 'h8000, 'h60, 5, 4, 'h400, 'h3010, 'h70, 'h400), ok());
     push_write(make(WR_BASE + 40'h4_0000, 'h9000, 'h10, 9, 3, 'h10, 'h2000, 'h10, 'h100), ok());
+    push_write(make(WR_BASE + 40'h5_0000, 'hA000, 'h10, 300, 1, 'h10, 0, 'h10, 0), ok());
     wait_quiet("2-D and 3-D writes");
     compare_all("2-D and 3-D writes");
 

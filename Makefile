@@ -10,7 +10,7 @@ SEED     ?= 1
 VERILATOR ?= verilator
 SLANG    ?= slang
 
-.PHONY: all lint elab test test-unit test-top test-sw mutants formal model clean
+.PHONY: all lint elab test test-unit test-top test-sw mutants mutants-equiv formal model clean
 all: lint elab test mutants
 
 # Lint: Verilator -Wall and slang on each build, waivers in rtl/lint.vlt
@@ -51,6 +51,11 @@ MUTANT_TESTS := unit-spm-large unit-dma-large unit-opf-large unit-mac-large \
 	top:axi_err_read top:abort_midjob top:err_overflow top:reset_midjob
 mutants:
 	TAD_SIM="$(SIM)" $(PYTHON) dv/mutants/run.py --units "$(MUTANT_TESTS)" --out $(OUT)/mutants
+
+# Mutant rows proved equivalent, outside CI (about a minute)
+EQUIV_ROWS := m02:tad_cmd_store_env
+mutants-equiv:
+	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv
 
 # Stage residue proofs, outside CI (about eleven minutes on eight cores)
 formal:

@@ -102,18 +102,20 @@ def main():
             waivers[ident] = (status, reason)
     if sum(1 for status, _ in waivers.values() if status == "waived") > 2:
         sys.exit("more than two waivers")
-    failed = known = 0
+    failed = 0
+    listed = []
     for (line, killed), row in zip(results, todo):
         status = waivers.get(row[0], (None, None))[0]
         if killed:
             print(line + (" (listed as a survivor: remove it from waivers.tsv)" if status else ""))
         elif status:
-            known += 1
+            listed.append(status)
             print(f"{line} [{status.upper()}] {waivers[row[0]][1]}")
         else:
             failed += 1
             print(line)
-    print(f"{known} known")
+    known = len(listed)
+    print(", ".join(f"{listed.count(status)} {status}" for status in ("waived", "proved", "known")))
     print(f"{len(results) - failed - known} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

@@ -267,9 +267,8 @@ module tad_dma_agen (
     end else if (tad_dma_agen_setup) begin
       tad_dma_agen_line_ahead <= tad_dma_agen_line_addr + tad_dma_agen_lstride_wide;
       tad_dma_agen_plane_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide;
-      tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide
-          + tad_dma_agen_lstride_wide;
     end else if (tad_dma_agen_size) begin
+      tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_lstride_wide;
       if (tad_dma_agen_merge) begin
         tad_dma_agen_run_beats  <= tad_dma_agen_run_product;
         tad_dma_agen_left       <= tad_dma_agen_run_product;

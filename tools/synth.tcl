@@ -13,6 +13,10 @@ set threads 4
 if {[info exists env(SYNTH_THREADS)]} {
   set threads $env(SYNTH_THREADS)
 }
+set seed 0
+if {[info exists env(SYNTH_SEED)]} {
+  set seed $env(SYNTH_SEED)
+}
 
 # Slow-corner cells, RVT, then the memory macros
 # The first library sets the time unit (ps), so the macros, which are in ns,
@@ -68,9 +72,11 @@ set_thread_count $threads
 # Layout loses part of what the estimate counts on, so data paths are timed
 # 5% late while the netlist is built. The derate is taken off again before
 # the reports, which time against the plain clock of the constraints.
+# The seed is named so that a run can be repeated; the netlist does not
+# depend on the thread count.
 read_sdc $sdc_file
 set_timing_derate -late 1.05
-synthesize
+synthesize -seed $seed
 unset_timing_derate
 
 # Reports
@@ -81,4 +87,28 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 5000 -format end > $out_dir/endpoints.txt
 report_checks -path_count 10 > $out_dir/paths.txt
 report_check_types > $out_dir/design_rules.txt
+
+# Worst path into each unit
+# Register inputs are grouped by their top-level instance, so a unit whose
+# paths are far from the worst of the design still gets its own figure.
+set groups [dict create]
+foreach pin [all_registers -data_pins] {
+  if {![regexp {^([^./]+)[./]} [get_full_name $pin] -> group]} {
+    set group "(top)"
+  }
+  dict lappend groups $group $pin
+}
+set unit_paths $out_dir/unit_paths.txt
+close [open $unit_paths w]
+foreach group [lsort [dict keys $groups]] {
+  set unit_file [open $unit_paths a]
+  puts $unit_file "Unit $group"
+  close $unit_file
+  report_checks -path_count 1 -to [dict get $groups $group] >> $unit_paths
+}
+set unit_file [open $unit_paths a]
+puts $unit_file "Unit (ports)"
+close $unit_file
+report_checks -path_count 1 -to [all_outputs] >> $unit_paths
+
 write_netlist $out_dir/$top.v

@@ -75,22 +75,43 @@ def safety_area(modules, name, memo, totals, mult=1):
     return area
 
 
-def read_slacks(path):
-    """Endpoint slacks of the ideal-clock timing, grouped by unit instance."""
-    worst = {}
+def read_failing(path):
+    """Failing endpoints of the ideal-clock timing, counted by unit instance."""
     failing = {}
-    pattern = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?")
+    pattern = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)")
     for line in path.read_text().splitlines():
         match = pattern.match(line)
-        if not match:
-            continue
-        end, slack = match.group(1), float(match.group(2))
-        group = re.split(r"[./]", end)[0] if re.search(r"[./]", end) else "(ports)"
-        if group not in worst or slack < worst[group][0]:
-            worst[group] = (slack, match.group(3) or "-", end)
-        if slack < 0:
+        if match and float(match.group(2)) < 0:
+            end = match.group(1)
+            group = re.split(r"[./]", end)[0] if re.search(r"[./]", end) else "(ports)"
             failing[group] = failing.get(group, 0) + 1
-    return worst, failing
+    return failing
+
+
+def read_unit_paths(path):
+    """Worst path into each top-level instance, from the per-unit reports."""
+    paths = {}
+    group = None
+    for line in path.read_text().splitlines():
+        header = re.match(r"^Unit (\S+)$", line)
+        if header:
+            group = header.group(1)
+            paths[group] = None
+            continue
+        if group and paths[group] is None and line.strip() == "no path is found":
+            paths[group] = [float("inf"), "-", "no timed path"]
+            continue
+        end = re.match(r"^Endpoint (\S+), slack (-?[\d.]+)", line)
+        if end and group and paths[group] is None:
+            paths[group] = [float(end.group(2)), "-", end.group(1)]
+            continue
+        start = re.match(r"^Startpoint (\S+),", line)
+        if start and group and paths[group] and paths[group][1] == "-":
+            paths[group][1] = start.group(1)
+    missing = [name for name, found in paths.items() if found is None]
+    if missing or not paths:
+        sys.exit(f"{path}: no timed path for {', '.join(missing) or 'any unit'}")
+    return {name: tuple(found) for name, found in paths.items()}
 
 
 def read_estimate(path):
@@ -128,11 +149,12 @@ def main():
     for line in (run / "results.txt").read_text().splitlines():
         if re.match(r"^(worst|total negative) slack ", line):
             out.append(f"ideal-clock timing: {line}")
-    worst, failing = read_slacks(run / "endpoints.txt")
+    failing = read_failing(run / "endpoints.txt")
     listed = len((run / "endpoints.txt").read_text().splitlines())
     out.append(f"ideal-clock failing endpoints: {sum(failing.values())}"
                f" (of the worst {listed} listed)")
     estimate = read_estimate(run / "estimate.txt")
+    unit_paths = read_unit_paths(run / "unit_paths.txt")
 
     # Area
     modules = read_usage(run / "cell_usage.txt")
@@ -158,13 +180,12 @@ def main():
         row = rows.setdefault(unit, [0.0, 0.0])
         row[0] += area
         row[1] += inner
-    floor = max((slack for slack, _, _ in worst.values()), default=0.0)
     out.append(f"{'unit':16} {'cells um2':>10} {'share':>6} {'safety um2':>10}"
                f" {'ideal ps':>9} {'failing':>7}")
     for unit, (area, inner) in rows.items():
         instance = "u_" + unit[len("tad_"):]
-        ideal = worst.get(instance)
-        ideal = f"{ideal[0]:.1f}" if ideal else f">{floor:.0f}"
+        ideal = unit_paths.get(instance)
+        ideal = f"{ideal[0]:.1f}" if ideal else "-"
         out.append(f"{unit:16} {area:10.1f} {100 * area / total:5.1f}% {inner:10.1f}"
                    f" {ideal:>9} {failing.get(instance, 0):7}")
     own = modules[args.top]["cells"]
@@ -185,9 +206,9 @@ def main():
     out.append("latest path by the layout estimate:")
     for slack, start, end in sorted(estimate.values()):
         out.append(f"  {slack:8.1f} ps  {start} -> {end}")
-    out.append("worst ideal-clock path per unit:")
-    for slack, start, end in sorted(worst.values()):
-        out.append(f"  {slack:8.1f} ps  {start} -> {end}")
+    out.append("worst ideal-clock path into each unit:")
+    for name, (slack, start, end) in sorted(unit_paths.items(), key=lambda item: item[1][0]):
+        out.append(f"  {slack:8.1f} ps  {name:14} {start} -> {end}")
 
     text = "\n".join(out) + "\n"
     (run / "summary.txt").write_text(text)

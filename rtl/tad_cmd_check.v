@@ -255,8 +255,7 @@ module tad_cmd_check (
   function [REGION_BITS-1:0] clip;
     input [PROD_BITS-1:0] value;
     begin
-      clip = (value[PROD_BITS-1:CLIP_BITS] != 0) ? (1 << CLIP_BITS) :
-          {3'd0, value[CLIP_BITS-1:0]};
+      clip = (value[PROD_BITS-1:CLIP_BITS] != 0) ? (1 << CLIP_BITS) : {3'd0, value[CLIP_BITS-1:0]};
     end
   endfunction
 
@@ -474,8 +473,8 @@ module tad_cmd_check (
             end
           end else begin
             mul_acc <= mul_acc + (mul_m[0] ? mul_mc : {PROD_BITS{1'b0}});
-            mul_mc <= {mul_mc[PROD_BITS-2:0], 1'b0};
-            mul_m <= {1'b0, mul_m[15:1]};
+            mul_mc  <= {mul_mc[PROD_BITS-2:0], 1'b0};
+            mul_m   <= {1'b0, mul_m[15:1]};
           end
         end
 

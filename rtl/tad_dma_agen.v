@@ -2,9 +2,10 @@
 // and bytes of the command at the head of its queue and hands out INCR bursts
 // of at most TAD_AXI_MAX_BEATS beats that stay inside one 4 KiB page, one
 // burst per cycle. Lines whose strides equal the length on both sides are
-// walked as one run, whose length (lines x length) is formed from the
-// captured command over two setup cycles. The DRAM addresses of the next line and
-// plane are kept one step ahead, so a line or plane change only selects them.
+// walked as one run, whose length (lines x length) is formed over two setup
+// cycles. The DRAM addresses of the next line and plane are kept a step
+// ahead and bursts wait in a two-entry queue, so neither a 40-bit add nor the
+// channel's ready lies on the walk's paths.
 module tad_dma_agen (
     clk,
     rst_n,
@@ -244,19 +245,19 @@ module tad_dma_agen (
   // Walk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_dma_agen_addr        <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_spm         <= {TAD_SPM_BEAT_AW{1'b0}};
-      tad_dma_agen_line_addr   <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_line_spm    <= {TAD_SPM_BEAT_AW{1'b0}};
-      tad_dma_agen_plane_addr  <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_plane_spm   <= {TAD_SPM_BEAT_AW{1'b0}};
-      tad_dma_agen_line_ahead  <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_plane_ahead <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_addr             <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_spm              <= {TAD_SPM_BEAT_AW{1'b0}};
+      tad_dma_agen_line_addr        <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_line_spm         <= {TAD_SPM_BEAT_AW{1'b0}};
+      tad_dma_agen_plane_addr       <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_plane_spm        <= {TAD_SPM_BEAT_AW{1'b0}};
+      tad_dma_agen_line_ahead       <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_plane_ahead      <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_plane_line_ahead <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_run_beats   <= {RUN_BITS{1'b0}};
-      tad_dma_agen_left        <= {RUN_BITS{1'b0}};
-      tad_dma_agen_lines_left  <= 16'd0;
-      tad_dma_agen_planes_left <= 16'd0;
+      tad_dma_agen_run_beats        <= {RUN_BITS{1'b0}};
+      tad_dma_agen_left             <= {RUN_BITS{1'b0}};
+      tad_dma_agen_lines_left       <= 16'd0;
+      tad_dma_agen_planes_left      <= 16'd0;
     end else if (tad_dma_agen_load) begin
       tad_dma_agen_addr       <= cmd_dram;
       tad_dma_agen_spm        <= cmd_spm[4+:TAD_SPM_BEAT_AW];
@@ -265,7 +266,7 @@ module tad_dma_agen (
       tad_dma_agen_plane_addr <= cmd_dram;
       tad_dma_agen_plane_spm  <= cmd_spm[4+:TAD_SPM_BEAT_AW];
     end else if (tad_dma_agen_setup) begin
-      tad_dma_agen_line_ahead <= tad_dma_agen_line_addr + tad_dma_agen_lstride_wide;
+      tad_dma_agen_line_ahead  <= tad_dma_agen_line_addr + tad_dma_agen_lstride_wide;
       tad_dma_agen_plane_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide;
     end else if (tad_dma_agen_size) begin
       tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_lstride_wide;
@@ -293,18 +294,18 @@ module tad_dma_agen (
         tad_dma_agen_left       <= tad_dma_agen_run_beats;
         tad_dma_agen_lines_left <= tad_dma_agen_lines_left - 16'd1;
       end else if (!tad_dma_agen_last_plane) begin
-        tad_dma_agen_addr        <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_spm         <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_line_addr   <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_line_spm    <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_plane_addr  <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_plane_spm   <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_line_ahead  <= tad_dma_agen_plane_line_ahead;
-        tad_dma_agen_plane_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_pstride_wide;
+        tad_dma_agen_addr             <= tad_dma_agen_plane_ahead;
+        tad_dma_agen_spm              <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_line_addr        <= tad_dma_agen_plane_ahead;
+        tad_dma_agen_line_spm         <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_plane_addr       <= tad_dma_agen_plane_ahead;
+        tad_dma_agen_plane_spm        <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_line_ahead       <= tad_dma_agen_plane_line_ahead;
+        tad_dma_agen_plane_ahead      <= tad_dma_agen_plane_ahead + tad_dma_agen_pstride_wide;
         tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_line_ahead + tad_dma_agen_pstride_wide;
-        tad_dma_agen_left        <= tad_dma_agen_run_beats;
-        tad_dma_agen_lines_left  <= tad_dma_agen_merge ? 16'd1 : tad_dma_agen_lines;
-        tad_dma_agen_planes_left <= tad_dma_agen_planes_left - 16'd1;
+        tad_dma_agen_left             <= tad_dma_agen_run_beats;
+        tad_dma_agen_lines_left       <= tad_dma_agen_merge ? 16'd1 : tad_dma_agen_lines;
+        tad_dma_agen_planes_left      <= tad_dma_agen_planes_left - 16'd1;
       end
     end
   end

@@ -606,30 +606,40 @@ copies next to the usual OR:
 - ``tad_acc`` and ``tad_ppu`` pulse ``tad_acc_st_all`` and
   ``tad_ppu_st_all`` when every channel fired in the same cycle.
 
-The sequence ends once ``tad_opf`` and ``tad_ppu`` are idle again and eight
-more cycles have passed for the last alarm, or after 1,024 cycles. It then
-sets STATUS.STDONE and STPASS, and on a failure raises ``alarm_ue``
-through ALARM.SELFTEST. A self-test that times out leaves the datapath in
-an unknown state until reset.
+Once ``tad_opf`` and ``tad_ppu`` are idle again and eight more cycles have
+passed for the last alarm, the sequencer pulses ``tad_res_st_dma_go`` and
+holds ``tad_res_st_dma_step`` for the DMA step. ``tad_dma_data`` then takes
+a zero beat into the R FIFO in place of an R beat, through the same residue
+generator, and writes it to the first 16 bytes of the output row through
+the scratchpad DMA port, whose write check is inverted. It also reads that
+beat back into the W FIFO with a request of its own, and drops it at the
+head with the W check inverted, instead of sending it on W. Neither
+transfer appears on ``m_axi`` or in the done and grant pulses that
+``tad_dma_ctrl`` counts. ``tad_spm_st_dma_all`` and ``tad_dma_st_w_all``
+pulse when all four words of the beat failed their check.
 
-Not every checker is reached yet. The fired bits of the float stage, the
-DMA FIFOs and the lockstep comparators are defined, but read zero and are
-left out of the pass, until their steps are built:
+The sequence ends eight cycles after both DMA bits are set, or after 1,024
+cycles. It then sets STATUS.STDONE and STPASS, and on a failure raises
+``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in the tile
+step leaves the datapath in an unknown state until reset.
+
+Not every checker is reached yet. The fired bits of the float stage and the
+lockstep comparators are defined, but read zero and are left out of the
+pass, until their steps are built:
 
 - a float row through the array, once the floating-point stage is built;
-- one word through both DMA data FIFOs, from the R FIFO into the scratchpad
-  DMA port and from the scratchpad into the W FIFO up to its check, with no
-  AXI request;
 - one flipped compared bit in each lockstep comparator
   (``tad_res_st_lock_flip``), once the comparators are built.
 
-Depthwise and element-wise lanes join the sequence when they are built. The
-transport checks are not part of the self-test.
+Depthwise and element-wise lanes join the sequence when they are built.
+Apart from the two DMA FIFO checks, the transport checks are not part of
+the self-test.
 
 While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
 array, the accumulator and the post-processor away from ``tad_safe`` and
-the counters, so they never show as real events, and ``tad_csr`` does not
-count the self-test rows. ``tad_cmd`` sees the scratchpad as not yet filled
+the counters, so they never show as real events, and during the DMA step it
+does the same with the transport alarms of the DMA and the scratchpad.
+``tad_csr`` does not count the self-test rows. ``tad_cmd`` sees the scratchpad as not yet filled
 until the self-test ends, so a doorbell rung during it waits, as it does
 during the zero-fill. A real ECC or transport event during the self-test
 still reaches ``tad_safe`` as usual.
@@ -637,7 +647,8 @@ still reaches ``tad_safe`` as usual.
 A testbench can blind one copy of a checker by forcing its mismatch flop or
 wire low for the whole sequence, which must then fail with only that fired
 bit clear. The invert inputs are not a good place for this, because a
-simulator may merge a port with the net of every unit it feeds.
+simulator may merge a port with the net of every unit it feeds. A blinded
+DMA check keeps the sequence waiting until the 1,024-cycle limit.
 
 ===================================================================  ===========
 force to 0 (under ``tad_top``)                                       bit clear
@@ -645,6 +656,8 @@ force to 0 (under ``tad_top``)                                       bit clear
 ``u_array.g_channel[n].g_stage[s].u_mac.u_res.tad_res_mismatch_s5``  ARRAY_INT
 ``u_acc.tad_acc_cap_bad[n]``                                         ACC
 ``u_ppu.g_lane[n].u_lane.tad_ppu_lane_mul_bad_q_s4``                 PPU
+``u_spm.u_dma_res_chk.tad_spm_chk_bad[w]``                           DMA_RD
+``u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[w]``            DMA_WR
 ===================================================================  ===========
 
 Model checking

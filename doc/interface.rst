@@ -463,8 +463,9 @@ Self-test
 ---------
 
 The self-test runs a tile of its own through the array, the accumulator
-and the post-processor with the prediction of each residue checker
-inverted, and expects every one of them to raise its alarm. Its steps are
+and the post-processor, and one beat through both DMA data FIFOs, with the
+prediction of each checker inverted, and expects every one of them to raise
+its alarm. Its steps are
 described in the microarchitecture document. It starts in the cycle after
 the zero-fill ends, and again when software writes ``CTRL.SELFTEST`` while
 no job is being fetched, running or aborting. It fails if it has not
@@ -473,8 +474,10 @@ ended within 1,024 cycles.
 While it runs, STATUS.STDONE is low, a doorbell waits, and a job starts
 only after it has ended, as during the zero-fill. The alarms it provokes
 set no ALARM bit, count in no counter, abort nothing and are not logged,
-and its rows do not count in ROWS or MAC_ACTIVE. An ECC or transport
-error found during the self-test is reported as usual.
+and its rows do not count in ROWS or MAC_ACTIVE. Its DMA beat makes no AXI
+transfer and counts in neither DMA byte counter. An ECC error, or a
+transport error outside the DMA step, found during the self-test is
+reported as usual.
 
 At the end, STATUS.STDONE is set and STPASS tells the result.
 SELFTEST_FIRED (RO) holds one bit per checker, set when that checker fired
@@ -488,8 +491,8 @@ bit   name        reached      checker
 1     ACC         yes          accumulator read-modify-write residue, every channel
 2     PPU         yes          requantization multiplier residue, every channel
 3     ARRAY_FP    no           float stage significand products (not built)
-4     DMA_RD      no           DMA read FIFO transport check (not built)
-5     DMA_WR      no           DMA write FIFO transport check (not built)
+4     DMA_RD      yes          DMA read FIFO transport check at the scratchpad DMA port, all four words of the beat
+5     DMA_WR      yes          DMA write FIFO transport check before W, all four words of the beat
 6     LOCK_CMD    no           ``tad_cmd`` lockstep comparator (not built)
 7     LOCK_DMA    no           DMA control lockstep comparator (not built)
 ====  ==========  ===========  ==================================================

@@ -80,7 +80,10 @@ module tad_dma (
     tad_spm_dma_rerr,
     tad_dma_ev_rd_beat,
     tad_dma_ev_wr_beat,
-    tad_dma_alm_transport
+    tad_dma_alm_transport,
+    tad_res_st_dma_go,
+    tad_res_st_dma_step,
+    tad_dma_st_w_all
 );
 
   `include "tad_defs.vh"
@@ -173,6 +176,10 @@ module tad_dma (
   output wire tad_dma_ev_rd_beat;
   output wire tad_dma_ev_wr_beat;
   output wire tad_dma_alm_transport;
+  // self-test
+  input wire tad_res_st_dma_go;
+  input wire tad_res_st_dma_step;
+  output wire tad_dma_st_w_all;
 
   localparam BEATS_BITS = 6;
 
@@ -311,7 +318,10 @@ module tad_dma (
       .tad_spm_dma_rerr       (tad_spm_dma_rerr),
       .tad_dma_ev_rd_beat     (tad_dma_ev_rd_beat),
       .tad_dma_ev_wr_beat     (tad_dma_ev_wr_beat),
-      .tad_dma_alm_transport  (tad_dma_alm_transport)
+      .tad_dma_alm_transport  (tad_dma_alm_transport),
+      .tad_res_st_dma_go      (tad_res_st_dma_go),
+      .tad_res_st_dma_step    (tad_res_st_dma_step),
+      .tad_dma_st_w_all       (tad_dma_st_w_all)
   );
 
 endmodule

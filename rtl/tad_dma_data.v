@@ -47,10 +47,14 @@ module tad_dma_data (
     tad_spm_dma_rerr,
     tad_dma_ev_rd_beat,
     tad_dma_ev_wr_beat,
-    tad_dma_alm_transport
+    tad_dma_alm_transport,
+    tad_res_st_dma_go,
+    tad_res_st_dma_step,
+    tad_dma_st_w_all
 );
 
   `include "tad_defs.vh"
+  `include "tad_selftest.vh"
 
   localparam BEATS_BITS = 6;
   localparam R_DEPTH = 8;
@@ -63,6 +67,8 @@ module tad_dma_data (
   localparam SEQ_ENTRY_BITS = TAD_SPM_BEAT_AW + BEATS_BITS;
   localparam OWNER_R = 1'b0;
   localparam OWNER_W = 1'b1;
+  localparam [19:0] ST_BEAT_ADDR = TAD_ST_C_BASE >> 4;
+  localparam [TAD_SPM_BEAT_AW-1:0] ST_BEAT = ST_BEAT_ADDR[TAD_SPM_BEAT_AW-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -115,6 +121,10 @@ module tad_dma_data (
   output wire tad_dma_ev_rd_beat;
   output wire tad_dma_ev_wr_beat;
   output wire tad_dma_alm_transport;
+  // Self-test: one beat through each FIFO, with no AXI transfer
+  input wire tad_res_st_dma_go;
+  input wire tad_res_st_dma_step;
+  output wire tad_dma_st_w_all;
 
   // R side
   wire tad_dma_data_r_beat;
@@ -179,14 +189,45 @@ module tad_dma_data (
   // alarm for it
   wire tad_dma_data_rerr_unused = tad_spm_dma_rerr;
 
+  // Self-test beat
+  // The zero beat enters the R FIFO in place of an R beat, through the same
+  // residue generator, and is read back into the W FIFO by a request of its
+  // own, which tad_dma_ctrl never sees granted.
+  wire [TAD_AXI_DW-1:0] tad_dma_data_r_data;
+  wire [R_ENTRY_BITS-1:0] tad_dma_data_r_entry;
+  wire tad_dma_data_w_req_seq;
+  wire tad_dma_data_w_req_st;
+  wire tad_dma_data_st_gnt;
+  wire tad_dma_data_st_drop;
+  wire tad_dma_data_w_res_all;
+  reg tad_dma_data_st_pending;
+  reg tad_dma_data_st_w_all_s1;
+
+  assign tad_dma_data_r_data = tad_res_st_dma_go ? {TAD_AXI_DW{1'b0}} : m_axi_rdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_dma_data_st_pending <= 1'b0;
+    end else if (tad_res_st_dma_go) begin
+      tad_dma_data_st_pending <= 1'b1;
+    end else if (tad_dma_data_st_gnt) begin
+      tad_dma_data_st_pending <= 1'b0;
+    end
+  end
+
   // R acceptance, descriptor beats bypass the FIFO
   assign m_axi_rready = !tad_dma_data_r_full;
   assign tad_dma_data_r_beat = m_axi_rvalid && m_axi_rready;
   assign tad_dma_data_r_desc = (m_axi_rid == TAD_ARID_DESC);
-  assign tad_dma_data_r_push = tad_dma_data_r_beat && !tad_dma_data_r_desc && tad_dma_ctrl_r_keep;
+  assign tad_dma_data_r_push = (tad_dma_data_r_beat && !tad_dma_data_r_desc && tad_dma_ctrl_r_keep)
+                             || tad_res_st_dma_go;
+
+  assign tad_dma_data_r_entry = tad_res_st_dma_go
+      ? {1'b0, ST_BEAT, tad_dma_data_r_res, tad_dma_data_r_data}
+      : {tad_dma_ctrl_r_done, tad_dma_ctrl_r_spm, tad_dma_data_r_res, tad_dma_data_r_data};
 
   tad_dma_res_beat u_r_res (
-      .tad_dma_res_beat_data(m_axi_rdata),
+      .tad_dma_res_beat_data(tad_dma_data_r_data),
       .tad_dma_res_beat_res (tad_dma_data_r_res)
   );
 
@@ -197,7 +238,7 @@ module tad_dma_data (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (tad_dma_data_r_push),
-      .push_data({tad_dma_ctrl_r_done, tad_dma_ctrl_r_spm, tad_dma_data_r_res, m_axi_rdata}),
+      .push_data(tad_dma_data_r_entry),
       .pop      (tad_dma_data_r_pop),
       .pop_data (tad_dma_data_r_head),
       .full     (tad_dma_data_r_full),
@@ -250,9 +291,11 @@ module tad_dma_data (
 
   // A request once shown stays up until granted, even across a stop
   assign tad_dma_data_w_space = ({1'b0, tad_dma_data_w_count} + {1'b0, tad_dma_data_w_inflight}) < W_DEPTH;
-  assign tad_dma_data_w_req = tad_dma_data_seq_active
-                            && ((tad_dma_data_held && (tad_dma_data_held_owner == OWNER_W))
-                                || (!tad_dma_ctrl_stop && tad_dma_data_w_space));
+  assign tad_dma_data_w_req_seq = tad_dma_data_seq_active
+                                && ((tad_dma_data_held && (tad_dma_data_held_owner == OWNER_W))
+                                    || (!tad_dma_ctrl_stop && tad_dma_data_w_space));
+  assign tad_dma_data_w_req_st = tad_dma_data_st_pending && !tad_dma_data_seq_active;
+  assign tad_dma_data_w_req = tad_dma_data_w_req_seq || tad_dma_data_w_req_st;
   assign tad_dma_data_seq_finish = tad_dma_data_w_gnt && (tad_dma_data_seq_left == 6'd1);
   assign tad_dma_data_seq_pop = !tad_dma_data_seq_empty
                               && (tad_cmd_dma_abort || !tad_dma_data_seq_active || tad_dma_data_seq_finish);
@@ -281,7 +324,7 @@ module tad_dma_data (
       tad_dma_data_w_inflight <= {W_COUNT_BITS{1'b0}};
     end else begin
       case ({
-        tad_dma_data_w_gnt, tad_spm_dma_rvalid
+        tad_dma_data_w_gnt || tad_dma_data_st_gnt, tad_spm_dma_rvalid
       })
         2'b10:   tad_dma_data_w_inflight <= tad_dma_data_w_inflight + 1'b1;
         2'b01:   tad_dma_data_w_inflight <= tad_dma_data_w_inflight - 1'b1;
@@ -315,11 +358,13 @@ module tad_dma_data (
   assign tad_dma_spm_req = (tad_dma_data_owner == OWNER_R) ? tad_dma_data_r_req : tad_dma_data_w_req;
   assign tad_dma_spm_we = (tad_dma_data_owner == OWNER_R);
   assign tad_dma_spm_addr = (tad_dma_data_owner == OWNER_R) ? tad_dma_data_r_head[R_ENTRY_BITS-2-:TAD_SPM_BEAT_AW]
-                                                            : tad_dma_data_seq_spm;
+                          : tad_dma_data_w_req_seq ? tad_dma_data_seq_spm : ST_BEAT;
   assign tad_dma_spm_wdata = tad_dma_data_r_head[TAD_AXI_DW-1:0];
   assign tad_dma_spm_wres = tad_dma_data_r_head[TAD_AXI_DW+:8];
   assign tad_dma_data_r_pop = tad_spm_dma_gnt && tad_dma_data_r_req && (tad_dma_data_owner == OWNER_R);
-  assign tad_dma_data_w_gnt = tad_spm_dma_gnt && tad_dma_data_w_req && (tad_dma_data_owner == OWNER_W);
+  assign tad_dma_data_w_gnt = tad_spm_dma_gnt && tad_dma_data_w_req_seq && (tad_dma_data_owner == OWNER_W);
+  assign tad_dma_data_st_gnt = tad_spm_dma_gnt && !tad_dma_data_w_req_seq && tad_dma_data_w_req_st
+                             && (tad_dma_data_owner == OWNER_W);
   assign tad_dma_data_rd_done = tad_dma_data_r_pop && tad_dma_data_r_head[R_ENTRY_BITS-1];
 
   // W FIFO
@@ -357,7 +402,8 @@ module tad_dma_data (
   assign tad_dma_data_w_send = !tad_dma_data_wq_empty && !tad_dma_data_w_empty
                              && (!tad_dma_data_w_valid_s1 || m_axi_wready);
   assign tad_dma_data_w_flush = tad_cmd_dma_abort && tad_dma_data_wq_empty && !tad_dma_data_w_empty;
-  assign tad_dma_data_w_pop = tad_dma_data_w_send || tad_dma_data_w_flush;
+  assign tad_dma_data_st_drop = tad_res_st_dma_step && tad_dma_data_wq_empty && !tad_dma_data_w_empty;
+  assign tad_dma_data_w_pop = tad_dma_data_w_send || tad_dma_data_w_flush || tad_dma_data_st_drop;
   assign tad_dma_data_wq_pop = tad_dma_data_w_send && (tad_dma_data_w_beat + 6'd1 == tad_dma_data_wq_head);
 
   always @(posedge clk or negedge rst_n) begin
@@ -371,16 +417,19 @@ module tad_dma_data (
   tad_dma_res_chk u_w_res_chk (
       .tad_dma_res_chk_data(tad_dma_data_w_head[TAD_AXI_DW-1:0]),
       .tad_dma_res_chk_res (tad_dma_data_w_head[TAD_AXI_DW+:8]),
-      .tad_dma_res_chk_fail(tad_dma_data_w_res_fail)
+      .tad_res_st_invert   (tad_res_st_dma_step),
+      .tad_dma_res_chk_fail(tad_dma_data_w_res_fail),
+      .tad_dma_res_chk_all (tad_dma_data_w_res_all)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_dma_data_w_valid_s1 <= 1'b0;
-      tad_dma_data_w_last_s1  <= 1'b0;
-      tad_dma_data_alm_s1     <= 1'b0;
-      tad_dma_data_ev_rd_s1   <= 1'b0;
-      tad_dma_data_ev_wr_s1   <= 1'b0;
+      tad_dma_data_w_valid_s1  <= 1'b0;
+      tad_dma_data_w_last_s1   <= 1'b0;
+      tad_dma_data_alm_s1      <= 1'b0;
+      tad_dma_data_ev_rd_s1    <= 1'b0;
+      tad_dma_data_ev_wr_s1    <= 1'b0;
+      tad_dma_data_st_w_all_s1 <= 1'b0;
     end else begin
       if (tad_dma_data_w_send) begin
         tad_dma_data_w_valid_s1 <= 1'b1;
@@ -388,7 +437,8 @@ module tad_dma_data (
       end else if (m_axi_wready) begin
         tad_dma_data_w_valid_s1 <= 1'b0;
       end
-      tad_dma_data_alm_s1   <= tad_dma_data_w_send && tad_dma_data_w_res_fail;
+      tad_dma_data_alm_s1   <= (tad_dma_data_w_send || tad_dma_data_st_drop) && tad_dma_data_w_res_fail;
+      tad_dma_data_st_w_all_s1 <= tad_dma_data_st_drop && tad_dma_data_w_res_all;
       tad_dma_data_ev_rd_s1 <= tad_dma_data_r_beat && !tad_dma_data_r_desc;
       tad_dma_data_ev_wr_s1 <= m_axi_wvalid && m_axi_wready;
     end
@@ -407,10 +457,11 @@ module tad_dma_data (
 
   assign tad_dma_data_w_idle = (tad_dma_data_w_count == {W_COUNT_BITS{1'b0}}) && tad_dma_data_wq_empty && !tad_dma_data_w_valid_s1
                              && (tad_dma_data_w_inflight == {W_COUNT_BITS{1'b0}}) && !tad_dma_data_seq_active
-                             && tad_dma_data_seq_empty;
+                             && tad_dma_data_seq_empty && !tad_dma_data_st_pending;
 
   assign tad_dma_ev_rd_beat = tad_dma_data_ev_rd_s1;
   assign tad_dma_ev_wr_beat = tad_dma_data_ev_wr_s1;
   assign tad_dma_alm_transport = tad_dma_data_alm_s1;
+  assign tad_dma_st_w_all = tad_dma_data_st_w_all_s1;
 
 endmodule

@@ -1,9 +1,10 @@
-// Residue and transport alarm collection. The residue alarms that the
-// self-test provokes stay here.
+// Residue and transport alarm collection. The alarms that the self-test
+// provokes stay here.
 module tad_res_alarm (
     clk,
     rst_n,
     tad_res_st_busy,
+    tad_res_st_dma_step,
     tad_spm_alm_transport,
     tad_dma_alm_transport,
     tad_opf_alm_transport,
@@ -20,6 +21,7 @@ module tad_res_alarm (
   input wire clk;
   input wire rst_n;
   input wire tad_res_st_busy;
+  input wire tad_res_st_dma_step;
   input wire tad_spm_alm_transport;
   input wire tad_dma_alm_transport;
   input wire tad_opf_alm_transport;
@@ -42,9 +44,9 @@ module tad_res_alarm (
     end else begin
       tad_res_alm_residue_s1 <= !tad_res_st_busy &&
           (tad_array_alm_residue | tad_acc_alm_residue | tad_ppu_alm_residue);
-      tad_res_alm_transport_s1 <= tad_spm_alm_transport | tad_dma_alm_transport |
-          tad_opf_alm_transport | tad_array_alm_transport | tad_acc_alm_transport |
-          tad_ppu_alm_transport;
+      tad_res_alm_transport_s1 <= (!tad_res_st_dma_step &&
+          (tad_spm_alm_transport | tad_dma_alm_transport)) | tad_opf_alm_transport |
+          tad_array_alm_transport | tad_acc_alm_transport | tad_ppu_alm_transport;
     end
   end
 

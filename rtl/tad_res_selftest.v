@@ -1,10 +1,11 @@
 // Start-up self-test sequencer. After the zero-fill, and on CTRL.SELFTEST
 // while no job runs, it pushes one tile command of its own into tad_opf and
 // holds the invert input of the residue checkers high, so every stage, the
-// accumulator and the post-processor must report a mismatch. The all-channel
-// pulses of each unit set sticky fired bits, and the self-test passes when
-// every reached checker has fired. Jobs see the scratchpad as unfilled until
-// the sequence has ended.
+// accumulator and the post-processor must report a mismatch. It then sends
+// one beat through both DMA data FIFOs with their transport checks inverted.
+// The all-word pulses of each unit set sticky fired bits, and the self-test
+// passes when every reached checker has fired. Jobs see the scratchpad as
+// unfilled until the sequence has ended.
 module tad_res_selftest (
     clk,
     rst_n,
@@ -17,10 +18,14 @@ module tad_res_selftest (
     tad_array_st_column,
     tad_acc_st_all,
     tad_ppu_st_all,
+    tad_spm_st_dma_all,
+    tad_dma_st_w_all,
     tad_res_st_filled,
     tad_res_st_busy,
     tad_res_st_tile_valid,
     tad_res_st_invert,
+    tad_res_st_dma_go,
+    tad_res_st_dma_step,
     tad_res_st_done,
     tad_res_st_pass,
     tad_res_st_fired,
@@ -37,6 +42,9 @@ module tad_res_selftest (
   localparam [2:0] STATE_RUN = 3'd2;
   localparam [2:0] STATE_SETTLE = 3'd3;
   localparam [2:0] STATE_END = 3'd4;
+  localparam [2:0] STATE_DMA_GO = 3'd5;
+  localparam [2:0] STATE_DMA_WAIT = 3'd6;
+  localparam [2:0] STATE_DMA_SETTLE = 3'd7;
 
   localparam TIME_BITS = $clog2(TAD_ST_LIMIT + 1);
   localparam [TIME_BITS-1:0] TIME_LIMIT = TAD_ST_LIMIT;
@@ -56,10 +64,14 @@ module tad_res_selftest (
   input wire tad_array_st_column;
   input wire tad_acc_st_all;
   input wire tad_ppu_st_all;
+  input wire tad_spm_st_dma_all;
+  input wire tad_dma_st_w_all;
   output wire tad_res_st_filled;
   output wire tad_res_st_busy;
   output wire tad_res_st_tile_valid;
   output wire tad_res_st_invert;
+  output wire tad_res_st_dma_go;
+  output wire tad_res_st_dma_step;
   output wire tad_res_st_done;
   output wire tad_res_st_pass;
   output wire [TAD_ST_BITS-1:0] tad_res_st_fired;
@@ -102,7 +114,11 @@ module tad_res_selftest (
   assign tad_res_st_fired_next[TAD_ST_ARRAY_INT] = (tad_res_st_columns == COLUMN_PULSES);
   assign tad_res_st_fired_next[TAD_ST_ACC] = (tad_res_st_acc_seen == ACC_PULSES);
   assign tad_res_st_fired_next[TAD_ST_PPU] = tad_res_st_fired_q[TAD_ST_PPU] | tad_ppu_st_all;
-  assign tad_res_st_fired_next[TAD_ST_BITS-1:TAD_ST_ARRAY_FP] = {(TAD_ST_BITS - TAD_ST_ARRAY_FP) {1'b0}};
+  assign tad_res_st_fired_next[TAD_ST_ARRAY_FP] = 1'b0;
+  assign tad_res_st_fired_next[TAD_ST_DMA_RD] = tad_res_st_fired_q[TAD_ST_DMA_RD] | tad_spm_st_dma_all;
+  assign tad_res_st_fired_next[TAD_ST_DMA_WR] = tad_res_st_fired_q[TAD_ST_DMA_WR] | tad_dma_st_w_all;
+  assign tad_res_st_fired_next[TAD_ST_LOCK_CMD] = 1'b0;
+  assign tad_res_st_fired_next[TAD_ST_LOCK_DMA] = 1'b0;
 
   // Sequence
   always @(posedge clk or negedge rst_n) begin
@@ -152,6 +168,25 @@ module tad_res_selftest (
         end
 
         STATE_SETTLE: begin
+          tad_res_st_settle <= tad_res_st_settle + 1'b1;
+          if (tad_res_st_settle == SETTLE_CYCLES) begin
+            tad_res_st_state <= STATE_DMA_GO;
+          end
+        end
+
+        STATE_DMA_GO: begin
+          tad_res_st_state <= STATE_DMA_WAIT;
+        end
+
+        STATE_DMA_WAIT: begin
+          if (tad_res_st_timeout || (tad_res_st_fired_q[TAD_ST_DMA_RD] &&
+                                     tad_res_st_fired_q[TAD_ST_DMA_WR])) begin
+            tad_res_st_state  <= STATE_DMA_SETTLE;
+            tad_res_st_settle <= {TIME_BITS{1'b0}};
+          end
+        end
+
+        STATE_DMA_SETTLE: begin
           tad_res_st_settle <= tad_res_st_settle + 1'b1;
           if (tad_res_st_settle == SETTLE_CYCLES) begin
             tad_res_st_state <= STATE_END;
@@ -213,6 +248,9 @@ module tad_res_selftest (
   assign tad_res_st_busy = (tad_res_st_state != STATE_IDLE);
   assign tad_res_st_tile_valid = (tad_res_st_state == STATE_PUSH) && !tad_res_st_timeout;
   assign tad_res_st_invert = tad_res_st_busy;
+  assign tad_res_st_dma_go = (tad_res_st_state == STATE_DMA_GO);
+  assign tad_res_st_dma_step = (tad_res_st_state == STATE_DMA_GO) || (tad_res_st_state == STATE_DMA_WAIT)
+                             || (tad_res_st_state == STATE_DMA_SETTLE);
   assign tad_res_st_done = tad_res_st_done_q;
   assign tad_res_st_pass = tad_res_st_pass_q;
   assign tad_res_st_fired = tad_res_st_fired_q;

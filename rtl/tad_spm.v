@@ -49,7 +49,9 @@ module tad_spm (
     tad_spm_err_addr,
     tad_spm_err_syn,
     tad_spm_alm_transport,
-    tad_spm_filled
+    tad_spm_filled,
+    tad_res_st_dma_step,
+    tad_spm_st_dma_all
 );
 
   `include "tad_defs.vh"
@@ -105,6 +107,9 @@ module tad_spm (
   output wire [7:0] tad_spm_err_syn;
   output wire tad_spm_alm_transport;
   output wire tad_spm_filled;
+  // self-test of the DMA write port check
+  input wire tad_res_st_dma_step;
+  output wire tad_spm_st_dma_all;
 
 
   localparam LINE_AW = $clog2(TAD_SPM_DEPTH);
@@ -264,16 +269,21 @@ module tad_spm (
 
   // Transport residue check of write data
   wire tad_spm_dma_res_fail;
+  wire tad_spm_dma_res_all;
   wire tad_spm_wb_res_fail;
+  wire tad_spm_wb_res_all_unused;
   reg  tad_spm_alm_transport_s1;
+  reg  tad_spm_st_dma_all_s1;
 
   tad_spm_res_chk #(
       .WORDS(4)
   ) u_dma_res_chk (
       .tad_spm_chk_data(tad_dma_spm_wdata),
-      .tad_spm_chk_res (tad_dma_spm_wres),
-      .tad_spm_chk_en  ({4{tad_dma_spm_we}}),
-      .tad_spm_chk_fail(tad_spm_dma_res_fail)
+      .tad_spm_chk_res(tad_dma_spm_wres),
+      .tad_spm_chk_en({4{tad_dma_spm_we}}),
+      .tad_res_st_invert(tad_res_st_dma_step),
+      .tad_spm_chk_fail(tad_spm_dma_res_fail),
+      .tad_spm_chk_all(tad_spm_dma_res_all)
   );
 
   tad_spm_res_chk #(
@@ -287,19 +297,24 @@ module tad_spm (
         {2{tad_ppu_wb_mask[1]}},
         {2{tad_ppu_wb_mask[0]}}
       }),
-      .tad_spm_chk_fail(tad_spm_wb_res_fail)
+      .tad_res_st_invert(1'b0),
+      .tad_spm_chk_fail(tad_spm_wb_res_fail),
+      .tad_spm_chk_all(tad_spm_wb_res_all_unused)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_spm_alm_transport_s1 <= 1'b0;
+      tad_spm_st_dma_all_s1 <= 1'b0;
     end else begin
       tad_spm_alm_transport_s1 <= (tad_spm_dma_gnt & tad_spm_dma_res_fail)
                                 | (tad_spm_wb_gnt & tad_spm_wb_res_fail);
+      tad_spm_st_dma_all_s1 <= tad_spm_dma_gnt & tad_spm_dma_res_all;
     end
   end
 
   assign tad_spm_alm_transport = tad_spm_alm_transport_s1;
+  assign tad_spm_st_dma_all = tad_spm_st_dma_all_s1;
 
   // Request ages
   wire tad_spm_cwb_req;

@@ -426,6 +426,10 @@ module tad_top (
   wire tad_array_st_column;
   wire tad_acc_st_all;
   wire tad_ppu_st_all;
+  wire tad_res_st_dma_go;
+  wire tad_res_st_dma_step;
+  wire tad_spm_st_dma_all;
+  wire tad_dma_st_w_all;
 
   tad_csr u_csr (
       .clk(clk),
@@ -716,7 +720,10 @@ module tad_top (
       .tad_spm_dma_rerr(tad_spm_dma_rerr),
       .tad_dma_ev_rd_beat(tad_dma_ev_rd_beat),
       .tad_dma_ev_wr_beat(tad_dma_ev_wr_beat),
-      .tad_dma_alm_transport(tad_dma_alm_transport)
+      .tad_dma_alm_transport(tad_dma_alm_transport),
+      .tad_res_st_dma_go(tad_res_st_dma_go),
+      .tad_res_st_dma_step(tad_res_st_dma_step),
+      .tad_dma_st_w_all(tad_dma_st_w_all)
   );
 
   tad_spm u_spm (
@@ -764,7 +771,9 @@ module tad_top (
       .tad_spm_err_addr(tad_spm_err_addr),
       .tad_spm_err_syn(tad_spm_err_syn),
       .tad_spm_alm_transport(tad_spm_alm_transport),
-      .tad_spm_filled(tad_spm_filled)
+      .tad_spm_filled(tad_spm_filled),
+      .tad_res_st_dma_step(tad_res_st_dma_step),
+      .tad_spm_st_dma_all(tad_spm_st_dma_all)
   );
 
   tad_opf u_opf (
@@ -1015,6 +1024,7 @@ module tad_top (
       .clk(clk),
       .rst_n(tad_top_rst_n),
       .tad_res_st_busy(tad_res_st_busy),
+      .tad_res_st_dma_step(tad_res_st_dma_step),
       .tad_spm_alm_transport(tad_spm_alm_transport),
       .tad_dma_alm_transport(tad_dma_alm_transport),
       .tad_opf_alm_transport(tad_opf_alm_transport),
@@ -1040,10 +1050,14 @@ module tad_top (
       .tad_array_st_column(tad_array_st_column),
       .tad_acc_st_all(tad_acc_st_all),
       .tad_ppu_st_all(tad_ppu_st_all),
+      .tad_spm_st_dma_all(tad_spm_st_dma_all),
+      .tad_dma_st_w_all(tad_dma_st_w_all),
       .tad_res_st_filled(tad_res_st_filled),
       .tad_res_st_busy(tad_res_st_busy),
       .tad_res_st_tile_valid(tad_res_st_tile_valid),
       .tad_res_st_invert(tad_res_st_invert),
+      .tad_res_st_dma_go(tad_res_st_dma_go),
+      .tad_res_st_dma_step(tad_res_st_dma_step),
       .tad_res_st_done(tad_res_st_done),
       .tad_res_st_pass(tad_res_st_pass),
       .tad_res_st_fired(tad_res_st_fired),

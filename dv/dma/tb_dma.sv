@@ -196,7 +196,10 @@ module tb_dma;
       .tad_spm_dma_rerr       (tad_spm_dma_rerr),
       .tad_dma_ev_rd_beat     (tad_dma_ev_rd_beat),
       .tad_dma_ev_wr_beat     (tad_dma_ev_wr_beat),
-      .tad_dma_alm_transport  (tad_dma_alm_transport)
+      .tad_dma_alm_transport  (tad_dma_alm_transport),
+      .tad_res_st_dma_go      (1'b0),
+      .tad_res_st_dma_step    (1'b0),
+      .tad_dma_st_w_all       ()
   );
 
   // Scoreboard

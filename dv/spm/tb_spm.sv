@@ -123,7 +123,9 @@ module tb_spm;
       .tad_spm_err_addr     (err_addr),
       .tad_spm_err_syn      (err_syn),
       .tad_spm_alm_transport(alm_transport),
-      .tad_spm_filled       (filled)
+      .tad_spm_filled       (filled),
+      .tad_res_st_dma_step  (1'b0),
+      .tad_spm_st_dma_all   ()
   );
 
   // Bookkeeping

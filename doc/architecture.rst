@@ -546,15 +546,15 @@ No mechanism covers, in this release:
 Start-up self-test
 ------------------
 
-``tad_res_selftest`` proves, before the first job, that the residue
-checkers can still fire. It drives a short sequence through the datapath
+``tad_res_selftest`` proves, before the first job, that the residue and
+DMA transport checkers can still fire. It drives a short sequence through the datapath
 with the prediction of each checker under test inverted, and expects every
 one of them to raise its alarm. It runs once after reset, starting in the
 cycle after ``tad_spm_filled`` rises, and again when software writes
 ``CTRL.SELFTEST`` while no job is fetched, running or aborting.
 
-Each checker under test has an invert input, ``tad_res_st_invert``. With it
-high, the checker compares the residue of the datapath with its own
+Each checker under test has an invert input (``tad_res_st_invert``, and
+``tad_res_st_dma_step`` for the two DMA checks). With it high, the checker compares the residue of the datapath with its own
 prediction advanced by one (0 to 1, 1 to 2, 2 to 0), so a correct datapath
 and a working comparator give a mismatch on every valid word, whatever the
 data. Only the copy of the prediction that goes into the compare is
@@ -639,10 +639,10 @@ While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
 array, the accumulator and the post-processor away from ``tad_safe`` and
 the counters, so they never show as real events, and during the DMA step it
 does the same with the transport alarms of the DMA and the scratchpad.
-``tad_csr`` does not count the self-test rows. ``tad_cmd`` sees the scratchpad as not yet filled
-until the self-test ends, so a doorbell rung during it waits, as it does
-during the zero-fill. A real ECC or transport event during the self-test
-still reaches ``tad_safe`` as usual.
+``tad_csr`` does not count the self-test rows. ``tad_cmd`` sees the
+scratchpad as not yet filled until the self-test ends, so a doorbell rung
+during it waits, as it does during the zero-fill. A real ECC event, or a
+transport event outside the DMA step, still reaches ``tad_safe`` as usual.
 
 A testbench can blind one copy of a checker by forcing its mismatch flop or
 wire low for the whole sequence, which must then fail with only that fired

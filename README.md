@@ -65,8 +65,8 @@ builds.
 | figure | value | target | measured by |
 |---|---|---|---|
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.8% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
-| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.9% | at least 75% | `make test` (conv_util) |
-| safety logic share of standard-cell area | 12.9% large, 12.3% small | under 15% | `make synth` |
+| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.1% | at least 75% | `make test` (conv_util) |
+| safety logic share of standard-cell area | 13.1% large, 12.6% small | under 15% | `make synth` |
 | worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
 
 Mutants: 26 of the 30 rows in `dv/mutants/mutants.tsv` are killed by their

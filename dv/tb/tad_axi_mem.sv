@@ -77,6 +77,8 @@ module tad_axi_mem #(
   int unsigned ar_accepts[16];
   int unsigned ar_outst[16];
   int unsigned errors = 0;
+  bit zero_strobes_ok = 0;
+  int unsigned zero_strobe_beats = 0;
   bit rd_err_seen = 0;
   bit wr_err_seen = 0;
   logic [39:0] rd_err_addr = '0;
@@ -290,7 +292,10 @@ module tad_axi_mem #(
       // write data, in the order of the write addresses
       if (m_axi_wvalid && m_axi_wready) begin
         beat_addr = wq_addr[wq_head] + 40'(w_beat * 16);
-        if (m_axi_wstrb != 16'hffff) begin
+        // A burst drained after a fatal error may end in beats with no strobes
+        if (m_axi_wstrb == 16'h0000 && zero_strobes_ok) begin
+          zero_strobe_beats++;
+        end else if (m_axi_wstrb != 16'hffff) begin
           $display("ERROR: W beat %h: strobes %h", beat_addr, m_axi_wstrb);
           errors++;
         end

@@ -11,4 +11,5 @@ dv/checkers/tad_fifo_checker.sv
 dv/tb/tb_binds.sv
 dv/tb/tad_axil_master.sv
 dv/tb/tad_axi_mem.sv
+dv/tb/tb_faults.sv
 dv/tb/tb_top.sv

@@ -13,17 +13,23 @@ module tb_top;
   localparam int A_DOORBELL = 11, A_RESET = 12, A_CHKERRADDR = 13, A_WAITARID = 14;
   localparam int A_RACE = 15, A_MEMCHK = 16, A_CNT = 17, A_MEASURE = 18, A_RDNZ = 19;
   localparam int A_DESCOUT = 20, A_NOTE = 21, A_MEMBUSY = 22, A_HOLDCOV = 23;
-  localparam int A_WRBURSTS = 24;
+  localparam int A_WRBURSTS = 24, A_FAULT = 25, A_FAULTOFF = 26, A_WAITEV = 27, A_RDSET = 28;
+  localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31;
+
+  // Events that A_WAITEV waits for
+  localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
 
   localparam logic [11:0] CSR_IRQ_STATUS = 12'h024;
   localparam logic [11:0] CSR_RING_TAIL = 12'h020;
   localparam logic [11:0] CSR_ERR_ADDR_LO = 12'h034;
   localparam logic [11:0] CSR_ERR_ADDR_HI = 12'h038;
   localparam logic [11:0] CSR_CNT_BASE = 12'h100;
+  localparam logic [11:0] CSR_STATUS = 12'h00C;
   localparam int CNT_ROWS = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic mem_rst_n = 1'b0;
   always #1.25 clk = ~clk;
 
   // Engine ports
@@ -166,7 +172,7 @@ module tb_top;
       .BASE(DRAM_BASE)
   ) mem (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (mem_rst_n),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -206,6 +212,8 @@ module tb_top;
       .m_axi_rready (m_axi_rready)
   );
 
+  tb_faults faults (.clk(clk));
+
   // Test state
   string test_name;
   string case_dir;
@@ -220,6 +228,7 @@ module tb_top;
   bit race_active = 0;
   bit race_seen = 0;
   longint unsigned race_irq_cycle = 0;
+  longint unsigned reset_release_cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -272,6 +281,36 @@ module tb_top;
     end
   end
 
+  // Handshake counts for A_WAITEV, with the beat index of the burst in W
+  longint unsigned b_total = 0;
+  longint unsigned desc_total = 0;
+  int unsigned w_index = 0;
+  int unsigned w_lens[$];
+  int unsigned wbeat_match_beat = 0;
+  int unsigned wbeat_match_len = 0;
+  longint unsigned wbeat_matches = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_index = 0;
+      w_lens.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) w_lens.push_back(m_axi_awlen + 1);
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (w_lens.size() > 0 && w_lens[0] == wbeat_match_len && w_index == wbeat_match_beat)
+          wbeat_matches++;
+        if (m_axi_wlast) begin
+          w_index = 0;
+          if (w_lens.size() > 0) void'(w_lens.pop_front());
+        end else begin
+          w_index++;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) b_total++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == 4'd1) desc_total++;
+    end
+  end
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -295,17 +334,22 @@ module tb_top;
     repeat (count) @(posedge clk);
   endtask
 
+  // A reset of the engine alone keeps the memory model and its queues, so any
+  // burst left open by the engine shows as a protocol error there.
   task automatic global_reset(input int unsigned cycles, input logic [11:0] addr,
-                              input logic [31:0] expect_value);
+                              input logic [31:0] expect_value, input bit engine_only);
     logic [31:0] data;
     int unsigned edges;
     // Assert between edges: the reset is asynchronous
     @(posedge clk);
     #0.7;
     rst_n = 1'b0;
+    if (!engine_only) mem_rst_n = 1'b0;
     wait_cycles(cycles);
     #0.1;
     rst_n = 1'b1;
+    mem_rst_n = 1'b1;
+    reset_release_cycle = cycle;
     host.read_now(addr, data, edges);
     check(edges == 3, $sformatf("first CSR read after reset took %0d edges, expected 3", edges));
     check(data == expect_value, $sformatf(
@@ -390,6 +434,67 @@ module tb_top;
              mem.wr_outst_max);
   endtask
 
+  longint unsigned irq_rise_cycle = 0;
+  logic irq_q = 1'b0;
+  always @(posedge clk) begin
+    irq_q <= irq;
+    if (irq && !irq_q) irq_rise_cycle <= cycle;
+  end
+
+  task automatic wait_event(input int action, input int unsigned kind, input int unsigned count,
+                            input int unsigned detail, input int unsigned limit);
+    longint unsigned start = cycle;
+    longint unsigned base;
+    logic [63:0] value;
+    bit seen = 0;
+    case (kind)
+      EV_WBEAT: begin
+        wbeat_match_beat = count;
+        wbeat_match_len = detail;
+        base = wbeat_matches;
+        while (!seen && cycle - start < limit) begin
+          @(posedge clk);
+          #0.1;
+          seen = wbeat_matches != base;
+        end
+      end
+      EV_BRESP: begin
+        base = b_total;
+        while (!seen && cycle - start < limit) begin
+          @(posedge clk);
+          #0.1;
+          seen = b_total >= base + count;
+        end
+      end
+      EV_DESC: begin
+        base = desc_total;
+        while (!seen && cycle - start < limit) begin
+          @(posedge clk);
+          #0.1;
+          seen = desc_total >= base + count;
+        end
+      end
+      EV_COUNTER: begin
+        while (!seen && cycle - start < limit) begin
+          counter_read(detail, value);
+          seen = value >= 64'(count);
+        end
+        @(posedge clk);
+        #0.1;
+      end
+      default: ;
+    endcase
+    check(seen, $sformatf(
+          "action %0d: event %0d (%0d, %0d) not seen within %0d cycles",
+          action,
+          kind,
+          count,
+          detail,
+          limit
+          ));
+    if (seen) $display("event %0d (%0d, %0d) at cycle %0d", kind, count, detail, cycle);
+  endtask
+
   task automatic run_actions();
     for (int i = 0; i < MAX_ACTIONS; i++) begin
       int unsigned op = actions[i][159:128];
@@ -455,7 +560,7 @@ module tb_top;
           host.write(CSR_RING_TAIL, a);
           doorbell_cycle = host.write_done_cycle;
         end
-        A_RESET: global_reset(a, b[11:0], c);
+        A_RESET: global_reset(a, b[11:0], c, b[16]);
         A_CHKERRADDR: begin
           logic [31:0] low, high;
           logic [39:0] want = a[0] ? mem.wr_err_addr : mem.rd_err_addr;
@@ -515,7 +620,12 @@ module tb_top;
           for (int n = 0; n < 256; n++) total += mem.wr_hist[n];
           check(total != 0 && 100 * hits >= b * total, $sformatf(
                 "action %0d: %0d of %0d write bursts are %0d beats long, expected at least %0d%%",
-                i, hits, total, a, b));
+                i,
+                hits,
+                total,
+                a,
+                b
+                ));
         end
         A_NOTE: $display("note %0d at cycle %0d", a, cycle);
         A_HOLDCOV:
@@ -526,6 +636,57 @@ module tb_top;
             HOLD_CYCLES,
             ue_lead_min
         );
+        A_FAULT: faults.apply(a[7:0], a[15:8], b, c, cycle);
+        A_FAULTOFF: faults.release_site(a[7:0]);
+        A_WAITEV: wait_event(i, a, b, c, d);
+        A_RDSET: begin
+          logic [31:0] field;
+          csr_read(a[11:0], data);
+          field = data & c;
+          for (int shift = 0; shift < 32 && c != 0 && !c[shift]; shift++) field = field >> 1;
+          check(field < 32 && b[field[4:0]], $sformatf(
+                "action %0d: CSR %03h = %08h, field %0d not among %08h", i, a[11:0], data, field, b
+                ));
+        end
+        A_STWAIT: begin
+          longint unsigned start = a[0] ? host.write_done_cycle : reset_release_cycle;
+          if (a[1]) begin
+            while (!irq && cycle - start < d) @(posedge clk);
+            csr_read(CSR_STATUS, data);
+          end else begin
+            do begin
+              csr_read(CSR_STATUS, data);
+            end while ((data & b) != c && cycle - start < d);
+          end
+          check((data & b) == c && (!a[1] || irq), $sformatf(
+                "action %0d: STATUS %08h never matched %08h under %08h (irq %b)", i, data, c, b, irq
+                ));
+          if ((data & b) == c && (!a[1] || irq))
+            $display(
+                "MEASURED selftest_cycles %s: %0d (%s)",
+                a[0] ? "from CTRL.SELFTEST" : "from reset release",
+                a[1] ? irq_rise_cycle - start : cycle - start,
+                a[1] ? "to the rise of irq" : "STATUS polled, so up to one CSR read late"
+            );
+        end
+        A_MEMIDLE:
+        check(
+            mem.rd_outst == 0 && mem.wr_outst == 0, $sformatf(
+            "action %0d: %0d reads and %0d writes still outstanding", i, mem.rd_outst, mem.wr_outst
+            ));
+        A_ZEROSTRB: begin
+          if (!a[0])
+            check(mem.zero_strobe_beats >= b && mem.zero_strobe_beats <= c, $sformatf(
+                  "action %0d: %0d beats with zero strobes, expected %0d to %0d",
+                  i,
+                  mem.zero_strobe_beats,
+                  b,
+                  c
+                  ));
+          $display("zero-strobe beats %0d", mem.zero_strobe_beats);
+          mem.zero_strobes_ok   = a[0];
+          mem.zero_strobe_beats = 0;
+        end
         default: begin
           $display("ERROR: action %0d: unknown code %0d", i, op);
           mismatches++;
@@ -552,17 +713,21 @@ module tb_top;
     // that both edges reach the random start state of the design
     #0.2;
     rst_n = 1'b1;
+    mem_rst_n = 1'b1;
     #0.2;
     rst_n = 1'b0;
+    mem_rst_n = 1'b0;
     wait_cycles(10);
     #0.1;
     rst_n = 1'b1;
+    mem_rst_n = 1'b1;
+    reset_release_cycle = cycle;
     run_actions();
 
     check(mem.rd_outst == 0 && mem.wr_outst == 0, $sformatf(
           "%0d reads and %0d writes still outstanding at the end", mem.rd_outst, mem.wr_outst));
     print_records();
-    mismatches += host.errors + mem.errors;
+    mismatches += host.errors + mem.errors + faults.errors;
     if (mismatches == 0) begin
       $display("PASS %s: %0d checks", test_name, checks);
     end else begin

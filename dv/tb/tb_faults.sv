@@ -1,0 +1,176 @@
+// Fault sites inside tad_top and the force hooks that drive them
+`timescale 1ns / 1ps
+
+// Published fault sites. A site left undefined makes every test that uses it
+// fail with a message naming the macro, so a missing name is never a pass.
+//
+// Lockstep: a tad_cmd state bit, a tad_dma_ctrl state bit and its write beat counter
+// `define TAD_SITE_CMD_STATE
+// `define TAD_SITE_DMA_STATE
+// `define TAD_SITE_DMA_WBEAT
+// Address control: A row address, accumulator address, write-back address
+// `define TAD_SITE_OPF_A_ADDR
+// `define TAD_SITE_ACC_ADDR
+// `define TAD_SITE_WB_ADDR
+// Safety events into tad_safe
+`define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
+// One checker path that the self-test must see fire
+// `define TAD_SITE_ST_BLIND
+
+module tb_faults (
+    input logic clk
+);
+
+  // Site numbers, as the model writes them
+  localparam int SITE_CMD_STATE = 0, SITE_DMA_STATE = 1, SITE_DMA_WBEAT = 2;
+  localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
+  localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7;
+  localparam int SITES = 8;
+
+  // Modes: flip one bit once (a register upset), flip it on every cycle of a
+  // window (a net), or hold the whole signal at ones or zeros
+  localparam int MODE_UPSET = 0, MODE_FLIP = 1, MODE_ONES = 2, MODE_ZEROS = 3;
+
+  int unsigned applied[SITES];
+  int unsigned errors = 0;
+  logic [63:0] captured;
+  logic [63:0] mask;
+
+  function automatic string site_name(input int site);
+    case (site)
+      SITE_CMD_STATE: return "TAD_SITE_CMD_STATE";
+      SITE_DMA_STATE: return "TAD_SITE_DMA_STATE";
+      SITE_DMA_WBEAT: return "TAD_SITE_DMA_WBEAT";
+      SITE_OPF_A_ADDR: return "TAD_SITE_OPF_A_ADDR";
+      SITE_ACC_ADDR: return "TAD_SITE_ACC_ADDR";
+      SITE_WB_ADDR: return "TAD_SITE_WB_ADDR";
+      SITE_ACC_ALM_RESIDUE: return "TAD_SITE_ACC_ALM_RESIDUE";
+      SITE_ST_BLIND: return "TAD_SITE_ST_BLIND";
+      default: return "unknown site";
+    endcase
+  endfunction
+
+  // Force and release of one site
+  `define TAD_FAULT_FORCE(PATH) \
+    begin \
+      case (mode) \
+        MODE_UPSET, MODE_FLIP: begin \
+          captured = 64'(PATH); \
+          force PATH = captured ^ mask; \
+        end \
+        MODE_ONES: force PATH = '1; \
+        default: force PATH = '0; \
+      endcase \
+      known = 1; \
+    end
+
+  `define TAD_FAULT_RELEASE(PATH) \
+    begin \
+      release PATH; \
+      known = 1; \
+    end
+
+  task automatic drive(input int site, input int mode, output bit known);
+    known = 0;
+    case (site)
+`ifdef TAD_SITE_CMD_STATE
+      SITE_CMD_STATE: `TAD_FAULT_FORCE(`TAD_SITE_CMD_STATE)
+`endif
+`ifdef TAD_SITE_DMA_STATE
+      SITE_DMA_STATE: `TAD_FAULT_FORCE(`TAD_SITE_DMA_STATE)
+`endif
+`ifdef TAD_SITE_DMA_WBEAT
+      SITE_DMA_WBEAT: `TAD_FAULT_FORCE(`TAD_SITE_DMA_WBEAT)
+`endif
+`ifdef TAD_SITE_OPF_A_ADDR
+      SITE_OPF_A_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_OPF_A_ADDR)
+`endif
+`ifdef TAD_SITE_ACC_ADDR
+      SITE_ACC_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_ACC_ADDR)
+`endif
+`ifdef TAD_SITE_WB_ADDR
+      SITE_WB_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_WB_ADDR)
+`endif
+`ifdef TAD_SITE_ACC_ALM_RESIDUE
+      SITE_ACC_ALM_RESIDUE: `TAD_FAULT_FORCE(`TAD_SITE_ACC_ALM_RESIDUE)
+`endif
+`ifdef TAD_SITE_ST_BLIND
+      SITE_ST_BLIND: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND)
+`endif
+      default: ;
+    endcase
+  endtask
+
+  task automatic undrive(input int site);
+    bit known;
+    case (site)
+`ifdef TAD_SITE_CMD_STATE
+      SITE_CMD_STATE: `TAD_FAULT_RELEASE(`TAD_SITE_CMD_STATE)
+`endif
+`ifdef TAD_SITE_DMA_STATE
+      SITE_DMA_STATE: `TAD_FAULT_RELEASE(`TAD_SITE_DMA_STATE)
+`endif
+`ifdef TAD_SITE_DMA_WBEAT
+      SITE_DMA_WBEAT: `TAD_FAULT_RELEASE(`TAD_SITE_DMA_WBEAT)
+`endif
+`ifdef TAD_SITE_OPF_A_ADDR
+      SITE_OPF_A_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_A_ADDR)
+`endif
+`ifdef TAD_SITE_ACC_ADDR
+      SITE_ACC_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_ADDR)
+`endif
+`ifdef TAD_SITE_WB_ADDR
+      SITE_WB_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_WB_ADDR)
+`endif
+`ifdef TAD_SITE_ACC_ALM_RESIDUE
+      SITE_ACC_ALM_RESIDUE: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_ALM_RESIDUE)
+`endif
+`ifdef TAD_SITE_ST_BLIND
+      SITE_ST_BLIND: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND)
+`endif
+      default: ;
+    endcase
+  endtask
+
+  // Apply a fault just after a rising edge. An upset is released at once, so
+  // the register keeps the flipped value until its next clock. A flip is
+  // applied afresh every cycle, so a net keeps following its driver. A hold
+  // with no cycle count stays until release().
+  task automatic apply(input int site, input int mode, input int bit_index,
+                       input int unsigned cycles, input longint unsigned now);
+    bit known;
+    mask = 64'd1 << bit_index;
+    #0.2;
+    drive(site, mode, known);
+    if (!known) begin
+      errors++;
+      $display("ERROR: fault site %s is not published; define it in dv/tb/tb_faults.sv", site_name(
+               site));
+      return;
+    end
+    applied[site]++;
+    $display("fault %s mode %0d bit %0d for %0d cycles at cycle %0d (value %h)", site_name(site),
+             mode, bit_index, cycles, now, captured);
+    if (mode == MODE_UPSET) begin
+      #0.01;
+      undrive(site);
+      return;
+    end
+    if (cycles == 0) return;
+    repeat (cycles - 1) begin
+      @(posedge clk);
+      #0.2;
+      undrive(site);
+      #0.01;
+      drive(site, mode, known);
+    end
+    @(posedge clk);
+    #0.2;
+    undrive(site);
+  endtask
+
+  task automatic release_site(input int site);
+    undrive(site);
+  endtask
+
+endmodule

@@ -3,7 +3,9 @@ module tad_axi_checker #(
     parameter int ID_BITS   = 4,
     parameter int ADDR_BITS = 40,
     parameter int DATA_BITS = 128,
-    parameter int MAX_LEN   = 31
+    parameter int MAX_LEN   = 31,
+    parameter int RD_OUTST  = 16,
+    parameter int WR_OUTST  = 8
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -86,6 +88,30 @@ module tad_axi_checker #(
       wlast_bad <= bad;
     end
   end
+
+  // Bursts outstanding, from address handshake to last read beat or response
+  int unsigned rd_open;
+  int unsigned wr_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_open <= 0;
+      wr_open <= 0;
+    end else begin
+      rd_open <= rd_open + int'(m_axi_arvalid && m_axi_arready)
+          - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      wr_open <= wr_open + int'(m_axi_awvalid && m_axi_awready) - int'(m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  a_rd_outst :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_open <= RD_OUTST);
+  a_wr_outst :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_open <= WR_OUTST);
+
+  // Strobes are all set, or all clear in a burst finished after a fatal error
+  a_wstrb_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1 || m_axi_wstrb == '0);
 
   // Valid held until ready
   a_aw_hold :

@@ -54,10 +54,12 @@ CSR = {
     "ALARM": 0x040, "LAST_CAUSE": 0x044, "INJ_CTRL": 0x050,
     "INJ_ADDR": 0x054, "CNT_BASE": 0x100,
 }
-CTRL_ENABLE, CTRL_ABORT, CTRL_RESUME, CTRL_SKIP, CTRL_CNTCLR = 1, 2, 4, 8, 32
+CTRL_ENABLE, CTRL_ABORT, CTRL_RESUME, CTRL_SKIP, CTRL_SELFTEST, CTRL_CNTCLR = 1, 2, 4, 8, 16, 32
 ST_IDLE, ST_BUSY, ST_HALTED, ST_FATAL, ST_FILLED = 1, 2, 4, 8, 16
-IRQ_DONE, IRQ_ERROR, IRQ_ALARM_CE, IRQ_ALARM_UE, IRQ_FATAL = 1, 2, 4, 8, 16
+ST_STDONE, ST_STPASS, ST_ABORTING = 32, 64, 128
+IRQ_DONE, IRQ_ERROR, IRQ_ALARM_CE, IRQ_ALARM_UE, IRQ_FATAL, IRQ_STDONE = 1, 2, 4, 8, 16, 32
 ALM_CE, ALM_UE, ALM_ECC_CE, ALM_ECC_UE = 1 << 0, 1 << 1, 1 << 8, 1 << 9
+ALM_RESIDUE, ALM_TRANSPORT, ALM_LOCKSTEP, ALM_SELFTEST, ALM_WATCHDOG = (1 << b for b in range(10, 15))
 ERRI_VALID, ERRI_OVERFLOW = 1 << 8, 1 << 9
 COUNTERS = [
     "BUSY", "ROWS", "MAC_ACTIVE", "STALL_A", "STALL_B", "STALL_PARAM",
@@ -72,6 +74,22 @@ ACTIONS = {
     "DOORBELL": 11, "RESET": 12, "CHKERRADDR": 13, "WAITARID": 14,
     "RACE": 15, "MEMCHK": 16, "CNT": 17, "MEASURE": 18, "RDNZ": 19,
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
+    "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
+    "ZEROSTRB": 31,
+}
+
+# Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
+SITES = {
+    "cmd_state": 0, "dma_state": 1, "dma_wbeat": 2, "opf_a_addr": 3, "acc_addr": 4,
+    "wb_addr": 5, "acc_alm_residue": 6, "st_blind": 7,
+}
+FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
+EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}
+
+# Alarm bits that each uncorrectable cause sets besides ALARM.UE
+CAUSE_ALARMS = {
+    "ECC_UE": ALM_ECC_UE, "RESIDUE": ALM_RESIDUE, "TRANSPORT": ALM_TRANSPORT,
+    "LOCKSTEP": ALM_LOCKSTEP, "WATCHDOG": ALM_WATCHDOG,
 }
 NO_LIMIT = 0xFFFFFFFF
 
@@ -762,6 +780,7 @@ class Test:
         self.jobs_ended = 0
         self.rows = 0
         self.snapshots = 0
+        self.fatal = False
 
     # actions
     def act(self, op, *args, note=""):
@@ -1086,9 +1105,12 @@ class Test:
             return
         self.halted = True
         self.irq_status |= IRQ_ERROR
-        if cause == CAUSE["ECC_UE"]:
-            self.alarm |= ALM_UE | ALM_ECC_UE
+        if CAUSES[cause] in CAUSE_ALARMS:
+            self.alarm |= ALM_UE | CAUSE_ALARMS[CAUSES[cause]]
             self.irq_status |= IRQ_ALARM_UE
+        if cause == CAUSE["WATCHDOG"]:
+            self.fatal = True
+            self.irq_status |= IRQ_FATAL
         if self.err_info & ERRI_VALID:
             self.err_info |= ERRI_OVERFLOW
             return
@@ -1099,6 +1121,8 @@ class Test:
             self.err = ("axi", error.kind, error.detail)
         elif error.kind == "ecc":
             self.err = ("addr", error.addr, "nonzero")
+        elif CAUSES[cause] in CAUSE_ALARMS:
+            self.err = ("safety", None, None)
         else:
             self.err = None
 
@@ -1120,12 +1144,15 @@ class Test:
         self.rd("RING_HEAD", self.head)
         self.rd("LAST_JOB", self.last_job)
         self.rd("LAST_CAUSE", self.last_cause, 0x1F)
-        self.rd("STATUS", ST_HALTED if self.halted else 0, ST_HALTED | ST_FATAL)
-        # An uncorrectable error may be logged by the scratchpad and again by
-        # the job it ends, so OVERFLOW is left open after one.
-        mask = 0xFFFF011F if self.err and self.err[2] == "nonzero" else 0xFFFF031F
+        self.rd("STATUS", (ST_HALTED if self.halted else 0) | (ST_FATAL if self.fatal else 0),
+                ST_HALTED | ST_FATAL)
+        # A safety event may be logged when it happens and again by the job
+        # it ends, so OVERFLOW is left open after one.
+        safety = self.err and (self.err[2] == "nonzero" or self.err[0] == "safety")
+        mask = 0xFFFF011F if safety else 0xFFFF031F
         self.rd("ERR_INFO", self.err_info, mask)
-        if self.err_info & ERRI_VALID and not self.err_info & ERRI_OVERFLOW and self.err:
+        if self.err_info & ERRI_VALID and not self.err_info & ERRI_OVERFLOW and self.err \
+                and self.err[0] != "safety":
             kind, value, detail = self.err
             if kind == "addr":
                 self.rd("ERR_ADDR_LO", value & 0xFFFFFFFF)
@@ -1183,9 +1210,11 @@ class Test:
         self.wr("INJ_CTRL", value)
         self.engine.inj = {"target": target == "acc", "addr": addr, "double": bit1 is not None}
 
-    def reset(self, cycles=5, first_read="ID", first_expect=ID_VALUE):
-        """Global reset: the engine's registers and queues, not DRAM."""
-        self.act("RESET", cycles, CSR[first_read], first_expect)
+    def reset(self, cycles=5, first_read="ID", first_expect=ID_VALUE, engine_only=False):
+        """Global reset: the engine's registers and queues, not DRAM. With
+        engine_only the memory model keeps its queues as well."""
+        self.act("RESET", cycles, CSR[first_read] | (1 << 16 if engine_only else 0), first_expect)
+        self.fatal = False
         e = self.engine
         e.spm[:] = 0
         e.spm_undef[:] = False
@@ -1207,6 +1236,28 @@ class Test:
                     "ALARM", "LAST_CAUSE", "INJ_CTRL"):
             self.rd(reg, 0)
         self.act("ALARMS", 0, 0)
+
+    # faults and safety events
+    def fault(self, site, bit=0, cycles=1, mode="upset", note=""):
+        """Drives a fault site from the testbench just after the next clock edge."""
+        self.act("FAULT", SITES[site] | FAULT_MODES[mode] << 8, bit, cycles,
+                 note=note or "%s %s bit %d" % (site, mode, bit))
+
+    def fault_off(self, site):
+        self.act("FAULTOFF", SITES[site], note="release " + site)
+
+    def wait_event(self, kind, count=1, detail=0, timeout=200000, note=""):
+        """wbeat: beat count of a burst detail beats long; bresp, desc: the
+        count-th handshake from now; counter: counter detail reaches count."""
+        self.act("WAITEV", EVENTS[kind], count, detail, timeout, note=note or kind)
+
+    def rd_set(self, reg, values, mask, note=""):
+        """The field under mask must be one of values."""
+        allowed = 0
+        for value in values:
+            allowed |= 1 << value
+        self.act("RDSET", CSR[reg] if isinstance(reg, str) else reg, allowed, mask,
+                 note=note or str(reg))
 
     def run_jobs(self, *descs, outcomes=None):
         """Submit, ring the doorbell, wait for the interrupt and check the ring."""

@@ -1,4 +1,5 @@
-# Every job with an uncorrectable error in its last rows must end with ECC_UE
+# Jobs with an uncorrectable error in their last rows, or a safety event in
+# the hold after their last write response, must fail
 import tad_model as tm
 
 SEED = 1616
@@ -6,6 +7,9 @@ SEED = 1616
 LATENCIES = [0, 2]
 WORDS_FROM_END = [1, 2, 3, 4]
 PIXELS_FROM_END = [1, 2, 3]
+
+# Cycles from the write response to the forced event; it is seen one edge later
+HOLD_DELAYS = [0, 7, 14]
 
 
 def fails(t, job, note):
@@ -66,6 +70,27 @@ def build(t):
         tag += 2
         t.inject("acc", (m - pixels) | (ch - 1) << 8, 0, 38)
         fails(t, again(job, tag), "accumulator, pixel %d from the end" % pixels)
+    t.act("HOLDCOV", note="alarms around the last write response")
+
+    # a residue event forced into the hold after the job's only write response
+    single = stores[0]["job"]
+    for delay in HOLD_DELAYS:
+        tag += 1
+        t.clear_counters()
+        index, = t.submit(again(single, tag))
+        t.act("NOTE", tag, note="residue event %d cycles after the write response" % delay)
+        t.doorbell(outcomes={index: tm.CAUSE["RESIDUE"]})
+        t.wait_event("bresp", 1, timeout=20000, note="the job's write response")
+        if delay:
+            t.wait(delay)
+        t.fault("acc_alm_residue", mode="ones", cycles=1)
+        t.wait_irq()
+        t.check_ring()
+        t.check_alarms()
+        t.counter("RESIDUE", 1, 1)
+        t.clear_alarms()
+        t.clear_err()
+        t.skip_resume()
     t.act("HOLDCOV", note="alarms around the last write response")
 
     # both jobs without an injection end well

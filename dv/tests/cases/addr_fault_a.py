@@ -1,0 +1,15 @@
+# An A row address bit of the operand stager flipped for 64 cycles in mid-job
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import address_common  # noqa: E402
+
+SEED = 3101
+
+# Bit of the published address that is flipped
+OPF_A_BIT = 0
+
+
+def build(t):
+    address_common.run(t, "opf_a_addr", OPF_A_BIT, rows_before=300, cycles=64, tag=0x3101)

@@ -1,0 +1,15 @@
+# A write-back address bit flipped for 64 cycles in the last pass of a tile
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import address_common  # noqa: E402
+
+SEED = 3103
+
+# Bit of the published address that is flipped
+WB_BIT = 0
+
+
+def build(t):
+    address_common.run(t, "wb_addr", WB_BIT, rows_before=200, cycles=64, tag=0x3103)

@@ -1,0 +1,52 @@
+# Address-control faults during a job: the job must fail with an uncorrectable alarm
+import tad_model as tm
+
+# Causes that an address fault may end the job with
+ADDRESS_CAUSES = ["ECC_UE", "RESIDUE", "TRANSPORT", "LOCKSTEP"]
+ADDRESS_ALARMS = tm.ALM_ECC_UE | tm.ALM_RESIDUE | tm.ALM_TRANSPORT | tm.ALM_LOCKSTEP
+
+
+def run(t, site, bit, rows_before, cycles, tag):
+    """Flips one address bit for a window of cycles once ROWS reaches
+    rows_before, then runs the job again and checks it in full."""
+    t.setup()
+    t.memcfg(latency=40, bp_w=32, seed=tag & 0xFF)
+    ch = t.channels
+
+    # four K passes per tile, so every row reads and writes the accumulator
+    case = t.gemm_case(256, ch, 128, a_where="spm", b_where="spm", tile=64, tag=tag)
+    t.run_jobs(*case["pre"])
+    t.clear_counters()
+    index, = t.submit(case["job"])
+    t.doorbell(outcomes={index: tm.CAUSE["LOCKSTEP"]})
+    t.wait_event("counter", rows_before, tm.COUNTERS.index("ROWS"), timeout=40000,
+                 note="rows issued")
+    t.fault(site, bit, cycles, mode="flip")
+
+    # the job fails; which mechanism reports it is left to the design
+    t.act("WAITIRQ", 100000)
+    t.act("POLL", tm.CSR["STATUS"], tm.ST_HALTED, tm.ST_HALTED, 100000, note="halted")
+    t.rd("RING_HEAD", t.head)
+    t.rd("LAST_JOB", t.last_job)
+    t.rd_set("LAST_CAUSE", [tm.CAUSE[name] for name in ADDRESS_CAUSES], 0x1F)
+    t.rd_set("ERR_INFO", [tm.CAUSE[name] for name in ADDRESS_CAUSES], 0x1F)
+    t.rd("ERR_INFO", tm.ERRI_VALID | index << 16, 0xFFFF0100)
+    t.rd("ALARM", tm.ALM_UE, tm.ALM_UE)
+    t.act("RDNZ", tm.CSR["ALARM"], ADDRESS_ALARMS, note="mechanism")
+    t.act("ALARMS", 0, 1)
+    t.rd("IRQ_STATUS", tm.IRQ_ERROR | tm.IRQ_ALARM_UE, tm.IRQ_ERROR | tm.IRQ_ALARM_UE | tm.IRQ_DONE)
+    t.wr("IRQ_STATUS", tm.IRQ_ERROR | tm.IRQ_ALARM_UE, note="clear IRQ_STATUS")
+    t.irq_status = 0
+    t.rd("STATUS", 0, tm.ST_FATAL)
+    t.wr("ALARM", 0x7F03, note="clear alarms")
+    t.alarm = 0
+    t.act("ALARMS", 0, 0)
+    t.clear_err()
+
+    # the same descriptor again, checked in full
+    t.resume()
+    t.wait_irq()
+    t.check_ring()
+    t.check_alarms()
+    t.expect(*case["expect"])
+    t.finish()

@@ -281,6 +281,20 @@ module tb_top;
     end
   end
 
+  // Master valids stay low through an engine reset and two edges after it,
+  // also when the memory model is not reset with the engine
+  int unsigned engine_reset_edges = 0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) engine_reset_edges <= 0;
+    else if (engine_reset_edges < 3) engine_reset_edges <= engine_reset_edges + 1;
+  end
+
+  always @(posedge clk) begin
+    if (mem_rst_n && (!rst_n && cycle > 12 || rst_n && engine_reset_edges < 2)
+        && (m_axi_awvalid || m_axi_wvalid || m_axi_arvalid))
+      check(0, $sformatf("m_axi valid in or just after an engine reset at cycle %0d", cycle));
+  end
+
   // Handshake counts for A_WAITEV, with the beat index of the burst in W
   longint unsigned b_total = 0;
   longint unsigned desc_total = 0;

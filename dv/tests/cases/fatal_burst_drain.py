@@ -7,9 +7,6 @@ SEED = 2402
 # Bit of the published write beat counter that is upset
 WBEAT_BIT = 3
 
-# STATUS bit that reports the accepted bursts as completed in the fatal state
-ST_DRAINED = 1 << 8
-
 
 def build(t):
     t.setup()
@@ -27,7 +24,8 @@ def build(t):
 
     # fatal, with every accepted burst completed
     t.act("WAITIRQ", 20000)
-    t.act("POLL", tm.CSR["STATUS"], tm.ST_FATAL | ST_DRAINED, tm.ST_FATAL | ST_DRAINED, 20000,
+    drained = tm.ST_FATAL | tm.ST_DRAINED
+    t.act("POLL", tm.CSR["STATUS"], drained, drained, 20000,
           note="fatal and drained")
     t.act("MEMIDLE")
     t.act("ZEROSTRB", 0, 1, 31, note="beats sent with empty strobes")

@@ -1,46 +1,76 @@
-# The start-up self-test after reset and again from CTRL.SELFTEST
+# The start-up self-test, and runs from CTRL.SELFTEST around jobs
 import tad_model as tm
 
 SEED = 2601
 
-# Fired bits of a passing self-test: one per checker and lockstep comparator
-FIRED_ALL = 0xFFFFFFFF
-SELFTEST_FIRED = 0x048
 
-
-def passes(t):
-    t.rd("STATUS", tm.ST_STDONE | tm.ST_STPASS, tm.ST_STDONE | tm.ST_STPASS)
-    t.rd(SELFTEST_FIRED, FIRED_ALL, note="SELFTEST_FIRED")
-    t.check_alarms()
-    t.counter("RESIDUE", 0, 0)
-    t.counter("TRANSPORT", 0, 0)
-    t.counter("LOCKSTEP", 0, 0)
-
-
-def start(t):
-    """Runs the self-test from CTRL and times it to the STDONE interrupt."""
-    t.wr("IRQ_ENABLE", t.irq_enable | tm.IRQ_STDONE)
+def start(t, status=tm.IRQ_STDONE):
+    """Runs the self-test from CTRL with only STDONE enabled, so irq rises
+    when it ends."""
+    t.wr("IRQ_ENABLE", tm.IRQ_STDONE)
     t.wr("CTRL", tm.CTRL_ENABLE | tm.CTRL_SELFTEST, note="self-test")
-    t.act("STWAIT", 3, tm.ST_STDONE, tm.ST_STDONE, 100000, note="self-test from CTRL")
-    t.rd("IRQ_STATUS", tm.IRQ_STDONE, tm.IRQ_STDONE)
-    t.wr("IRQ_STATUS", tm.IRQ_STDONE, note="clear STDONE")
+    t.act("STWAIT", 3, tm.ST_STDONE, tm.ST_STDONE, 5000, note="self-test from CTRL")
+    t.rd("IRQ_STATUS", status)
+    t.wr("IRQ_STATUS", status, note="clear IRQ_STATUS")
     t.wr("IRQ_ENABLE", t.irq_enable)
 
 
-def build(t):
-    # first action after reset: time the start-up run
-    t.act("STWAIT", 0, tm.ST_STDONE, tm.ST_STDONE, 100000, note="start-up self-test")
-    t.setup()
-    passes(t)
+def passed(t):
+    t.rd("STATUS", tm.ST_STDONE | tm.ST_STPASS, tm.ST_STDONE | tm.ST_STPASS | tm.ST_HALTED)
+    t.rd("SELFTEST_FIRED", tm.FIRED_REACHED)
+    t.check_alarms()
+    for name in ("ECC_UE", "RESIDUE", "TRANSPORT", "LOCKSTEP"):
+        t.counter(name, 0, 0)
 
-    # again from the register, twice, with a job between the runs
+
+def build(t):
+    # first action after reset, so the start-up run is timed from the release
+    t.act("STWAIT", 0, tm.ST_STDONE, tm.ST_STDONE, 20000, note="start-up self-test")
+    t.rd("IRQ_STATUS", 0, note="no STDONE interrupt from the start-up run")
+    t.setup()
+    passed(t)
+    t.counter("ROWS", 0, 0)
+    t.counter("MAC_ACTIVE", 0, 0)
+    t.rd("ERR_INFO", 0)
+
+    # from the register, before any job
+    start(t)
+    passed(t)
+    t.counter("ROWS", 0, 0)
+    t.counter("MAC_ACTIVE", 0, 0)
+
+    # a doorbell rung during a self-test waits for it, and the job is right
     t.memcfg(latency=40)
     ch = t.channels
-    for run in range(2):
-        start(t)
-        passes(t)
-        case = t.gemm_case(128, ch, 96, tile=64, tag=0x2610 + run)
-        t.run_jobs(case["job"])
-        t.check_alarms()
-        t.expect(*case["expect"])
+    first = t.gemm_case(128, ch, 96, tile=64, tag=0x2610)
+    t.submit(first["job"])
+    t.wr("IRQ_ENABLE", t.irq_enable | tm.IRQ_STDONE)
+    t.wr("CTRL", tm.CTRL_ENABLE | tm.CTRL_SELFTEST, note="self-test")
+    t.irq_status |= tm.IRQ_STDONE
+    t.doorbell()
+    t.wait_irq()
+    t.wr("IRQ_ENABLE", t.irq_enable)
+    t.check_ring()
+    passed(t)
+    t.counter("ROWS", 128 * 3, 128 * 3)
+    t.expect(*first["expect"])
+
+    # CTRL.SELFTEST while a job runs is ignored
+    second = t.gemm_case(256, 2 * ch, 128, tile=64, tag=0x2611)
+    index, = t.submit(second["job"])
+    t.wr("IRQ_ENABLE", t.irq_enable | tm.IRQ_STDONE)
+    t.doorbell()
+    t.wait_event("desc", 1, timeout=20000)
+    t.wait(200)
+    t.rd("STATUS", tm.ST_BUSY, tm.ST_BUSY)
+    t.wr("CTRL", tm.CTRL_ENABLE | tm.CTRL_SELFTEST, note="ignored self-test")
+    t.wait_irq()
+    t.wr("IRQ_ENABLE", t.irq_enable)
+    t.check_ring()
+    passed(t)
+    t.expect(*second["expect"])
+
+    # and once more after the jobs
+    start(t)
+    passed(t)
     t.finish()

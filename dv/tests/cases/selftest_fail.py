@@ -3,45 +3,47 @@ import tad_model as tm
 
 SEED = 2602
 
-# Fired bits of a passing self-test, and the bit of the blinded checker
-FIRED_ALL = 0xFFFFFFFF
-BLIND_BIT = 0
-SELFTEST_FIRED = 0x048
+# SELFTEST_FIRED bit left clear by the blinded checker (the accumulator's)
+BLIND = tm.FIRED["ACC"]
 
 
-def start(t):
-    """Runs the self-test from CTRL; a failing run may raise irq through
-    ALARM_UE first, so STATUS is polled."""
+def start(t, status):
+    """Runs the self-test from CTRL with only STDONE enabled, so irq rises
+    when it ends."""
+    t.wr("IRQ_ENABLE", tm.IRQ_STDONE)
     t.wr("CTRL", tm.CTRL_ENABLE | tm.CTRL_SELFTEST, note="self-test")
-    t.act("STWAIT", 1, tm.ST_STDONE, tm.ST_STDONE, 100000, note="self-test from CTRL")
-    t.rd("IRQ_STATUS", tm.IRQ_STDONE, tm.IRQ_STDONE)
-    t.wr("IRQ_STATUS", tm.IRQ_STDONE, note="clear STDONE")
+    t.act("STWAIT", 3, tm.ST_STDONE, tm.ST_STDONE, 5000, note="self-test from CTRL")
+    t.rd("IRQ_STATUS", status)
+    t.wr("IRQ_STATUS", status, note="clear IRQ_STATUS")
+    t.wr("IRQ_ENABLE", t.irq_enable)
 
 
 def build(t):
     t.setup()
-    t.act("POLL", tm.CSR["STATUS"], tm.ST_STDONE, tm.ST_STDONE, 100000, note="start-up self-test")
+    t.act("POLL", tm.CSR["STATUS"], tm.ST_STDONE, tm.ST_STDONE, 20000, note="start-up self-test")
     t.rd("STATUS", tm.ST_STPASS, tm.ST_STPASS)
+    t.rd("SELFTEST_FIRED", tm.FIRED_REACHED)
 
-    # the blinded run fails and raises alarm_ue
-    t.fault("st_blind", mode="zeros", cycles=0, note="blind one checker")
-    start(t)
+    # the blinded run fails, raises alarm_ue and writes no log
+    t.fault("st_blind", mode="zeros", cycles=0, note="blind the accumulator checker")
+    start(t, tm.IRQ_STDONE | tm.IRQ_ALARM_UE)
     t.fault_off("st_blind")
-    t.rd("STATUS", tm.ST_STDONE, tm.ST_STDONE | tm.ST_STPASS)
-    t.rd(SELFTEST_FIRED, FIRED_ALL & ~(1 << BLIND_BIT), note="SELFTEST_FIRED")
+    t.rd("STATUS", tm.ST_STDONE, tm.ST_STDONE | tm.ST_STPASS | tm.ST_HALTED | tm.ST_FATAL)
+    t.rd("SELFTEST_FIRED", tm.FIRED_REACHED & ~BLIND)
     t.alarm |= tm.ALM_UE | tm.ALM_SELFTEST
     t.check_alarms()
-    t.rd("IRQ_STATUS", tm.IRQ_ALARM_UE, tm.IRQ_ALARM_UE)
-    t.wr("IRQ_STATUS", tm.IRQ_ALARM_UE, note="clear IRQ_STATUS")
+    t.rd("ERR_INFO", 0)
+    t.rd("LAST_CAUSE", 0)
     t.clear_alarms()
 
     # with the checker back the self-test passes, and a job runs in full
-    start(t)
+    start(t, tm.IRQ_STDONE)
     t.rd("STATUS", tm.ST_STDONE | tm.ST_STPASS, tm.ST_STDONE | tm.ST_STPASS)
-    t.rd(SELFTEST_FIRED, FIRED_ALL, note="SELFTEST_FIRED")
+    t.rd("SELFTEST_FIRED", tm.FIRED_REACHED)
     t.check_alarms()
     t.memcfg(latency=40)
     case = t.gemm_case(128, t.channels, 96, tile=64, tag=0x2620)
     t.run_jobs(case["job"])
+    t.check_alarms()
     t.expect(*case["expect"])
     t.finish()

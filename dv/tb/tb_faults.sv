@@ -14,8 +14,10 @@
 // `define TAD_SITE_WB_ADDR
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
-// One checker path that the self-test must see fire
-// `define TAD_SITE_ST_BLIND
+// One copy of a checker that the self-test must see fire: stage 3 of channel 5,
+// and the multiplier check of PPU lane 2
+`define TAD_SITE_ST_BLIND tb_top.dut.u_array.g_channel[5].g_stage[3].u_mac.u_res.tad_res_mismatch_s5
+`define TAD_SITE_ST_BLIND_PPU tb_top.dut.u_ppu.g_lane[2].u_lane.tad_ppu_lane_mul_bad_q_s4
 
 module tb_faults (
     input logic clk
@@ -24,8 +26,8 @@ module tb_faults (
   // Site numbers, as the model writes them
   localparam int SITE_CMD_STATE = 0, SITE_DMA_STATE = 1, SITE_DMA_WBEAT = 2;
   localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
-  localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7;
-  localparam int SITES = 8;
+  localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
+  localparam int SITES = 9;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -46,6 +48,7 @@ module tb_faults (
       SITE_WB_ADDR: return "TAD_SITE_WB_ADDR";
       SITE_ACC_ALM_RESIDUE: return "TAD_SITE_ACC_ALM_RESIDUE";
       SITE_ST_BLIND: return "TAD_SITE_ST_BLIND";
+      SITE_ST_BLIND_PPU: return "TAD_SITE_ST_BLIND_PPU";
       default: return "unknown site";
     endcase
   endfunction
@@ -97,6 +100,9 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND
       SITE_ST_BLIND: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND)
 `endif
+`ifdef TAD_SITE_ST_BLIND_PPU
+      SITE_ST_BLIND_PPU: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_PPU)
+`endif
       default: ;
     endcase
   endtask
@@ -127,6 +133,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND
       SITE_ST_BLIND: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND)
+`endif
+`ifdef TAD_SITE_ST_BLIND_PPU
+      SITE_ST_BLIND_PPU: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_PPU)
 `endif
       default: ;
     endcase

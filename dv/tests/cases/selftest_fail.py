@@ -3,8 +3,8 @@ import tad_model as tm
 
 SEED = 2602
 
-# SELFTEST_FIRED bit left clear by the blinded checker (the accumulator's)
-BLIND = tm.FIRED["ACC"]
+# Blinded checker copies and the SELFTEST_FIRED bit each leaves clear
+BLINDS = [("st_blind", tm.FIRED["ARRAY_INT"]), ("st_blind_ppu", tm.FIRED["PPU"])]
 
 
 def start(t, status):
@@ -24,17 +24,18 @@ def build(t):
     t.rd("STATUS", tm.ST_STPASS, tm.ST_STPASS)
     t.rd("SELFTEST_FIRED", tm.FIRED_REACHED)
 
-    # the blinded run fails, raises alarm_ue and writes no log
-    t.fault("st_blind", mode="zeros", cycles=0, note="blind the accumulator checker")
-    start(t, tm.IRQ_STDONE | tm.IRQ_ALARM_UE)
-    t.fault_off("st_blind")
-    t.rd("STATUS", tm.ST_STDONE, tm.ST_STDONE | tm.ST_STPASS | tm.ST_HALTED | tm.ST_FATAL)
-    t.rd("SELFTEST_FIRED", tm.FIRED_REACHED & ~BLIND)
-    t.alarm |= tm.ALM_UE | tm.ALM_SELFTEST
-    t.check_alarms()
-    t.rd("ERR_INFO", 0)
-    t.rd("LAST_CAUSE", 0)
-    t.clear_alarms()
+    # a blinded run fails, raises alarm_ue and writes no log
+    for site, bit in BLINDS:
+        t.fault(site, mode="zeros", cycles=0, note="blind one checker copy")
+        start(t, tm.IRQ_STDONE | tm.IRQ_ALARM_UE)
+        t.fault_off(site)
+        t.rd("STATUS", tm.ST_STDONE, tm.ST_STDONE | tm.ST_STPASS | tm.ST_HALTED | tm.ST_FATAL)
+        t.rd("SELFTEST_FIRED", tm.FIRED_REACHED & ~bit)
+        t.alarm |= tm.ALM_UE | tm.ALM_SELFTEST
+        t.check_alarms()
+        t.rd("ERR_INFO", 0)
+        t.rd("LAST_CAUSE", 0)
+        t.clear_alarms()
 
     # with the checker back the self-test passes, and a job runs in full
     start(t, tm.IRQ_STDONE)

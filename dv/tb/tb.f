@@ -12,4 +12,5 @@ dv/checkers/tad_res_selftest_checker.sv
 dv/tb/tb_binds.sv
 dv/tb/tad_axil_master.sv
 dv/tb/tad_axi_mem.sv
+dv/tb/tb_faults.sv
 dv/tb/tb_top.sv

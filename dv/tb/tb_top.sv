@@ -627,6 +627,8 @@ module tb_top;
               "MEASURED %s%s: utilization %0.1f%% (rows %0d, cycles %0d from doorbell to interrupt%s)",
               test_name, label, percent, value, cycles, target);
           if (a != 0) check(value == 64'(a), $sformatf("ROWS %0d, expected %0d", value, a));
+          if (b != 0) check(percent >= real'(b), $sformatf(
+                "utilization %0.1f%% is below the target of %0d%%", percent, b));
         end
         A_WRBURSTS: begin
           int unsigned total = 0;

@@ -93,7 +93,7 @@ module tad_cmd_store (
   reg store_copy;
   reg slot_sel;
   reg [15:0] rows_left;
-  reg [39:0] tile_off;
+  reg [39:0] tile_dram;
   reg [2:0] outstanding;
 
   wire issue_free = !tad_cmd_wr_valid && tad_cmd_job_run;
@@ -114,7 +114,7 @@ module tad_cmd_store (
       store_copy <= 1'b0;
       slot_sel <= 1'b0;
       rows_left <= 16'd0;
-      tile_off <= 40'd0;
+      tile_dram <= 40'd0;
       outstanding <= 3'd0;
       tad_cmd_wr_valid <= 1'b0;
       tad_cmd_wr_dram <= 40'd0;
@@ -131,7 +131,7 @@ module tad_cmd_store (
       store_copy <= tad_cmd_chk_copy && tad_cmd_chk_ares;
       slot_sel <= 1'b0;
       rows_left <= tad_cmd_chk_out_h;
-      tile_off <= 40'd0;
+      tile_dram <= tad_cmd_chk_c_addr;
       outstanding <= 3'd0;
       tad_cmd_wr_valid <= 1'b0;
     end else if (!tad_cmd_job_run) begin
@@ -149,7 +149,7 @@ module tad_cmd_store (
       // One tile of whole output rows
       if (go_tile) begin
         tad_cmd_wr_valid <= 1'b1;
-        tad_cmd_wr_dram <= tad_cmd_chk_c_addr + tile_off;
+        tad_cmd_wr_dram <= tile_dram;
         tad_cmd_wr_spm <= slot_base;
         tad_cmd_wr_len <= tad_cmd_chk_c_rowbytes;
         tad_cmd_wr_lines <= last_tile ? rows_left : {7'd0, tad_cmd_chk_tile_rows};
@@ -160,7 +160,7 @@ module tad_cmd_store (
         tad_cmd_wr_spm_pstride <= tad_cmd_chk_c_rowbytes;
         slot_sel <= !slot_sel;
         rows_left <= rows_left - {7'd0, tad_cmd_chk_tile_rows};
-        tile_off <= tile_off + tad_cmd_chk_coff_step;
+        tile_dram <= tile_dram + tad_cmd_chk_coff_step;
         store_tiles <= !last_tile;
       end
 

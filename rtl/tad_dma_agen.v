@@ -82,13 +82,12 @@ module tad_dma_agen (
   // Walk position
   reg [TAD_AXI_AW-1:0] tad_dma_agen_addr;
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_spm;
-  reg [TAD_AXI_AW-1:0] tad_dma_agen_line_addr;
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_line_spm;
-  reg [TAD_AXI_AW-1:0] tad_dma_agen_plane_addr;
   reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_plane_spm;
   reg [TAD_AXI_AW-1:0] tad_dma_agen_line_ahead;
   reg [TAD_AXI_AW-1:0] tad_dma_agen_plane_ahead;
   reg [TAD_AXI_AW-1:0] tad_dma_agen_plane_line_ahead;
+  reg [31:0] tad_dma_agen_plane_line_step;
   reg [RUN_BITS-1:0] tad_dma_agen_run_beats;
   reg [RUN_BITS-1:0] tad_dma_agen_left;
   reg [15:0] tad_dma_agen_lines_left;
@@ -117,6 +116,7 @@ module tad_dma_agen (
   wire tad_dma_agen_last_plane;
   wire [TAD_AXI_AW-1:0] tad_dma_agen_lstride_wide;
   wire [TAD_AXI_AW-1:0] tad_dma_agen_pstride_wide;
+  wire [TAD_AXI_AW-1:0] tad_dma_agen_plane_line_wide;
   wire [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_next_line_spm;
   wire [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_next_plane_spm;
   wire tad_dma_agen_cmd_merge;
@@ -166,6 +166,7 @@ module tad_dma_agen (
 
   assign tad_dma_agen_lstride_wide = {{(TAD_AXI_AW - 32) {1'b0}}, tad_dma_agen_dram_lstride};
   assign tad_dma_agen_pstride_wide = {{(TAD_AXI_AW - 32) {1'b0}}, tad_dma_agen_dram_pstride};
+  assign tad_dma_agen_plane_line_wide = {{(TAD_AXI_AW - 32) {1'b0}}, tad_dma_agen_plane_line_step};
   assign tad_dma_agen_next_line_spm = tad_dma_agen_line_spm + tad_dma_agen_spm_lstride;
   assign tad_dma_agen_next_plane_spm = tad_dma_agen_plane_spm + tad_dma_agen_spm_pstride;
 
@@ -247,29 +248,35 @@ module tad_dma_agen (
     if (!rst_n) begin
       tad_dma_agen_addr             <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_spm              <= {TAD_SPM_BEAT_AW{1'b0}};
-      tad_dma_agen_line_addr        <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_line_spm         <= {TAD_SPM_BEAT_AW{1'b0}};
-      tad_dma_agen_plane_addr       <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_plane_spm        <= {TAD_SPM_BEAT_AW{1'b0}};
       tad_dma_agen_line_ahead       <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_plane_ahead      <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_plane_line_ahead <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_plane_line_step  <= 32'd0;
       tad_dma_agen_run_beats        <= {RUN_BITS{1'b0}};
       tad_dma_agen_left             <= {RUN_BITS{1'b0}};
       tad_dma_agen_lines_left       <= 16'd0;
       tad_dma_agen_planes_left      <= 16'd0;
     end else if (tad_dma_agen_load) begin
-      tad_dma_agen_addr       <= cmd_dram;
-      tad_dma_agen_spm        <= cmd_spm[4+:TAD_SPM_BEAT_AW];
-      tad_dma_agen_line_addr  <= cmd_dram;
-      tad_dma_agen_line_spm   <= cmd_spm[4+:TAD_SPM_BEAT_AW];
-      tad_dma_agen_plane_addr <= cmd_dram;
-      tad_dma_agen_plane_spm  <= cmd_spm[4+:TAD_SPM_BEAT_AW];
+      tad_dma_agen_addr             <= cmd_dram;
+      tad_dma_agen_spm              <= cmd_spm[4+:TAD_SPM_BEAT_AW];
+      tad_dma_agen_line_spm         <= cmd_spm[4+:TAD_SPM_BEAT_AW];
+      tad_dma_agen_plane_spm        <= cmd_spm[4+:TAD_SPM_BEAT_AW];
+      tad_dma_agen_line_ahead       <= cmd_dram;
+      tad_dma_agen_plane_ahead      <= cmd_dram;
+      tad_dma_agen_plane_line_ahead <= cmd_dram;
+      tad_dma_agen_plane_line_step  <= cmd_dram_lstride;
     end else if (tad_dma_agen_setup) begin
-      tad_dma_agen_line_ahead  <= tad_dma_agen_line_addr + tad_dma_agen_lstride_wide;
-      tad_dma_agen_plane_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide;
+      // Each address steps by its own register here as in the walk, so
+      // synthesis builds one plain adder per register and shares none with
+      // the state decode in front of it
+      tad_dma_agen_line_ahead <= tad_dma_agen_line_ahead + tad_dma_agen_lstride_wide;
+      tad_dma_agen_plane_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_pstride_wide;
+      tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_line_ahead + tad_dma_agen_plane_line_wide;
+      tad_dma_agen_plane_line_step <= tad_dma_agen_dram_pstride;
     end else if (tad_dma_agen_size) begin
-      tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_lstride_wide;
+      tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_line_ahead + tad_dma_agen_plane_line_wide;
       if (tad_dma_agen_merge) begin
         tad_dma_agen_run_beats  <= tad_dma_agen_run_product;
         tad_dma_agen_left       <= tad_dma_agen_run_product;
@@ -288,24 +295,21 @@ module tad_dma_agen (
       end else if (!tad_dma_agen_last_line) begin
         tad_dma_agen_addr       <= tad_dma_agen_line_ahead;
         tad_dma_agen_spm        <= tad_dma_agen_next_line_spm;
-        tad_dma_agen_line_addr  <= tad_dma_agen_line_ahead;
         tad_dma_agen_line_spm   <= tad_dma_agen_next_line_spm;
         tad_dma_agen_line_ahead <= tad_dma_agen_line_ahead + tad_dma_agen_lstride_wide;
         tad_dma_agen_left       <= tad_dma_agen_run_beats;
         tad_dma_agen_lines_left <= tad_dma_agen_lines_left - 16'd1;
       end else if (!tad_dma_agen_last_plane) begin
-        tad_dma_agen_addr             <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_spm              <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_line_addr        <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_line_spm         <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_plane_addr       <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_plane_spm        <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_line_ahead       <= tad_dma_agen_plane_line_ahead;
-        tad_dma_agen_plane_ahead      <= tad_dma_agen_plane_ahead + tad_dma_agen_pstride_wide;
-        tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_line_ahead + tad_dma_agen_pstride_wide;
-        tad_dma_agen_left             <= tad_dma_agen_run_beats;
-        tad_dma_agen_lines_left       <= tad_dma_agen_merge ? 16'd1 : tad_dma_agen_lines;
-        tad_dma_agen_planes_left      <= tad_dma_agen_planes_left - 16'd1;
+        tad_dma_agen_addr <= tad_dma_agen_plane_ahead;
+        tad_dma_agen_spm <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_line_spm <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_plane_spm <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_line_ahead <= tad_dma_agen_plane_line_ahead;
+        tad_dma_agen_plane_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_pstride_wide;
+        tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_line_ahead + tad_dma_agen_plane_line_wide;
+        tad_dma_agen_left <= tad_dma_agen_run_beats;
+        tad_dma_agen_lines_left <= tad_dma_agen_merge ? 16'd1 : tad_dma_agen_lines;
+        tad_dma_agen_planes_left <= tad_dma_agen_planes_left - 16'd1;
       end
     end
   end

@@ -78,6 +78,7 @@ module tad_cmd_check (
 
   localparam PROD_COUNT = 19;
   localparam PROD_BITS = 56;
+  localparam HALF_BITS = PROD_BITS / 2;
   localparam CLIP_BITS = 24;
   localparam REGION_BITS = CLIP_BITS + 3;
 
@@ -205,10 +206,18 @@ module tad_cmd_check (
   reg [15:0] mul_m;
   reg [PROD_BITS-1:0] mul_mc;
   reg [PROD_BITS-1:0] mul_acc;
+  reg mul_carry;
   reg [PROD_BITS-1:0] prod[0:PROD_COUNT-1];
   reg [15:0] sel_m;
   reg [39:0] sel_mc;
   reg sel_use;
+
+  // The accumulator adds in two halves, and the low half's carry reaches the
+  // high half a cycle later, so the pending carry is folded in as the
+  // product is stored
+  wire [PROD_BITS-1:0] mul_acc_full = {
+    mul_acc[PROD_BITS-1:HALF_BITS] + {{(HALF_BITS - 1) {1'b0}}, mul_carry}, mul_acc[HALF_BITS-1:0]
+  };
 
   // Padded output pixel: whole channel groups, rounded up to 32 bytes
   wire [31:0] cb_groups = ({16'd0, tad_cmd_chk_out_c} + (TAD_CHANNELS - 1)) >> TAD_CH_BITS;
@@ -422,6 +431,7 @@ module tad_cmd_check (
       mul_m                    <= 16'd0;
       mul_mc                   <= {PROD_BITS{1'b0}};
       mul_acc                  <= {PROD_BITS{1'b0}};
+      mul_carry                <= 1'b0;
       tad_cmd_chk_done         <= 1'b0;
       tad_cmd_chk_cause        <= TAD_ERR_NONE;
       tad_cmd_chk_copy         <= 1'b0;
@@ -458,6 +468,7 @@ module tad_cmd_check (
           mul_m <= sel_m;
           mul_mc <= {16'd0, sel_mc};
           mul_acc <= {PROD_BITS{1'b0}};
+          mul_carry <= 1'b0;
           chk_state <= CHK_MUL;
         end
 
@@ -465,16 +476,21 @@ module tad_cmd_check (
         CHK_MUL: begin
           if (mul_m == 16'd0) begin
             mul_idx <= mul_idx + 5'd1;
-            mul_m   <= sel_m;
-            mul_mc  <= {16'd0, sel_mc};
+            mul_m <= sel_m;
+            mul_mc <= {16'd0, sel_mc};
             mul_acc <= {PROD_BITS{1'b0}};
+            mul_carry <= 1'b0;
             if (mul_idx == PROD_COUNT - 1) begin
               chk_state <= CHK_SUM1;
             end
           end else begin
-            mul_acc <= mul_acc + (mul_m[0] ? mul_mc : {PROD_BITS{1'b0}});
-            mul_mc  <= {mul_mc[PROD_BITS-2:0], 1'b0};
-            mul_m   <= {1'b0, mul_m[15:1]};
+            {mul_carry, mul_acc[HALF_BITS-1:0]} <= {1'b0, mul_acc[HALF_BITS-1:0]} +
+                (mul_m[0] ? {1'b0, mul_mc[HALF_BITS-1:0]} : {(HALF_BITS + 1) {1'b0}});
+            mul_acc[PROD_BITS-1:HALF_BITS] <= mul_acc[PROD_BITS-1:HALF_BITS] +
+                (mul_m[0] ? mul_mc[PROD_BITS-1:HALF_BITS] : {HALF_BITS{1'b0}}) +
+                {{(HALF_BITS - 1) {1'b0}}, mul_carry};
+            mul_mc <= {mul_mc[PROD_BITS-2:0], 1'b0};
+            mul_m <= {1'b0, mul_m[15:1]};
           end
         end
 
@@ -598,7 +614,7 @@ module tad_cmd_check (
 
       CHK_MUL: begin
         if (mul_m == 16'd0) begin
-          prod[mul_idx] <= mul_acc;
+          prod[mul_idx] <= mul_acc_full;
         end
       end
 

@@ -197,6 +197,7 @@ module tad_top (
   wire [7:0] tad_cmd_cfg_ozp;
   wire [7:0] tad_cmd_cfg_cmin;
   wire [7:0] tad_cmd_cfg_cmax;
+  wire tad_cmd_cfg_fsat;
   wire [7:0] tad_cmd_cfg_padv;
   wire tad_cmd_tile_valid;
   wire [19:0] tad_cmd_tile_a_base;
@@ -553,6 +554,7 @@ module tad_top (
       .tad_cmd_cfg_ozp(tad_cmd_cfg_ozp),
       .tad_cmd_cfg_cmin(tad_cmd_cfg_cmin),
       .tad_cmd_cfg_cmax(tad_cmd_cfg_cmax),
+      .tad_cmd_cfg_fsat(tad_cmd_cfg_fsat),
       .tad_cmd_cfg_padv(tad_cmd_cfg_padv),
       .tad_cmd_tile_valid(tad_cmd_tile_valid),
       .tad_opf_tile_ready(tad_opf_tile_ready),
@@ -947,6 +949,7 @@ module tad_top (
       .tad_cmd_cfg_ozp(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_ozp),
       .tad_cmd_cfg_cmin(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_cmin),
       .tad_cmd_cfg_cmax(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_cmax),
+      .tad_cmd_cfg_fsat(tad_cmd_cfg_fsat),
       .tad_opf_param_valid(tad_opf_param_valid),
       .tad_opf_param_half(tad_opf_param_half),
       .tad_opf_param_index(tad_opf_param_index),

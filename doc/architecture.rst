@@ -679,7 +679,8 @@ one of them to raise its alarm. It runs once after reset, starting in the
 cycle after ``tad_spm_filled`` rises, and again when software writes
 ``CTRL.SELFTEST`` while no job is fetched, running or aborting.
 
-Each checker under test has an invert input (``tad_res_st_invert``, and
+Each checker under test has an invert input (``tad_res_st_invert``,
+``tad_res_st_inv_fp`` for the float product checks and
 ``tad_res_st_dma_step`` for the two DMA checks). With it high, the checker compares the residue of the datapath with its own
 prediction advanced by one (0 to 1, 1 to 2, 2 to 0), so a correct datapath
 and a working comparator give a mismatch on every valid word, whatever the
@@ -702,7 +703,11 @@ last run:
 
 So one command reaches the stage residue check of every stage, the
 accumulator read-modify-write check (on both passes, the second one through
-the RAM) and the PPU multiplier check. The operands come from a fixed
+the RAM) and the PPU multiplier check. Once ``tad_opf`` and ``tad_ppu`` are
+idle again and eight more cycles have passed for the last alarm, the same
+command runs a second time with E4M3 operands and output and with
+``tad_res_st_inv_fp`` high, which reaches the float significand product
+check of every stage. The operands come from a fixed
 region, the top 4 KiB of the scratchpad, which the zero-fill has just
 cleared, and the output row goes back into the same region:
 
@@ -727,13 +732,16 @@ copies next to the usual OR:
 
 - ``tad_array`` pulses ``tad_array_st_column`` in a cycle where every
   channel of one stage column fired. Only one self-test row is in the array
-  at a time, so the sequencer counts these pulses and sets the array bit at
-  16, eight columns on each of the two passes.
+  at a time, so the sequencer counts these pulses and sets ARRAY_INT at 16,
+  eight columns on each of the two passes of the integer tile, and ARRAY_FP
+  at 16 pulses of the float tile. The integer compare only acts on integer
+  rows, and ``tad_res_st_inv_fp`` is low during the integer tile, so each
+  count can only come from its own checker.
 - ``tad_acc`` and ``tad_ppu`` pulse ``tad_acc_st_all`` and
   ``tad_ppu_st_all`` when every channel fired in the same cycle.
 
-Once ``tad_opf`` and ``tad_ppu`` are idle again and eight more cycles have
-passed for the last alarm, the sequencer pulses ``tad_res_st_dma_go`` and
+After the float tile has settled in the same way, the sequencer pulses
+``tad_res_st_dma_go`` and
 holds ``tad_res_st_dma_step`` for the DMA step. ``tad_dma_data`` then takes
 a zero beat into the R FIFO in place of an R beat, through the same residue
 generator, and writes it to the first 16 bytes of the output row through
@@ -749,13 +757,10 @@ cycles. It then sets STATUS.STDONE and STPASS, and on a failure raises
 ``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in the tile
 step leaves the datapath in an unknown state until reset.
 
-Not every checker is reached yet. The fired bits of the float stage and the
-lockstep comparators are defined, but read zero and are left out of the
-pass, until their steps are built:
-
-- a float row through the array, once the floating-point stage is built;
-- one flipped compared bit in each lockstep comparator
-  (``tad_res_st_lock_flip``), once the comparators are built.
+Not every checker is reached yet. The fired bits of the lockstep
+comparators are defined, but read zero and are left out of the pass, until
+their step is built: one flipped compared bit in each comparator
+(``tad_res_st_lock_flip``), once the comparators are built.
 
 Depthwise and element-wise lanes join the sequence when they are built.
 Apart from the two DMA FIFO checks, the transport checks are not part of
@@ -780,6 +785,7 @@ DMA check keeps the sequence waiting until the 1,024-cycle limit.
 force to 0 (under ``tad_top``)                                       bit clear
 ===================================================================  ===========
 ``u_array.g_channel[n].g_stage[s].u_mac.u_res.tad_res_mismatch_s5``  ARRAY_INT
+``u_array.g_channel[n].g_stage[s].u_mac.u_res.tad_res_fp_bad_s5``    ARRAY_FP
 ``u_acc.tad_acc_cap_bad[n]``                                         ACC
 ``u_ppu.g_lane[n].u_lane.tad_ppu_lane_mul_bad_q_s4``                 PPU
 ``u_spm.u_dma_res_chk.tad_spm_chk_bad[w]``                           DMA_RD

@@ -59,8 +59,7 @@ First review
      - high
      - A sequence that reaches every checker, a sticky fired bit per checker,
        pass when all are set.
-     - ``selftest`` (planned; the float and lockstep steps are not
-       built)
+     - ``selftest`` (planned; the lockstep step is not built)
    * - 6
      - STORE reads a word with a single-bit error, the corrected write-back is
        queued, a newer tile writes the word, and the queued write-back puts

@@ -465,7 +465,8 @@ Self-test
 ---------
 
 The self-test runs a tile of its own through the array, the accumulator
-and the post-processor, and one beat through both DMA data FIFOs, with the
+and the post-processor, once as INT8 and once as E4M3, and one beat through
+both DMA data FIFOs, with the
 prediction of each checker inverted, and expects every one of them to raise
 its alarm. Its steps are
 described in the microarchitecture document. It starts in the cycle after
@@ -492,7 +493,7 @@ bit   name        reached      checker
 0     ARRAY_INT   yes          integer stage residue, every stage of every channel, both passes
 1     ACC         yes          accumulator read-modify-write residue, every channel
 2     PPU         yes          requantization multiplier residue, every channel
-3     ARRAY_FP    no           float stage significand products (not built)
+3     ARRAY_FP    yes          float significand products, every stage of every channel, both passes
 4     DMA_RD      yes          DMA read FIFO transport check at the scratchpad DMA port, all four words of the beat
 5     DMA_WR      yes          DMA write FIFO transport check before W, all four words of the beat
 6     LOCK_CMD    no           ``tad_cmd`` lockstep comparator (not built)

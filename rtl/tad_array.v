@@ -19,6 +19,7 @@ module tad_array (
     tad_acc_seed,
     tad_acc_seed_res,
     tad_res_st_invert,
+    tad_res_st_inv_fp,
     tad_array_valid,
     tad_array_sum,
     tad_array_sum_res,
@@ -45,6 +46,7 @@ module tad_array (
   input wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
   input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
   input wire tad_res_st_invert;
+  input wire tad_res_st_inv_fp;
   output wire tad_array_valid;
   output wire [TAD_CHANNELS*32-1:0] tad_array_sum;
   output wire [TAD_CHANNELS*2-1:0] tad_array_sum_res;
@@ -133,6 +135,7 @@ module tad_array (
             .tad_mac_acc          (tad_array_acc_in),
             .tad_mac_acc_res      (tad_array_acc_res_in),
             .tad_res_st_invert    (tad_res_st_invert),
+            .tad_res_st_inv_fp    (tad_res_st_inv_fp),
             .tad_mac_out_valid    (tad_mac_out_valid[TAD_STAGES*n+s]),
             .tad_mac_sum          (tad_mac_sum[32*(TAD_STAGES*n+s)+:32]),
             .tad_mac_sum_res      (tad_mac_sum_res[2*(TAD_STAGES*n+s)+:2]),

@@ -21,6 +21,7 @@ module tad_mac (
     tad_mac_acc,
     tad_mac_acc_res,
     tad_res_st_invert,
+    tad_res_st_inv_fp,
     tad_mac_out_valid,
     tad_mac_sum,
     tad_mac_sum_res,
@@ -52,6 +53,7 @@ module tad_mac (
   input wire [31:0] tad_mac_acc;
   input wire [1:0] tad_mac_acc_res;
   input wire tad_res_st_invert;
+  input wire tad_res_st_inv_fp;
   output wire tad_mac_out_valid;
   output wire [31:0] tad_mac_sum;
   output wire [1:0] tad_mac_sum_res;
@@ -268,6 +270,7 @@ module tad_mac (
       .tad_mac_fp_s5      (tad_mac_fp_s5),
       .tad_mac_fp_result  (tad_mac_fp_result),
       .tad_mac_fp_flags   (tad_mac_fp_flags),
+      .tad_res_st_inv_fp  (tad_res_st_inv_fp),
       .tad_mac_fp_prod_bad(tad_mac_fp_prod_bad)
   );
 

@@ -18,6 +18,7 @@ module tad_mac_fp (
     tad_mac_fp_s5,
     tad_mac_fp_result,
     tad_mac_fp_flags,
+    tad_res_st_inv_fp,
     tad_mac_fp_prod_bad
 );
 
@@ -58,6 +59,7 @@ module tad_mac_fp (
   output wire tad_mac_fp_s5;
   output wire [31:0] tad_mac_fp_result;
   output wire [2:0] tad_mac_fp_flags;
+  input wire tad_res_st_inv_fp;
   output wire tad_mac_fp_prod_bad;
 
   integer i;
@@ -143,6 +145,7 @@ module tad_mac_fp (
       .tad_mac_fp_a_sig   (tad_mac_fp_a_sig),
       .tad_mac_fp_b_sig   (tad_mac_fp_b_sig),
       .tad_mac_fp_sig_prod(tad_mac_fp_sig_prod),
+      .tad_res_st_invert  (tad_res_st_inv_fp),
       .tad_res_fp_bad     (tad_mac_fp_prod_bad)
   );
 

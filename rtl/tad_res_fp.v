@@ -5,6 +5,7 @@ module tad_res_fp (
     tad_mac_fp_a_sig,
     tad_mac_fp_b_sig,
     tad_mac_fp_sig_prod,
+    tad_res_st_invert,
     tad_res_fp_bad
 );
 
@@ -15,6 +16,7 @@ module tad_res_fp (
   input wire [TAD_RES_FP_SLOTS*TAD_RES_FP_SIG_BITS-1:0] tad_mac_fp_a_sig;
   input wire [TAD_RES_FP_SLOTS*TAD_RES_FP_SIG_BITS-1:0] tad_mac_fp_b_sig;
   input wire [TAD_RES_FP_SLOTS*TAD_RES_FP_PROD_BITS-1:0] tad_mac_fp_sig_prod;
+  input wire tad_res_st_invert;
   output wire tad_res_fp_bad;
 
   // Mod-3 sum of two codes, 3 read as 0
@@ -60,7 +62,7 @@ module tad_res_fp (
     end
   endfunction
 
-  // Compare per slot
+  // Compare per slot, the expected residue advanced by one in the self-test
   reg [TAD_RES_FP_SLOTS-1:0] tad_res_fp_slot_bad;
   reg [1:0] tad_res_fp_expect;
   integer i;
@@ -74,6 +76,9 @@ module tad_res_fp (
         tad_res_fp_mod3(
           {13'd0, tad_mac_fp_b_sig[TAD_RES_FP_SIG_BITS*i+:TAD_RES_FP_SIG_BITS]})
       );
+      if (tad_res_st_invert) begin
+        tad_res_fp_expect = tad_res_fp_add(tad_res_fp_expect, 2'd1);
+      end
       tad_res_fp_slot_bad[i] = tad_res_fp_expect != tad_res_fp_mod3(
           {2'd0, tad_mac_fp_sig_prod[TAD_RES_FP_PROD_BITS*i+:TAD_RES_FP_PROD_BITS]});
     end

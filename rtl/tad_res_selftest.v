@@ -1,8 +1,9 @@
 // Start-up self-test sequencer. After the zero-fill, and on CTRL.SELFTEST
-// while no job runs, it pushes one tile command of its own into tad_opf and
+// while no job runs, it pushes a tile command of its own into tad_opf and
 // holds the invert input of the residue checkers high, so every stage, the
-// accumulator and the post-processor must report a mismatch. It then sends
-// one beat through both DMA data FIFOs with their transport checks inverted.
+// accumulator and the post-processor must report a mismatch. The same tile
+// runs again as E4M3 for the float product checks. It then sends one beat
+// through both DMA data FIFOs with their transport checks inverted.
 // The all-word pulses of each unit set sticky fired bits, and the self-test
 // passes when every reached checker has fired. Jobs see the scratchpad as
 // unfilled until the sequence has ended.
@@ -24,6 +25,8 @@ module tad_res_selftest (
     tad_res_st_busy,
     tad_res_st_tile_valid,
     tad_res_st_invert,
+    tad_res_st_inv_fp,
+    tad_res_st_fmt,
     tad_res_st_dma_go,
     tad_res_st_dma_step,
     tad_res_st_done,
@@ -70,6 +73,8 @@ module tad_res_selftest (
   output wire tad_res_st_busy;
   output wire tad_res_st_tile_valid;
   output wire tad_res_st_invert;
+  output wire tad_res_st_inv_fp;
+  output wire [3:0] tad_res_st_fmt;
   output wire tad_res_st_dma_go;
   output wire tad_res_st_dma_step;
   output wire tad_res_st_done;
@@ -82,6 +87,8 @@ module tad_res_selftest (
   reg tad_res_st_startup;
   reg tad_res_st_by_csr;
   reg tad_res_st_worked;
+  reg tad_res_st_float;
+  reg [COLUMN_BITS-1:0] tad_res_st_fp_columns;
   reg [TIME_BITS-1:0] tad_res_st_time;
   reg [TIME_BITS-1:0] tad_res_st_settle;
   reg [COLUMN_BITS-1:0] tad_res_st_columns;
@@ -114,7 +121,7 @@ module tad_res_selftest (
   assign tad_res_st_fired_next[TAD_ST_ARRAY_INT] = (tad_res_st_columns == COLUMN_PULSES);
   assign tad_res_st_fired_next[TAD_ST_ACC] = (tad_res_st_acc_seen == ACC_PULSES);
   assign tad_res_st_fired_next[TAD_ST_PPU] = tad_res_st_fired_q[TAD_ST_PPU] | tad_ppu_st_all;
-  assign tad_res_st_fired_next[TAD_ST_ARRAY_FP] = 1'b0;
+  assign tad_res_st_fired_next[TAD_ST_ARRAY_FP] = (tad_res_st_fp_columns == COLUMN_PULSES);
   assign tad_res_st_fired_next[TAD_ST_DMA_RD] = tad_res_st_fired_q[TAD_ST_DMA_RD] | tad_spm_st_dma_all;
   assign tad_res_st_fired_next[TAD_ST_DMA_WR] = tad_res_st_fired_q[TAD_ST_DMA_WR] | tad_dma_st_w_all;
   assign tad_res_st_fired_next[TAD_ST_LOCK_CMD] = 1'b0;
@@ -127,6 +134,7 @@ module tad_res_selftest (
       tad_res_st_startup <= 1'b1;
       tad_res_st_by_csr <= 1'b0;
       tad_res_st_worked <= 1'b0;
+      tad_res_st_float <= 1'b0;
       tad_res_st_time <= {TIME_BITS{1'b0}};
       tad_res_st_settle <= {TIME_BITS{1'b0}};
     end else begin
@@ -141,6 +149,7 @@ module tad_res_selftest (
             tad_res_st_by_csr <= !tad_res_st_startup;
             tad_res_st_startup <= 1'b0;
             tad_res_st_worked <= 1'b0;
+            tad_res_st_float <= 1'b0;
             tad_res_st_time <= {TIME_BITS{1'b0}};
           end
         end
@@ -167,9 +176,14 @@ module tad_res_selftest (
           end
         end
 
+        // The integer tile runs once more as the float tile
         STATE_SETTLE: begin
           tad_res_st_settle <= tad_res_st_settle + 1'b1;
-          if (tad_res_st_settle == SETTLE_CYCLES) begin
+          if (tad_res_st_settle == SETTLE_CYCLES && !tad_res_st_float) begin
+            tad_res_st_state  <= STATE_PUSH;
+            tad_res_st_float  <= 1'b1;
+            tad_res_st_worked <= 1'b0;
+          end else if (tad_res_st_settle == SETTLE_CYCLES) begin
             tad_res_st_state <= STATE_DMA_GO;
           end
         end
@@ -203,16 +217,21 @@ module tad_res_selftest (
   // Fired bits and pulse counts, cleared at the start
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_res_st_columns  <= {COLUMN_BITS{1'b0}};
+      tad_res_st_columns <= {COLUMN_BITS{1'b0}};
+      tad_res_st_fp_columns <= {COLUMN_BITS{1'b0}};
       tad_res_st_acc_seen <= 2'd0;
-      tad_res_st_fired_q  <= {TAD_ST_BITS{1'b0}};
+      tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_start) begin
-      tad_res_st_columns  <= {COLUMN_BITS{1'b0}};
+      tad_res_st_columns <= {COLUMN_BITS{1'b0}};
+      tad_res_st_fp_columns <= {COLUMN_BITS{1'b0}};
       tad_res_st_acc_seen <= 2'd0;
-      tad_res_st_fired_q  <= {TAD_ST_BITS{1'b0}};
+      tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_state != STATE_IDLE) begin
-      if (tad_array_st_column && tad_res_st_columns != COLUMN_PULSES) begin
+      if (tad_array_st_column && !tad_res_st_float && tad_res_st_columns != COLUMN_PULSES) begin
         tad_res_st_columns <= tad_res_st_columns + 1'b1;
+      end
+      if (tad_array_st_column && tad_res_st_float && tad_res_st_fp_columns != COLUMN_PULSES) begin
+        tad_res_st_fp_columns <= tad_res_st_fp_columns + 1'b1;
       end
       if (tad_acc_st_all && tad_res_st_acc_seen != ACC_PULSES) begin
         tad_res_st_acc_seen <= tad_res_st_acc_seen + 1'b1;
@@ -248,6 +267,9 @@ module tad_res_selftest (
   assign tad_res_st_busy = (tad_res_st_state != STATE_IDLE);
   assign tad_res_st_tile_valid = (tad_res_st_state == STATE_PUSH) && !tad_res_st_timeout;
   assign tad_res_st_invert = tad_res_st_busy;
+  assign tad_res_st_inv_fp = tad_res_st_float && (tad_res_st_state == STATE_PUSH ||
+      tad_res_st_state == STATE_RUN || tad_res_st_state == STATE_SETTLE);
+  assign tad_res_st_fmt = tad_res_st_float ? TAD_FMT_E4M3 : TAD_FMT_INT8;
   assign tad_res_st_dma_go = (tad_res_st_state == STATE_DMA_GO);
   assign tad_res_st_dma_step = (tad_res_st_state == STATE_DMA_GO) || (tad_res_st_state == STATE_DMA_WAIT)
                              || (tad_res_st_state == STATE_DMA_SETTLE);

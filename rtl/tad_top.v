@@ -419,6 +419,8 @@ module tad_top (
   wire tad_res_st_busy;
   wire tad_res_st_tile_valid;
   wire tad_res_st_invert;
+  wire tad_res_st_inv_fp;
+  wire [3:0] tad_res_st_fmt;
   wire tad_res_st_done;
   wire tad_res_st_pass;
   wire [TAD_ST_BITS-1:0] tad_res_st_fired;
@@ -781,7 +783,7 @@ module tad_top (
   tad_opf u_opf (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_afmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_afmt),
+      .tad_cmd_cfg_afmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_afmt),
       .tad_cmd_cfg_padv(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_padv),
       .tad_cmd_tile_valid(tad_cmd_tile_valid | tad_res_st_tile_valid),
       .tad_opf_tile_ready(tad_opf_tile_ready),
@@ -866,7 +868,7 @@ module tad_top (
       .tad_opf_tinfo_nvalid(tad_opf_tinfo_nvalid),
       .tad_opf_tinfo_c_done(tad_opf_tinfo_c_done),
       .tad_ppu_credit(tad_ppu_credit),
-      .tad_cmd_cfg_ofmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_ofmt),
+      .tad_cmd_cfg_ofmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_ofmt),
       .tad_opf_ev_issue(tad_opf_ev_issue),
       .tad_opf_ev_active(tad_opf_ev_active),
       .tad_opf_ev_stall_a(tad_opf_ev_stall_a),
@@ -880,7 +882,7 @@ module tad_top (
   tad_array u_array (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_afmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_afmt),
+      .tad_cmd_cfg_afmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_afmt),
       .tad_cmd_cfg_asigned(tad_res_st_busy | tad_cmd_cfg_asigned),
       .tad_cmd_cfg_bsigned(tad_res_st_busy | tad_cmd_cfg_bsigned),
       .tad_opf_stage_valid(tad_opf_stage_valid),
@@ -891,6 +893,7 @@ module tad_top (
       .tad_acc_seed(tad_acc_seed),
       .tad_acc_seed_res(tad_acc_seed_res),
       .tad_res_st_invert(tad_res_st_invert),
+      .tad_res_st_inv_fp(tad_res_st_inv_fp),
       .tad_array_valid(tad_array_valid),
       .tad_array_sum(tad_array_sum),
       .tad_array_sum_res(tad_array_sum_res),
@@ -943,7 +946,7 @@ module tad_top (
   tad_ppu u_ppu (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_ofmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_ofmt),
+      .tad_cmd_cfg_ofmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_ofmt),
       .tad_cmd_cfg_osigned(tad_res_st_busy | tad_cmd_cfg_osigned),
       .tad_cmd_cfg_act(tad_res_st_busy ? TAD_ACT_NONE : tad_cmd_cfg_act),
       .tad_cmd_cfg_ozp(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_ozp),
@@ -1059,6 +1062,8 @@ module tad_top (
       .tad_res_st_busy(tad_res_st_busy),
       .tad_res_st_tile_valid(tad_res_st_tile_valid),
       .tad_res_st_invert(tad_res_st_invert),
+      .tad_res_st_inv_fp(tad_res_st_inv_fp),
+      .tad_res_st_fmt(tad_res_st_fmt),
       .tad_res_st_dma_go(tad_res_st_dma_go),
       .tad_res_st_dma_step(tad_res_st_dma_step),
       .tad_res_st_done(tad_res_st_done),

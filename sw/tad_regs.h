@@ -145,7 +145,7 @@
 #define TAD_ST_LOCK_DMA   7
 #define TAD_ST_BITS       8
 /* Checkers reached in this release; a pass needs every one of them */
-#define TAD_ST_REACHED    0x37u
+#define TAD_ST_REACHED    0x3Fu
 
 /* INJ_CTRL */
 #define TAD_INJ_ARM      0

@@ -83,6 +83,7 @@ module tad_mac_residue_fv (
       .tad_mac_acc          (acc_seen),
       .tad_mac_acc_res      (residue(acc)),
       .tad_res_st_invert    (1'b0),
+      .tad_res_st_inv_fp    (1'b0),
       .tad_mac_out_valid    (out_valid),
       .tad_mac_sum          (sum),
       .tad_mac_sum_res      (sum_res),

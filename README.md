@@ -81,10 +81,10 @@ stated in `formal/mac/tad_mac_residue.sby`).
   UNSUPPORTED. The stage rules and the error bound are specified.
 - Depthwise convolution, element-wise jobs and the lockstep copies of the
   command processor and DMA control are not built.
-- The start-up self-test reaches the integer stage, accumulator and PPU
-  residue checkers and the DMA data FIFO checks. Its steps for the float
-  stage and the lockstep comparators are not built, and their fired bits
-  are left out of the pass.
+- The start-up self-test reaches the integer and float stage, accumulator
+  and PPU residue checkers and the DMA data FIFO checks. Its step for the
+  lockstep comparators is not built, and their fired bits are left out of
+  the pass.
 - Raw netlist timing at the slow corner is still negative on a few paths in
   the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
   small), although the synthesis tool's layout estimate meets the clock. The

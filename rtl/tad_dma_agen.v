@@ -2,9 +2,10 @@
 // and bytes of the command at the head of its queue and hands out INCR bursts
 // of at most TAD_AXI_MAX_BEATS beats that stay inside one 4 KiB page, one
 // burst per cycle. Lines whose strides equal the length on both sides are
-// walked as one run, whose length (lines x length) is formed in the setup
-// cycle from the captured command. The DRAM addresses of the next line and
-// plane are kept one step ahead, so a line or plane change only selects them.
+// walked as one run, whose length (lines x length) is formed over two setup
+// cycles. The DRAM addresses of the next line and plane are kept a step
+// ahead and bursts wait in a two-entry queue, so neither a 40-bit add nor the
+// channel's ready lies on the walk's paths.
 module tad_dma_agen (
     clk,
     rst_n,
@@ -34,9 +35,11 @@ module tad_dma_agen (
   localparam STATE_IDLE = 2'd0;
   localparam STATE_SETUP = 2'd1;
   localparam STATE_RUN = 2'd2;
+  localparam STATE_SIZE = 2'd3;
 
   localparam BEATS_BITS = 6;
   localparam RUN_BITS = 32;
+  localparam BURST_BITS = TAD_AXI_AW + TAD_SPM_BEAT_AW + BEATS_BITS + 1;
 
   input wire clk;
   input wire rst_n;
@@ -62,6 +65,9 @@ module tad_dma_agen (
 
   reg [1:0] tad_dma_agen_state;
   reg tad_dma_agen_setup;
+  reg tad_dma_agen_size;
+  reg [23:0] tad_dma_agen_part_low;
+  reg [23:0] tad_dma_agen_part_high;
 
   // Command held for the walk
   reg [15:0] tad_dma_agen_len_beats;
@@ -88,12 +94,12 @@ module tad_dma_agen (
   reg [15:0] tad_dma_agen_lines_left;
   reg [15:0] tad_dma_agen_planes_left;
 
-  // Burst register
-  reg tad_dma_agen_out_valid;
-  reg [TAD_AXI_AW-1:0] tad_dma_agen_out_addr;
-  reg [TAD_SPM_BEAT_AW-1:0] tad_dma_agen_out_spm;
-  reg [BEATS_BITS-1:0] tad_dma_agen_out_beats;
-  reg tad_dma_agen_out_last;
+  // Burst queue
+  reg [1:0] tad_dma_agen_queued;
+  reg [BURST_BITS-1:0] tad_dma_agen_head;
+  reg [BURST_BITS-1:0] tad_dma_agen_spare;
+  wire [BURST_BITS-1:0] tad_dma_agen_burst;
+  wire tad_dma_agen_pop;
 
   wire tad_dma_agen_load;
   wire tad_dma_agen_step;
@@ -129,7 +135,8 @@ module tad_dma_agen (
 
   assign cmd_ready = (tad_dma_agen_state == STATE_IDLE) && !flush;
   assign tad_dma_agen_load = cmd_valid && cmd_ready;
-  assign tad_dma_agen_step = (tad_dma_agen_state == STATE_RUN) && (!tad_dma_agen_out_valid || burst_ready);
+  assign tad_dma_agen_step = (tad_dma_agen_state == STATE_RUN) && (tad_dma_agen_queued != 2'd2);
+  assign tad_dma_agen_pop = (tad_dma_agen_queued != 2'd0) && burst_ready;
 
   // Lines that touch on both sides form one run
   assign tad_dma_agen_cmd_merge = (cmd_dram_lstride == {12'd0, cmd_len}) && (cmd_spm_lstride == cmd_len);
@@ -147,10 +154,9 @@ module tad_dma_agen (
                                                           : tad_dma_agen_addr + (TAD_AXI_MAX_BEATS * 16);
 
   // Run length of merged lines
-  assign tad_dma_agen_run_product = tad_dma_agen_len_beats * tad_dma_agen_lines;
+  assign tad_dma_agen_run_product = {8'd0, tad_dma_agen_part_low} + {tad_dma_agen_part_high, 8'd0};
 
-  // The walk takes the burst size off what is left of the run, so a late
-  // burst_ready only selects the result
+  // Run left after this burst
   assign tad_dma_agen_sum_a = tad_dma_agen_left;
   assign tad_dma_agen_sum_b = {{(RUN_BITS - BEATS_BITS) {1'b1}}, -tad_dma_agen_limit};
   assign tad_dma_agen_sum = tad_dma_agen_sum_a + tad_dma_agen_sum_b;
@@ -177,6 +183,9 @@ module tad_dma_agen (
           end
         end
         STATE_SETUP: begin
+          tad_dma_agen_state <= STATE_SIZE;
+        end
+        STATE_SIZE: begin
           tad_dma_agen_state <= STATE_RUN;
         end
         STATE_RUN: begin
@@ -191,12 +200,22 @@ module tad_dma_agen (
     end
   end
 
-  // A copy of the setup state, for a short enable path
+  // Copies of the setup states, for short enable paths
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_dma_agen_setup <= 1'b0;
+      tad_dma_agen_size  <= 1'b0;
     end else begin
-      tad_dma_agen_setup <= tad_dma_agen_load;
+      tad_dma_agen_setup <= tad_dma_agen_load && !flush;
+      tad_dma_agen_size  <= tad_dma_agen_setup && !flush;
+    end
+  end
+
+  // Run length in two halves of the line count
+  always @(posedge clk) begin
+    if (tad_dma_agen_setup) begin
+      tad_dma_agen_part_low  <= tad_dma_agen_len_beats * tad_dma_agen_lines[7:0];
+      tad_dma_agen_part_high <= tad_dma_agen_len_beats * tad_dma_agen_lines[15:8];
     end
   end
 
@@ -226,19 +245,19 @@ module tad_dma_agen (
   // Walk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_dma_agen_addr        <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_spm         <= {TAD_SPM_BEAT_AW{1'b0}};
-      tad_dma_agen_line_addr   <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_line_spm    <= {TAD_SPM_BEAT_AW{1'b0}};
-      tad_dma_agen_plane_addr  <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_plane_spm   <= {TAD_SPM_BEAT_AW{1'b0}};
-      tad_dma_agen_line_ahead  <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_plane_ahead <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_addr             <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_spm              <= {TAD_SPM_BEAT_AW{1'b0}};
+      tad_dma_agen_line_addr        <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_line_spm         <= {TAD_SPM_BEAT_AW{1'b0}};
+      tad_dma_agen_plane_addr       <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_plane_spm        <= {TAD_SPM_BEAT_AW{1'b0}};
+      tad_dma_agen_line_ahead       <= {TAD_AXI_AW{1'b0}};
+      tad_dma_agen_plane_ahead      <= {TAD_AXI_AW{1'b0}};
       tad_dma_agen_plane_line_ahead <= {TAD_AXI_AW{1'b0}};
-      tad_dma_agen_run_beats   <= {RUN_BITS{1'b0}};
-      tad_dma_agen_left        <= {RUN_BITS{1'b0}};
-      tad_dma_agen_lines_left  <= 16'd0;
-      tad_dma_agen_planes_left <= 16'd0;
+      tad_dma_agen_run_beats        <= {RUN_BITS{1'b0}};
+      tad_dma_agen_left             <= {RUN_BITS{1'b0}};
+      tad_dma_agen_lines_left       <= 16'd0;
+      tad_dma_agen_planes_left      <= 16'd0;
     end else if (tad_dma_agen_load) begin
       tad_dma_agen_addr       <= cmd_dram;
       tad_dma_agen_spm        <= cmd_spm[4+:TAD_SPM_BEAT_AW];
@@ -247,10 +266,10 @@ module tad_dma_agen (
       tad_dma_agen_plane_addr <= cmd_dram;
       tad_dma_agen_plane_spm  <= cmd_spm[4+:TAD_SPM_BEAT_AW];
     end else if (tad_dma_agen_setup) begin
-      tad_dma_agen_line_ahead <= tad_dma_agen_line_addr + tad_dma_agen_lstride_wide;
+      tad_dma_agen_line_ahead  <= tad_dma_agen_line_addr + tad_dma_agen_lstride_wide;
       tad_dma_agen_plane_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide;
-      tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_addr + tad_dma_agen_pstride_wide
-          + tad_dma_agen_lstride_wide;
+    end else if (tad_dma_agen_size) begin
+      tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_lstride_wide;
       if (tad_dma_agen_merge) begin
         tad_dma_agen_run_beats  <= tad_dma_agen_run_product;
         tad_dma_agen_left       <= tad_dma_agen_run_product;
@@ -275,49 +294,57 @@ module tad_dma_agen (
         tad_dma_agen_left       <= tad_dma_agen_run_beats;
         tad_dma_agen_lines_left <= tad_dma_agen_lines_left - 16'd1;
       end else if (!tad_dma_agen_last_plane) begin
-        tad_dma_agen_addr        <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_spm         <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_line_addr   <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_line_spm    <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_plane_addr  <= tad_dma_agen_plane_ahead;
-        tad_dma_agen_plane_spm   <= tad_dma_agen_next_plane_spm;
-        tad_dma_agen_line_ahead  <= tad_dma_agen_plane_line_ahead;
-        tad_dma_agen_plane_ahead <= tad_dma_agen_plane_ahead + tad_dma_agen_pstride_wide;
+        tad_dma_agen_addr             <= tad_dma_agen_plane_ahead;
+        tad_dma_agen_spm              <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_line_addr        <= tad_dma_agen_plane_ahead;
+        tad_dma_agen_line_spm         <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_plane_addr       <= tad_dma_agen_plane_ahead;
+        tad_dma_agen_plane_spm        <= tad_dma_agen_next_plane_spm;
+        tad_dma_agen_line_ahead       <= tad_dma_agen_plane_line_ahead;
+        tad_dma_agen_plane_ahead      <= tad_dma_agen_plane_ahead + tad_dma_agen_pstride_wide;
         tad_dma_agen_plane_line_ahead <= tad_dma_agen_plane_line_ahead + tad_dma_agen_pstride_wide;
-        tad_dma_agen_left        <= tad_dma_agen_run_beats;
-        tad_dma_agen_lines_left  <= tad_dma_agen_merge ? 16'd1 : tad_dma_agen_lines;
-        tad_dma_agen_planes_left <= tad_dma_agen_planes_left - 16'd1;
+        tad_dma_agen_left             <= tad_dma_agen_run_beats;
+        tad_dma_agen_lines_left       <= tad_dma_agen_merge ? 16'd1 : tad_dma_agen_lines;
+        tad_dma_agen_planes_left      <= tad_dma_agen_planes_left - 16'd1;
       end
     end
   end
 
-  // Burst register
+  // Burst queue
+  // The walk advances on the registered fill level alone, so the late
+  // burst_ready of the AR or AW channel reaches only these two entries and
+  // not the walk registers. With ready held high one entry stays in use and
+  // a burst still leaves every cycle.
+  assign tad_dma_agen_burst = {
+    tad_dma_agen_addr,
+    tad_dma_agen_spm,
+    tad_dma_agen_beats,
+    tad_dma_agen_line_end && tad_dma_agen_last_line && tad_dma_agen_last_plane
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_dma_agen_out_valid <= 1'b0;
+      tad_dma_agen_queued <= 2'd0;
     end else if (flush) begin
-      tad_dma_agen_out_valid <= 1'b0;
-    end else if (tad_dma_agen_step) begin
-      tad_dma_agen_out_valid <= 1'b1;
-    end else if (burst_ready) begin
-      tad_dma_agen_out_valid <= 1'b0;
+      tad_dma_agen_queued <= 2'd0;
+    end else begin
+      tad_dma_agen_queued <= tad_dma_agen_queued + {1'b0, tad_dma_agen_step} - {1'b0, tad_dma_agen_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (tad_dma_agen_step) begin
-      tad_dma_agen_out_addr <= tad_dma_agen_addr;
-      tad_dma_agen_out_spm <= tad_dma_agen_spm;
-      tad_dma_agen_out_beats <= tad_dma_agen_beats;
-      tad_dma_agen_out_last  <= tad_dma_agen_line_end && tad_dma_agen_last_line && tad_dma_agen_last_plane;
+    if (tad_dma_agen_step && ((tad_dma_agen_queued == 2'd0) || tad_dma_agen_pop)) begin
+      tad_dma_agen_head <= tad_dma_agen_burst;
+    end else if (tad_dma_agen_pop) begin
+      tad_dma_agen_head <= tad_dma_agen_spare;
+    end
+    if (tad_dma_agen_step && (tad_dma_agen_queued == 2'd1) && !tad_dma_agen_pop) begin
+      tad_dma_agen_spare <= tad_dma_agen_burst;
     end
   end
 
-  assign burst_valid = tad_dma_agen_out_valid;
-  assign burst_addr = tad_dma_agen_out_addr;
-  assign burst_spm = tad_dma_agen_out_spm;
-  assign burst_beats = tad_dma_agen_out_beats;
-  assign burst_last = tad_dma_agen_out_last;
-  assign busy = (tad_dma_agen_state != STATE_IDLE) || tad_dma_agen_out_valid;
+  assign burst_valid = (tad_dma_agen_queued != 2'd0);
+  assign {burst_addr, burst_spm, burst_beats, burst_last} = tad_dma_agen_head;
+  assign busy = (tad_dma_agen_state != STATE_IDLE) || (tad_dma_agen_queued != 2'd0);
 
 endmodule

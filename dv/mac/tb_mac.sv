@@ -17,9 +17,12 @@ module tb_mac;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A longer vector set can raise the limit with +WATCHDOG=cycles
   initial begin
-    repeat (Watchdog) @(posedge clk);
-    $fatal(1, "tb_mac: watchdog expired after %0d cycles", Watchdog);
+    int limit;
+    if (!$value$plusargs("WATCHDOG=%d", limit)) limit = Watchdog;
+    repeat (limit) @(posedge clk);
+    $fatal(1, "tb_mac: watchdog expired after %0d cycles", limit);
   end
 
   // Reference model
@@ -624,6 +627,7 @@ module tb_mac;
   int mult_faults = 0;
   int mult_alarms = 0;
   int mult_masked = 0;
+  logic [4*SlotBits-1:0] mult_forced;
 
   function automatic int man_bits(logic [3:0] fmt);
     case (fmt)
@@ -692,10 +696,11 @@ module tb_mac;
     mask = '0;
     mask[SlotBits*slot+bit_index] = 1'b1;
     case (kind)
-      FaultFlip: force u_mac.u_fp.tad_mac_fp_sig_prod = products ^ mask;
-      FaultStuck0: force u_mac.u_fp.tad_mac_fp_sig_prod = products & ~mask;
-      default: force u_mac.u_fp.tad_mac_fp_sig_prod = products | mask;
+      FaultFlip: mult_forced = products ^ mask;
+      FaultStuck0: mult_forced = products & ~mask;
+      default: mult_forced = products | mask;
     endcase
+    force u_mac.u_fp.tad_mac_fp_sig_prod = mult_forced;
     mult_faults++;
     if ((kind == FaultStuck0 && !products[SlotBits*slot+bit_index]) ||
         (kind == FaultStuck1 && products[SlotBits*slot+bit_index])) begin
@@ -1189,6 +1194,7 @@ module tb_mac;
     end else begin
       $fatal(1, "tb_mac: no test %s", test_name);
     end
+    $display("tb_mac: %0d cycles", cycle);
     $display("tb_mac: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $error("tb_mac: failed");
     $finish;

@@ -1,0 +1,50 @@
+# One checker blinded from the testbench: the self-test must report failure
+import tad_model as tm
+
+SEED = 2602
+
+# Blinded checker copies and the SELFTEST_FIRED bit each leaves clear
+BLINDS = [("st_blind", tm.FIRED["ARRAY_INT"]), ("st_blind_ppu", tm.FIRED["PPU"])]
+
+
+def start(t, status):
+    """Runs the self-test from CTRL with only STDONE enabled, so irq rises
+    when it ends."""
+    t.wr("IRQ_ENABLE", tm.IRQ_STDONE)
+    t.wr("CTRL", tm.CTRL_ENABLE | tm.CTRL_SELFTEST, note="self-test")
+    t.act("STWAIT", 3, tm.ST_STDONE, tm.ST_STDONE, 5000, note="self-test from CTRL")
+    t.rd("IRQ_STATUS", status)
+    t.wr("IRQ_STATUS", status, note="clear IRQ_STATUS")
+    t.wr("IRQ_ENABLE", t.irq_enable)
+
+
+def build(t):
+    t.setup()
+    t.act("POLL", tm.CSR["STATUS"], tm.ST_STDONE, tm.ST_STDONE, 20000, note="start-up self-test")
+    t.rd("STATUS", tm.ST_STPASS, tm.ST_STPASS)
+    t.rd("SELFTEST_FIRED", tm.FIRED_REACHED)
+
+    # a blinded run fails, raises alarm_ue and writes no log
+    for site, bit in BLINDS:
+        t.fault(site, mode="zeros", cycles=0, note="blind one checker copy")
+        start(t, tm.IRQ_STDONE | tm.IRQ_ALARM_UE)
+        t.fault_off(site)
+        t.rd("STATUS", tm.ST_STDONE, tm.ST_STDONE | tm.ST_STPASS | tm.ST_HALTED | tm.ST_FATAL)
+        t.rd("SELFTEST_FIRED", tm.FIRED_REACHED & ~bit)
+        t.alarm |= tm.ALM_UE | tm.ALM_SELFTEST
+        t.check_alarms()
+        t.rd("ERR_INFO", 0)
+        t.rd("LAST_CAUSE", 0)
+        t.clear_alarms()
+
+    # with the checker back the self-test passes, and a job runs in full
+    start(t, tm.IRQ_STDONE)
+    t.rd("STATUS", tm.ST_STDONE | tm.ST_STPASS, tm.ST_STDONE | tm.ST_STPASS)
+    t.rd("SELFTEST_FIRED", tm.FIRED_REACHED)
+    t.check_alarms()
+    t.memcfg(latency=40)
+    case = t.gemm_case(128, t.channels, 96, tile=64, tag=0x2620)
+    t.run_jobs(case["job"])
+    t.check_alarms()
+    t.expect(*case["expect"])
+    t.finish()

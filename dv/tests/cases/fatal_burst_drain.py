@@ -5,7 +5,7 @@ import tad_model as tm
 SEED = 2402
 
 # Bit of the published write beat counter that is upset
-WBEAT_BIT = 3
+WBEAT_BIT = 4
 
 
 def build(t):
@@ -19,7 +19,7 @@ def build(t):
     index, = t.submit(case["job"])
     t.doorbell(outcomes={index: tm.CAUSE["LOCKSTEP"]})
     t.act("ZEROSTRB", 1, note="drain may send empty strobes")
-    t.wait_event("wbeat", 12, 32, timeout=40000, note="beat 13 of a 32-beat write")
+    t.wait_event("wbeat", 3, 32, timeout=40000, note="beat 4 of a 32-beat write")
     t.fault("dma_wbeat", WBEAT_BIT)
 
     # fatal, with every accepted burst completed

@@ -314,8 +314,9 @@ s1     B word and incoming sum          same registers; the A word comes registe
 s2     5x5 sub-products                 element decode, significand products, exponent
                                         sums, largest exponent E, the shift of each
                                         term, NaN and infinity
-s3     sum of the slot products         alignment into the window with the sticky bit
-s4     untruncated sum                  signed sum of the five terms
+s3     sum of the slot products         alignment into the window with the sticky bit,
+                                        then the five terms in carry-save form
+s4     untruncated sum                  carry-propagate sum
 s5     padding                          magnitude, leading-one shift, exponent
 s6     output register                  rounding, range and bypass selection into the
                                         output register
@@ -339,7 +340,8 @@ window bit 44 or 45 and the incoming value's in bit 44. Each term is shifted
 right by its distance from E (saturated at 63, where the whole term is
 sticky), and the bits shifted out are ORed into window bit 0 before the
 term's sign is applied. Five terms below 2^46 cannot reach 2^49, so the sum
-is 50 bits signed.
+is 50 bits signed. A negative term enters the carry-save layers as its one's
+complement, and s4 adds the count of negative terms with the two words.
 
 The sum's magnitude is normalized to 24 bits with a guard and a sticky bit
 and rounded once to nearest even. The range checks look at the rounded
@@ -381,7 +383,10 @@ raises its transport alarm on a mismatch. Without this check a fault on the
 broadcast wires after the column register would escape the residue check
 whenever the paired B element is a nonzero multiple of 3, because the
 prediction uses the column's element residues. The parity catches any odd
-number of wrong bits on one stage's branch, so every single stuck wire.
+number of wrong bits in the word a stage receives, so every single stuck wire
+up to the stage input. Inside the stage the parity tree and the multipliers
+read the same net, and a fault on a multiplier's own input pin is left to the
+residue check.
 
 A float row cannot have the residue of its sum predicted, so the checks
 change for it. Every significand product is checked instead (``tad_res_fp``):
@@ -660,8 +665,8 @@ No mechanism covers, in this release:
   checked multiply;
 - the float activation and conversion of ``tad_ppu`` (``tad_ppu_fp``),
   which has no residue check;
-- part of the A broadcast wires after the column register (see Array and
-  stage);
+- inside each stage, the A input pins of the integer multipliers when the
+  paired B element is a nonzero multiple of 3 (see Array and stage);
 - the float element decode, exponent logic, alignment, addition,
   normalization and rounding, whose output residue is generated from the
   output word;
@@ -672,15 +677,15 @@ No mechanism covers, in this release:
 Start-up self-test
 ------------------
 
-``tad_res_selftest`` proves, before the first job, that the residue
-checkers can still fire. It drives a short sequence through the datapath
+``tad_res_selftest`` proves, before the first job, that the residue and
+DMA transport checkers can still fire. It drives a short sequence through the datapath
 with the prediction of each checker under test inverted, and expects every
 one of them to raise its alarm. It runs once after reset, starting in the
 cycle after ``tad_spm_filled`` rises, and again when software writes
 ``CTRL.SELFTEST`` while no job is fetched, running or aborting.
 
-Each checker under test has an invert input, ``tad_res_st_invert``. With it
-high, the checker compares the residue of the datapath with its own
+Each checker under test has an invert input (``tad_res_st_invert``, and
+``tad_res_st_dma_step`` for the two DMA checks). With it high, the checker compares the residue of the datapath with its own
 prediction advanced by one (0 to 1, 1 to 2, 2 to 0), so a correct datapath
 and a working comparator give a mismatch on every valid word, whatever the
 data. Only the copy of the prediction that goes into the compare is
@@ -732,38 +737,49 @@ copies next to the usual OR:
 - ``tad_acc`` and ``tad_ppu`` pulse ``tad_acc_st_all`` and
   ``tad_ppu_st_all`` when every channel fired in the same cycle.
 
-The sequence ends once ``tad_opf`` and ``tad_ppu`` are idle again and eight
-more cycles have passed for the last alarm, or after 1,024 cycles. It then
-sets STATUS.STDONE and STPASS, and on a failure raises ``alarm_ue``
-through ALARM.SELFTEST. A self-test that times out leaves the datapath in
-an unknown state until reset.
+Once ``tad_opf`` and ``tad_ppu`` are idle again and eight more cycles have
+passed for the last alarm, the sequencer pulses ``tad_res_st_dma_go`` and
+holds ``tad_res_st_dma_step`` for the DMA step. ``tad_dma_data`` then takes
+a zero beat into the R FIFO in place of an R beat, through the same residue
+generator, and writes it to the first 16 bytes of the output row through
+the scratchpad DMA port, whose write check is inverted. It also reads that
+beat back into the W FIFO with a request of its own, and drops it at the
+head with the W check inverted, instead of sending it on W. Neither
+transfer appears on ``m_axi`` or in the done and grant pulses that
+``tad_dma_ctrl`` counts. ``tad_spm_st_dma_all`` and ``tad_dma_st_w_all``
+pulse when all four words of the beat failed their check.
 
-Not every checker is reached yet. The fired bits of the float stage, the
-DMA FIFOs and the lockstep comparators are defined, but read zero and are
-left out of the pass, until their steps are built:
+The sequence ends eight cycles after both DMA bits are set, or after 1,024
+cycles. It then sets STATUS.STDONE and STPASS, and on a failure raises
+``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in the tile
+step leaves the datapath in an unknown state until reset.
+
+Not every checker is reached yet. The fired bits of the float stage and the
+lockstep comparators are defined, but read zero and are left out of the
+pass, until their steps are built:
 
 - a float row through the array, once the floating-point stage is built;
-- one word through both DMA data FIFOs, from the R FIFO into the scratchpad
-  DMA port and from the scratchpad into the W FIFO up to its check, with no
-  AXI request;
 - one flipped compared bit in each lockstep comparator
   (``tad_res_st_lock_flip``), once the comparators are built.
 
-Depthwise and element-wise lanes join the sequence when they are built. The
-transport checks are not part of the self-test.
+Depthwise and element-wise lanes join the sequence when they are built.
+Apart from the two DMA FIFO checks, the transport checks are not part of
+the self-test.
 
 While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
 array, the accumulator and the post-processor away from ``tad_safe`` and
-the counters, so they never show as real events, and ``tad_csr`` does not
-count the self-test rows. ``tad_cmd`` sees the scratchpad as not yet filled
-until the self-test ends, so a doorbell rung during it waits, as it does
-during the zero-fill. A real ECC or transport event during the self-test
-still reaches ``tad_safe`` as usual.
+the counters, so they never show as real events, and during the DMA step it
+does the same with the transport alarms of the DMA and the scratchpad.
+``tad_csr`` does not count the self-test rows. ``tad_cmd`` sees the
+scratchpad as not yet filled until the self-test ends, so a doorbell rung
+during it waits, as it does during the zero-fill. A real ECC event, or a
+transport event outside the DMA step, still reaches ``tad_safe`` as usual.
 
 A testbench can blind one copy of a checker by forcing its mismatch flop or
 wire low for the whole sequence, which must then fail with only that fired
 bit clear. The invert inputs are not a good place for this, because a
-simulator may merge a port with the net of every unit it feeds.
+simulator may merge a port with the net of every unit it feeds. A blinded
+DMA check keeps the sequence waiting until the 1,024-cycle limit.
 
 ===================================================================  ===========
 force to 0 (under ``tad_top``)                                       bit clear
@@ -771,6 +787,8 @@ force to 0 (under ``tad_top``)                                       bit clear
 ``u_array.g_channel[n].g_stage[s].u_mac.u_res.tad_res_mismatch_s5``  ARRAY_INT
 ``u_acc.tad_acc_cap_bad[n]``                                         ACC
 ``u_ppu.g_lane[n].u_lane.tad_ppu_lane_mul_bad_q_s4``                 PPU
+``u_spm.u_dma_res_chk.tad_spm_chk_bad[w]``                           DMA_RD
+``u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[w]``            DMA_WR
 ===================================================================  ===========
 
 Model checking

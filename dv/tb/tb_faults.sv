@@ -15,9 +15,10 @@
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
 // One copy of a checker that the self-test must see fire: stage 3 of channel 5,
-// and the multiplier check of PPU lane 2
+// the multiplier check of PPU lane 2 and word 2 of the W FIFO check
 `define TAD_SITE_ST_BLIND tb_top.dut.u_array.g_channel[5].g_stage[3].u_mac.u_res.tad_res_mismatch_s5
 `define TAD_SITE_ST_BLIND_PPU tb_top.dut.u_ppu.g_lane[2].u_lane.tad_ppu_lane_mul_bad_q_s4
+`define TAD_SITE_ST_BLIND_DMA tb_top.dut.u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[2]
 
 module tb_faults (
     input logic clk
@@ -27,7 +28,8 @@ module tb_faults (
   localparam int SITE_CMD_STATE = 0, SITE_DMA_STATE = 1, SITE_DMA_WBEAT = 2;
   localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
-  localparam int SITES = 9;
+  localparam int SITE_ST_BLIND_DMA = 9;
+  localparam int SITES = 10;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -49,6 +51,7 @@ module tb_faults (
       SITE_ACC_ALM_RESIDUE: return "TAD_SITE_ACC_ALM_RESIDUE";
       SITE_ST_BLIND: return "TAD_SITE_ST_BLIND";
       SITE_ST_BLIND_PPU: return "TAD_SITE_ST_BLIND_PPU";
+      SITE_ST_BLIND_DMA: return "TAD_SITE_ST_BLIND_DMA";
       default: return "unknown site";
     endcase
   endfunction
@@ -103,6 +106,9 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_PPU
       SITE_ST_BLIND_PPU: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_PPU)
 `endif
+`ifdef TAD_SITE_ST_BLIND_DMA
+      SITE_ST_BLIND_DMA: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_DMA)
+`endif
       default: ;
     endcase
   endtask
@@ -136,6 +142,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_PPU
       SITE_ST_BLIND_PPU: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_PPU)
+`endif
+`ifdef TAD_SITE_ST_BLIND_DMA
+      SITE_ST_BLIND_DMA: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_DMA)
 `endif
       default: ;
     endcase

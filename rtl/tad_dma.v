@@ -80,10 +80,26 @@ module tad_dma (
     tad_spm_dma_rerr,
     tad_dma_ev_rd_beat,
     tad_dma_ev_wr_beat,
-    tad_dma_alm_transport
+    tad_dma_alm_transport,
+    tad_dma_ctrl_r_keep,
+    tad_dma_ctrl_r_spm,
+    tad_dma_ctrl_r_done,
+    tad_dma_ctrl_wseq_valid,
+    tad_dma_ctrl_wseq_spm,
+    tad_dma_ctrl_wseq_beats,
+    tad_dma_ctrl_wq_push,
+    tad_dma_ctrl_wq_beats,
+    tad_dma_ctrl_stop,
+    tad_dma_data_wseq_ready,
+    tad_dma_data_rd_done,
+    tad_dma_data_wr_granted,
+    tad_dma_data_r_empty,
+    tad_dma_data_w_idle
 );
 
   `include "tad_defs.vh"
+
+  localparam BEATS_BITS = 6;
 
   input wire clk;
   input wire rst_n;
@@ -173,23 +189,21 @@ module tad_dma (
   output wire tad_dma_ev_rd_beat;
   output wire tad_dma_ev_wr_beat;
   output wire tad_dma_alm_transport;
-
-  localparam BEATS_BITS = 6;
-
-  wire tad_dma_ctrl_r_keep;
-  wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_r_spm;
-  wire tad_dma_ctrl_r_done;
-  wire tad_dma_ctrl_wseq_valid;
-  wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_wseq_spm;
-  wire [BEATS_BITS-1:0] tad_dma_ctrl_wseq_beats;
-  wire tad_dma_ctrl_wq_push;
-  wire [BEATS_BITS-1:0] tad_dma_ctrl_wq_beats;
-  wire tad_dma_ctrl_stop;
-  wire tad_dma_data_wseq_ready;
-  wire tad_dma_data_rd_done;
-  wire tad_dma_data_wr_granted;
-  wire tad_dma_data_r_empty;
-  wire tad_dma_data_w_idle;
+  // control and data path, for the lockstep copy of the control
+  output wire tad_dma_ctrl_r_keep;
+  output wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_r_spm;
+  output wire tad_dma_ctrl_r_done;
+  output wire tad_dma_ctrl_wseq_valid;
+  output wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_wseq_spm;
+  output wire [BEATS_BITS-1:0] tad_dma_ctrl_wseq_beats;
+  output wire tad_dma_ctrl_wq_push;
+  output wire [BEATS_BITS-1:0] tad_dma_ctrl_wq_beats;
+  output wire tad_dma_ctrl_stop;
+  output wire tad_dma_data_wseq_ready;
+  output wire tad_dma_data_rd_done;
+  output wire tad_dma_data_wr_granted;
+  output wire tad_dma_data_r_empty;
+  output wire tad_dma_data_w_idle;
 
   tad_dma_ctrl u_ctrl (
       .clk                    (clk),

@@ -44,6 +44,10 @@ rtl/tad_res_chk.v
 rtl/tad_res_gen.v
 rtl/tad_res_stage.v
 rtl/tad_safe.v
+rtl/tad_safe_delay.v
+rtl/tad_safe_fold.v
+rtl/tad_safe_lock_cmd.v
+rtl/tad_safe_lock_dma.v
 rtl/tad_secded39_dec.v
 rtl/tad_secded39_enc.v
 rtl/tad_secded72_dec.v

@@ -1,8 +1,8 @@
-// Safety event aggregation. ECC, residue and transport events set sticky
-// alarm bits that software clears in ALARM, every uncorrectable event asks
-// tad_cmd to abort the running job and leaves an entry for the error log,
-// and an abort that drains for longer than the watchdog makes the engine
-// fatal until reset.
+// Safety event aggregation. ECC, residue, transport and lockstep events set
+// sticky alarm bits that software clears in ALARM, every uncorrectable event
+// asks tad_cmd to abort the running job and leaves an entry for the error
+// log, and an abort that drains for longer than the watchdog, or that sees a
+// lockstep mismatch, makes the engine fatal until reset.
 module tad_safe (
     clk,
     rst_n,
@@ -16,7 +16,8 @@ module tad_safe (
     tad_acc_err_syn,
     tad_res_alm_residue,
     tad_res_alm_transport,
-    tad_cmd_busy,
+    tad_safe_lock_cmd_mismatch,
+    tad_safe_lock_dma_mismatch,
     tad_cmd_aborting,
     alarm_ce,
     alarm_ue,
@@ -41,6 +42,7 @@ module tad_safe (
 
   localparam WDOG_BITS = $clog2(TAD_ABORT_WATCHDOG + 1);
   localparam [WDOG_BITS-1:0] WDOG_LIMIT = TAD_ABORT_WATCHDOG;
+  localparam LOCK_LAG = 3;
 
   input wire clk;
   input wire rst_n;
@@ -54,7 +56,8 @@ module tad_safe (
   input wire [6:0] tad_acc_err_syn;
   input wire tad_res_alm_residue;
   input wire tad_res_alm_transport;
-  input wire tad_cmd_busy;
+  input wire tad_safe_lock_cmd_mismatch;
+  input wire tad_safe_lock_dma_mismatch;
   input wire tad_cmd_aborting;
   output wire alarm_ce;
   output wire alarm_ue;
@@ -73,17 +76,13 @@ module tad_safe (
   output wire tad_safe_ev_transport;
   output wire tad_safe_ev_lockstep;
 
-  // The lockstep comparator and the self-test are not built in this
-  // release. Their sources are held at zero so that the LOCKSTEP and
-  // SELFTEST alarm bits and the lockstep counter stay clear.
-  wire tad_safe_lockstep_mismatch = 1'b0;
+  // The self-test is not built in this release. Its source is held at zero
+  // so that the SELFTEST alarm bit stays clear.
   wire tad_safe_selftest_fail = 1'b0;
-
-  // Job state is not needed until the lockstep comparator is built
-  wire tad_safe_unused = tad_cmd_busy;
 
   reg [TAD_ALM_BITS-1:0] tad_safe_alarm_q;
   reg tad_safe_fatal_q;
+  reg [LOCK_LAG-1:0] tad_safe_aborting_hist;
   reg [WDOG_BITS-1:0] tad_safe_wdog_count;
   reg tad_safe_abort_req_q;
   reg [4:0] tad_safe_abort_cause_q;
@@ -101,12 +100,15 @@ module tad_safe (
   wire tad_safe_ue_event;
   wire tad_safe_abort_event;
   wire tad_safe_wdog_expire;
+  wire tad_safe_lockstep_mismatch;
+  wire tad_safe_lockstep_fatal;
   reg [TAD_ALM_BITS-1:0] tad_safe_alarm_set;
   reg [4:0] tad_safe_event_cause;
   reg [39:0] tad_safe_event_addr;
   reg [31:0] tad_safe_event_detail;
 
   // Event classes
+  assign tad_safe_lockstep_mismatch = tad_safe_lock_cmd_mismatch | tad_safe_lock_dma_mismatch;
   assign tad_safe_ce_event = tad_spm_ce | tad_acc_ce;
   assign tad_safe_ue_event = tad_spm_ue | tad_acc_ue;
   assign tad_safe_abort_event = tad_safe_ue_event | tad_res_alm_residue |
@@ -126,10 +128,26 @@ module tad_safe (
     end
   end
 
+  // A controller that disagrees with its copy while it drains an abort
+  // cannot be trusted to finish it, so we go fatal at once instead of
+  // waiting for the watchdog. A mismatch is seen three cycles after the
+  // primary produced the outputs, so it is matched with ABORTING of that
+  // cycle, and a divergence from before the abort that the abort clears
+  // does not count.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_safe_aborting_hist <= {LOCK_LAG{1'b0}};
+    end else begin
+      tad_safe_aborting_hist <= {tad_safe_aborting_hist[LOCK_LAG-2:0], tad_cmd_aborting};
+    end
+  end
+
+  assign tad_safe_lockstep_fatal = tad_safe_lockstep_mismatch && tad_safe_aborting_hist[LOCK_LAG-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_safe_fatal_q <= 1'b0;
-    end else if (tad_safe_wdog_expire) begin
+    end else if (tad_safe_wdog_expire || tad_safe_lockstep_fatal) begin
       tad_safe_fatal_q <= 1'b1;
     end
   end

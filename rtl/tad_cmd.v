@@ -123,7 +123,8 @@ module tad_cmd (
     tad_dma_df_resp,
     tad_cmd_dma_abort,
     tad_dma_idle,
-    tad_cmd_ev_busy
+    tad_cmd_ev_busy,
+    tad_cmd_job_state
 );
 
   `include "tad_defs.vh"
@@ -260,6 +261,8 @@ module tad_cmd (
   input wire tad_dma_idle;
   // events
   output wire tad_cmd_ev_busy;
+  // job state, compared by the lockstep
+  output wire [2:0] tad_cmd_job_state;
 
   `include "tad_desc.vh"
 
@@ -524,7 +527,8 @@ module tad_cmd (
       .tad_cmd_job_index(tad_cmd_job_index),
       .tad_cmd_job_tag(tad_cmd_job_tag),
       .tad_cmd_job_addr(tad_cmd_job_addr),
-      .tad_cmd_job_detail(tad_cmd_job_detail)
+      .tad_cmd_job_detail(tad_cmd_job_detail),
+      .tad_cmd_job_state(tad_cmd_job_state)
   );
 
   tad_cmd_check u_check (

@@ -53,7 +53,8 @@ module tad_cmd_fetch (
     tad_cmd_job_index,
     tad_cmd_job_tag,
     tad_cmd_job_addr,
-    tad_cmd_job_detail
+    tad_cmd_job_detail,
+    tad_cmd_job_state
 );
 
   `include "tad_defs.vh"
@@ -117,6 +118,7 @@ module tad_cmd_fetch (
   output reg [15:0] tad_cmd_job_tag;
   output reg [39:0] tad_cmd_job_addr;
   output reg [31:0] tad_cmd_job_detail;
+  output wire [2:0] tad_cmd_job_state;
 
   reg [2:0] job_state;
   reg enable_q;
@@ -148,6 +150,7 @@ module tad_cmd_fetch (
   assign tad_cmd_job_run = (job_state == JOB_RUN);
   assign tad_cmd_busy = (job_state != JOB_IDLE);
   assign tad_cmd_aborting = (job_state == JOB_ABORT);
+  assign tad_cmd_job_state = job_state;
 
   // Failure events of this cycle, safety first
   always @(*) begin
@@ -288,11 +291,13 @@ module tad_cmd_fetch (
         end
 
         // The idles are sampled only from the third cycle, once the flush
-        // and DMA abort have reached the units
+        // and DMA abort have reached the units. In the fatal state the job
+        // ends without them, because the bus is then completed by the burst
+        // tracker and the units wait for a reset.
         JOB_ABORT: begin
           if (drain_count != 2'd3) begin
             drain_count <= drain_count + 2'd1;
-          end else if (tad_opf_idle && tad_ppu_idle && tad_dma_idle) begin
+          end else if ((tad_opf_idle && tad_ppu_idle && tad_dma_idle) || tad_safe_fatal) begin
             job_state <= JOB_END;
           end
         end

@@ -124,6 +124,7 @@ module tad_safe_lock_cmd (
     tad_cmd_df_addr,
     tad_cmd_dma_abort,
     tad_cmd_ev_busy,
+    tad_cmd_job_state,
     tad_res_st_lock_flip,
     tad_safe_lock_cmd_mismatch
 );
@@ -131,7 +132,7 @@ module tad_safe_lock_cmd (
   `include "tad_defs.vh"
 
   localparam IN_BITS = 313;
-  localparam OUT_BITS = 1045 + (TAD_CH_BITS + 1);
+  localparam OUT_BITS = 1048 + (TAD_CH_BITS + 1);
   localparam FOLD_BITS = 32;
   localparam TILE_BITS = 373 + TAD_CH_BITS + 1;
   localparam RD_BITS = 216;
@@ -260,6 +261,7 @@ module tad_safe_lock_cmd (
   input wire [39:0] tad_cmd_df_addr;
   input wire tad_cmd_dma_abort;
   input wire tad_cmd_ev_busy;
+  input wire [2:0] tad_cmd_job_state;
   input wire tad_res_st_lock_flip;
   output wire tad_safe_lock_cmd_mismatch;
 
@@ -385,6 +387,7 @@ module tad_safe_lock_cmd (
   wire [39:0] tad_safe_copy_cmd_df_addr;
   wire tad_safe_copy_cmd_dma_abort;
   wire tad_safe_copy_cmd_ev_busy;
+  wire [2:0] tad_safe_copy_cmd_job_state;
 
   wire [TILE_BITS-1:0] tad_safe_lock_cmd_tile;
   wire [TILE_BITS-1:0] tad_safe_lock_cmd_tile_copy;
@@ -612,7 +615,8 @@ module tad_safe_lock_cmd (
       .tad_cmd_df_valid(tad_safe_copy_cmd_df_valid),
       .tad_cmd_df_addr(tad_safe_copy_cmd_df_addr),
       .tad_cmd_dma_abort(tad_safe_copy_cmd_dma_abort),
-      .tad_cmd_ev_busy(tad_safe_copy_cmd_ev_busy)
+      .tad_cmd_ev_busy(tad_safe_copy_cmd_ev_busy),
+      .tad_cmd_job_state(tad_safe_copy_cmd_job_state)
   );
 
   // Compared outputs, each payload only while its valid is high
@@ -710,6 +714,7 @@ module tad_safe_lock_cmd (
     tad_cmd_df_valid,
     tad_cmd_dma_abort,
     tad_cmd_ev_busy,
+    tad_cmd_job_state,
     tad_safe_lock_cmd_tile & {TILE_BITS{tad_cmd_tile_valid}},
     tad_safe_lock_cmd_rd & {RD_BITS{tad_cmd_rd_valid}},
     tad_safe_lock_cmd_wr & {WR_BITS{tad_cmd_wr_valid}},
@@ -810,6 +815,7 @@ module tad_safe_lock_cmd (
     tad_safe_copy_cmd_df_valid,
     tad_safe_copy_cmd_dma_abort,
     tad_safe_copy_cmd_ev_busy,
+    tad_safe_copy_cmd_job_state,
     tad_safe_lock_cmd_tile_copy & {TILE_BITS{tad_safe_copy_cmd_tile_valid}},
     tad_safe_lock_cmd_rd_copy & {RD_BITS{tad_safe_copy_cmd_rd_valid}},
     tad_safe_lock_cmd_wr_copy & {WR_BITS{tad_safe_copy_cmd_wr_valid}},

@@ -425,6 +425,7 @@ module tad_top (
   wire tad_dma_data_w_idle;
 
   // Lockstep comparators
+  wire [2:0] tad_cmd_job_state;
   wire tad_safe_lock_cmd_mismatch;
   wire tad_safe_lock_dma_mismatch;
 
@@ -636,7 +637,8 @@ module tad_top (
       .tad_dma_df_resp(tad_dma_df_resp),
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
       .tad_dma_idle(tad_dma_idle),
-      .tad_cmd_ev_busy(tad_cmd_ev_busy)
+      .tad_cmd_ev_busy(tad_cmd_ev_busy),
+      .tad_cmd_job_state(tad_cmd_job_state)
   );
 
   tad_dma u_dma (
@@ -1146,6 +1148,7 @@ module tad_top (
       .tad_cmd_df_addr(tad_cmd_df_addr),
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
       .tad_cmd_ev_busy(tad_cmd_ev_busy),
+      .tad_cmd_job_state(tad_cmd_job_state),
       .tad_res_st_lock_flip(tad_res_st_lock_flip[0]),
       .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch)
   );

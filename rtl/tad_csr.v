@@ -59,6 +59,7 @@ module tad_csr (
     tad_acc_inj_done,
     tad_safe_alarm,
     tad_safe_fatal,
+    tad_safe_drained,
     tad_csr_alarm_clear,
     tad_safe_log_valid,
     tad_safe_log_cause,
@@ -146,6 +147,7 @@ module tad_csr (
   // alarms from tad_safe
   input wire [TAD_ALM_BITS-1:0] tad_safe_alarm;
   input wire tad_safe_fatal;
+  input wire tad_safe_drained;
   output wire [TAD_ALM_BITS-1:0] tad_csr_alarm_clear;
   input wire tad_safe_log_valid;
   input wire [4:0] tad_safe_log_cause;
@@ -525,7 +527,8 @@ module tad_csr (
 
   // Register read mux
   assign tad_csr_status_word = {
-    24'd0,
+    23'd0,
+    tad_safe_drained,
     tad_cmd_aborting,
     1'b0,
     1'b0,

@@ -18,6 +18,7 @@ module tad_safe (
     tad_res_alm_transport,
     tad_safe_lock_cmd_mismatch,
     tad_safe_lock_dma_mismatch,
+    tad_safe_burst_mismatch,
     tad_cmd_aborting,
     alarm_ce,
     alarm_ue,
@@ -58,6 +59,7 @@ module tad_safe (
   input wire tad_res_alm_transport;
   input wire tad_safe_lock_cmd_mismatch;
   input wire tad_safe_lock_dma_mismatch;
+  input wire tad_safe_burst_mismatch;
   input wire tad_cmd_aborting;
   output wire alarm_ce;
   output wire alarm_ue;
@@ -108,7 +110,8 @@ module tad_safe (
   reg [31:0] tad_safe_event_detail;
 
   // Event classes
-  assign tad_safe_lockstep_mismatch = tad_safe_lock_cmd_mismatch | tad_safe_lock_dma_mismatch;
+  assign tad_safe_lockstep_mismatch = tad_safe_lock_cmd_mismatch | tad_safe_lock_dma_mismatch |
+      tad_safe_burst_mismatch;
   assign tad_safe_ce_event = tad_spm_ce | tad_acc_ce;
   assign tad_safe_ue_event = tad_spm_ue | tad_acc_ue;
   assign tad_safe_abort_event = tad_safe_ue_event | tad_res_alm_residue |
@@ -130,10 +133,10 @@ module tad_safe (
 
   // A controller that disagrees with its copy while it drains an abort
   // cannot be trusted to finish it, so we go fatal at once instead of
-  // waiting for the watchdog. A mismatch is seen three cycles after the
-  // primary produced the outputs, so it is matched with ABORTING of that
-  // cycle, and a divergence from before the abort that the abort clears
-  // does not count.
+  // waiting for the watchdog. A comparator mismatch is seen three cycles
+  // after the primary produced the outputs and a tracker mismatch one cycle
+  // after the beat, so each is matched with ABORTING of that cycle, and a
+  // divergence from before the abort that the abort clears does not count.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_safe_aborting_hist <= {LOCK_LAG{1'b0}};
@@ -142,7 +145,9 @@ module tad_safe (
     end
   end
 
-  assign tad_safe_lockstep_fatal = tad_safe_lockstep_mismatch && tad_safe_aborting_hist[LOCK_LAG-1];
+  assign tad_safe_lockstep_fatal = ((tad_safe_lock_cmd_mismatch || tad_safe_lock_dma_mismatch)
+                                   && tad_safe_aborting_hist[LOCK_LAG-1])
+                                || (tad_safe_burst_mismatch && tad_safe_aborting_hist[0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

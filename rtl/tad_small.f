@@ -44,6 +44,7 @@ rtl/tad_res_chk.v
 rtl/tad_res_gen.v
 rtl/tad_res_stage.v
 rtl/tad_safe.v
+rtl/tad_safe_burst.v
 rtl/tad_safe_delay.v
 rtl/tad_safe_fold.v
 rtl/tad_safe_lock_cmd.v

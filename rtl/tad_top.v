@@ -408,6 +408,19 @@ module tad_top (
   wire tad_safe_ev_transport;
   wire tad_safe_ev_lockstep;
 
+  // DMA at m_axi, through the burst tracker
+  wire tad_dma_axi_awvalid;
+  wire [127:0] tad_dma_axi_wdata;
+  wire [15:0] tad_dma_axi_wstrb;
+  wire tad_dma_axi_wlast;
+  wire tad_dma_axi_wvalid;
+  wire tad_dma_axi_bready;
+  wire tad_dma_axi_arvalid;
+  wire tad_dma_axi_rready;
+  wire tad_safe_axi_awready;
+  wire tad_safe_axi_wready;
+  wire tad_safe_axi_arready;
+
   // DMA control and data path, seen by the lockstep copy
   wire tad_dma_ctrl_r_keep;
   wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_r_spm;
@@ -424,10 +437,13 @@ module tad_top (
   wire tad_dma_data_r_empty;
   wire tad_dma_data_w_idle;
 
-  // Lockstep comparators
+  // Lockstep comparators and burst tracker
   wire [2:0] tad_cmd_job_state;
   wire tad_safe_lock_cmd_mismatch;
   wire tad_safe_lock_dma_mismatch;
+  wire tad_safe_burst_mismatch;
+  wire tad_safe_drained;
+  wire tad_safe_dma_idle;
 
   // Comparator self-test flips, driven by the self-test once it is built:
   // bit 0 for the tad_cmd comparator, bit 1 for tad_dma_ctrl
@@ -494,6 +510,7 @@ module tad_top (
       .tad_acc_inj_done(tad_acc_inj_done),
       .tad_safe_alarm(tad_safe_alarm),
       .tad_safe_fatal(tad_safe_fatal),
+      .tad_safe_drained(tad_safe_drained),
       .tad_csr_alarm_clear(tad_csr_alarm_clear),
       .tad_safe_log_valid(tad_safe_log_valid),
       .tad_safe_log_cause(tad_safe_log_cause),
@@ -636,7 +653,7 @@ module tad_top (
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
-      .tad_dma_idle(tad_dma_idle),
+      .tad_dma_idle(tad_safe_dma_idle),
       .tad_cmd_ev_busy(tad_cmd_ev_busy),
       .tad_cmd_job_state(tad_cmd_job_state)
   );
@@ -649,30 +666,30 @@ module tad_top (
       .m_axi_awlen(m_axi_awlen),
       .m_axi_awsize(m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata(m_axi_wdata),
-      .m_axi_wstrb(m_axi_wstrb),
-      .m_axi_wlast(m_axi_wlast),
-      .m_axi_wvalid(m_axi_wvalid),
-      .m_axi_wready(m_axi_wready),
+      .m_axi_awvalid(tad_dma_axi_awvalid),
+      .m_axi_awready(tad_safe_axi_awready),
+      .m_axi_wdata(tad_dma_axi_wdata),
+      .m_axi_wstrb(tad_dma_axi_wstrb),
+      .m_axi_wlast(tad_dma_axi_wlast),
+      .m_axi_wvalid(tad_dma_axi_wvalid),
+      .m_axi_wready(tad_safe_axi_wready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_bready(m_axi_bready),
+      .m_axi_bready(tad_dma_axi_bready),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
       .m_axi_arsize(m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
+      .m_axi_arvalid(tad_dma_axi_arvalid),
+      .m_axi_arready(tad_safe_axi_arready),
       .m_axi_rid(m_axi_rid),
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
+      .m_axi_rready(tad_dma_axi_rready),
       .tad_cmd_rd_valid(tad_cmd_rd_valid),
       .tad_dma_rd_ready(tad_dma_rd_ready),
       .tad_cmd_rd_dram(tad_cmd_rd_dram),
@@ -1006,6 +1023,7 @@ module tad_top (
       .tad_res_alm_transport(tad_res_alm_transport),
       .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),
       .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
+      .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_aborting(tad_cmd_aborting),
       .alarm_ce(alarm_ce),
       .alarm_ue(alarm_ue),
@@ -1060,7 +1078,7 @@ module tad_top (
       .tad_dma_df_beat(tad_dma_df_beat),
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
-      .tad_dma_idle(tad_dma_idle),
+      .tad_dma_idle(tad_safe_dma_idle),
       .tad_cmd_ring_head(tad_cmd_ring_head),
       .tad_cmd_cur_index(tad_cmd_cur_index),
       .tad_cmd_busy(tad_cmd_busy),
@@ -1156,16 +1174,16 @@ module tad_top (
   tad_safe_lock_dma u_safe_lock_dma (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .m_axi_awready(m_axi_awready),
+      .m_axi_awready(tad_safe_axi_awready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_arready(m_axi_arready),
+      .m_axi_arready(tad_safe_axi_arready),
       .m_axi_rid(m_axi_rid),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
+      .m_axi_rready(tad_dma_axi_rready),
       .tad_cmd_rd_valid(tad_cmd_rd_valid),
       .tad_cmd_rd_dram(tad_cmd_rd_dram),
       .tad_cmd_rd_spm(tad_cmd_rd_spm),
@@ -1199,14 +1217,14 @@ module tad_top (
       .m_axi_awlen(m_axi_awlen),
       .m_axi_awsize(m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_bready(m_axi_bready),
+      .m_axi_awvalid(tad_dma_axi_awvalid),
+      .m_axi_bready(tad_dma_axi_bready),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
       .m_axi_arsize(m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(tad_dma_axi_arvalid),
       .tad_dma_rd_ready(tad_dma_rd_ready),
       .tad_dma_rd_done(tad_dma_rd_done),
       .tad_dma_rd_resp(tad_dma_rd_resp),
@@ -1228,6 +1246,43 @@ module tad_top (
       .tad_dma_ctrl_stop(tad_dma_ctrl_stop),
       .tad_res_st_lock_flip(tad_res_st_lock_flip[1]),
       .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch)
+  );
+
+  // Fatal-state burst tracker
+  tad_safe_burst u_safe_burst (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_safe_fatal(tad_safe_fatal),
+      .tad_dma_axi_awvalid(tad_dma_axi_awvalid),
+      .tad_safe_axi_awready(tad_safe_axi_awready),
+      .tad_dma_axi_wdata(tad_dma_axi_wdata),
+      .tad_dma_axi_wstrb(tad_dma_axi_wstrb),
+      .tad_dma_axi_wlast(tad_dma_axi_wlast),
+      .tad_dma_axi_wvalid(tad_dma_axi_wvalid),
+      .tad_safe_axi_wready(tad_safe_axi_wready),
+      .tad_dma_axi_bready(tad_dma_axi_bready),
+      .tad_dma_axi_arvalid(tad_dma_axi_arvalid),
+      .tad_safe_axi_arready(tad_safe_axi_arready),
+      .tad_dma_axi_rready(tad_dma_axi_rready),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .tad_dma_idle(tad_dma_idle),
+      .tad_safe_dma_idle(tad_safe_dma_idle),
+      .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
+      .tad_safe_drained(tad_safe_drained)
   );
 
   tad_res_alarm u_res_alarm (

@@ -42,6 +42,7 @@ localparam TAD_STAT_FILLED   = 4;
 localparam TAD_STAT_STDONE   = 5;
 localparam TAD_STAT_STPASS   = 6;
 localparam TAD_STAT_ABORTING = 7;
+localparam TAD_STAT_DRAINED  = 8;
 
 // IRQ_STATUS and IRQ_ENABLE
 localparam TAD_IRQ_DONE      = 0;

@@ -45,3 +45,24 @@ bind tad_fifo tad_fifo_checker u_fifo_checker (
     .empty(empty)
 );
 
+
+bind tad_safe_burst tad_safe_checker u_safe_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .tad_safe_fatal          (tad_safe_fatal),
+    .tad_safe_burst_w_held   (tad_safe_burst_w_held),
+    .tad_safe_burst_len_empty(tad_safe_burst_len_empty),
+    .tad_safe_burst_wbeats   (tad_safe_burst_wbeats),
+    .tad_safe_burst_b_owed   (tad_safe_burst_b_owed),
+    .tad_safe_burst_r_owed   (tad_safe_burst_r_owed),
+    .m_axi_awvalid           (m_axi_awvalid),
+    .m_axi_awready           (m_axi_awready),
+    .m_axi_arvalid           (m_axi_arvalid),
+    .m_axi_arready           (m_axi_arready),
+    .m_axi_wvalid            (m_axi_wvalid),
+    .m_axi_wready            (m_axi_wready),
+    .m_axi_wlast             (m_axi_wlast),
+    .m_axi_awlen             (m_axi_awlen),
+    .m_axi_wstrb             (m_axi_wstrb),
+    .tad_safe_drained        (tad_safe_drained)
+);

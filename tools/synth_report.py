@@ -11,9 +11,10 @@ UNITS = [
     "tad_acc", "tad_ppu", "tad_safe", "tad_res_alarm",
 ]
 
-# Residue, ECC and lockstep modules. tad_safe holds the delayed lockstep copy
-# and its comparator, so it counts as a whole.
-SAFETY = re.compile(r"^(tad_res_\w+|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe)$")
+# Residue, ECC and lockstep modules. The tad_safe modules hold the alarm
+# logic, the delayed lockstep copies with their comparators and the burst
+# tracker, so each counts as a whole.
+SAFETY = re.compile(r"^(tad_res_\w+|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$")
 MACRO = re.compile(r"^(fakeram|fakeregfile)")
 
 

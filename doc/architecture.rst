@@ -8,8 +8,8 @@ channel holds its own stationary B words and produces one output column. The
 row feeding the array comes from the scratchpad through ``tad_opf``, the
 running sums live in ``tad_acc`` between K passes, and the last pass goes
 through ``tad_ppu`` back into the scratchpad. ``tad_cmd`` turns descriptors
-into DMA transfers and tile commands, and ``tad_safe`` turns ECC and residue
-events into alarms and aborts.
+into DMA transfers and tile commands, and ``tad_safe`` turns ECC, residue
+and lockstep events into alarms and aborts.
 
 .. code-block:: text
 
@@ -411,7 +411,9 @@ it must not be counted in the next job.
 
 During an abort every done, release and ``c_done`` is expected and dropped.
 The abort ends only when ``tad_opf``, ``tad_ppu`` and the DMA are all idle,
-so nothing from the aborted job reaches the next one.
+so nothing from the aborted job reaches the next one. In the fatal state the
+abort ends without waiting for them, because no job can start before a reset
+and the burst tracker completes the bus.
 
 Minimum full-rate pass length
 -----------------------------
@@ -448,13 +450,20 @@ mod-3 residue of each integer stage    the untruncated sum (products and incomin
 accumulator read-modify-write residue  the path from the accumulator read through the
                                        array to the accumulator write and the PPU input
 PPU multiplier residue                 the requantization product
+delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their outputs and the
+                                       job state of ``tad_cmd``)
+burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
+                                       against the burst length), and in the fatal state
+                                       the completion of accepted bursts
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
 
 No mechanism covers, in this release:
 
-- ``tad_cmd`` and ``tad_dma_ctrl``, whose delayed lockstep copies are not
-  built yet;
+- a fault in ``tad_cmd`` or ``tad_dma_ctrl`` state that has not yet reached a
+  compared output (the lockstep sees only outputs and the job state);
+- the DMA data path beyond the ``wlast`` check: its read beat counter and
+  the scratchpad addresses it generates;
 - the address and issue control of ``tad_opf`` and the write address control
   of ``tad_acc`` and ``tad_ppu``, and the RAM address decoders: a wrong
   address reads or writes a valid code word. The planned fix extends the
@@ -467,8 +476,105 @@ No mechanism covers, in this release:
 - the floating-point alignment, addition, normalization and rounding (the
   floating-point path is not built);
 - the CSR block, the reset synchronizer and ``tad_safe`` itself;
-- in the fatal state, the completion of bursts already accepted on
-  ``m_axi``: the planned independent burst tracker is not built.
+- write beats that the DMA sends before the AW of their burst has been
+  accepted, whose ``wlast`` the tracker cannot check.
+
+Delayed lockstep
+~~~~~~~~~~~~~~~~
+
+``tad_safe_lock_cmd`` and ``tad_safe_lock_dma`` each hold a second copy of
+their unit (``tad_cmd`` and ``tad_dma_ctrl``) that runs two cycles behind the
+primary. The copy gets every input of the primary through two registers and
+its reset through its own two-flop release, so in every cycle it holds the
+state the primary held two cycles before and sees the inputs the primary saw
+then. Nothing of the copy is used except by its comparator, and nothing of
+the primary is copied into it. We put the DMA wrapper's control and data path
+signals on ports of ``tad_dma`` so that the copy of ``tad_dma_ctrl`` gets the
+same data path inputs as the primary.
+
+The comparator takes every output of the primary, plus the job state of
+``tad_cmd`` (``tad_cmd_job_state``), which we compare so that an upset of the
+job sequencer is seen within cycles rather than at the job end. A payload is
+compared only while its valid is high (a tile command with
+``tad_cmd_tile_valid``, an AW with ``awvalid``, a read beat's scratchpad
+address only on a data beat taken from ``m_axi``), because payload registers
+and FIFO storage are not reset and the two copies start from different
+values there. Every valid, ready, done and status output is compared in every
+cycle.
+
+Both sides are XOR-folded to 32 bits (fold bit i is the parity of output bits
+i, i + 32, i + 64, and so on), so any single differing bit changes exactly one
+fold bit and is caught. Two differing bits that are a multiple of 32 apart in
+the same cycle cancel. The primary fold is registered three times and the
+copy fold once, and the two registers are compared. The flip input
+``tad_res_st_lock_flip`` inverts fold bit 0 on the copy side while it is high,
+so the self-test can see each comparator fire (bit 0 of the top-level wire
+for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``).
+
+The copy is released from reset two cycles after the primary, and the two
+compared registers are held at zero by the copy's reset, so the comparator is
+quiet until the copy has run its first cycle. A divergence on an output of
+the primary in cycle t gives a mismatch in cycle t + 3 and the abort request
+and ``alarm_ue`` in cycle t + 4, well inside ``TAD_JOB_END_HOLD``.
+
+The engine becomes fatal on a mismatch whose compared outputs the primary
+produced while it was aborting (``tad_safe`` matches each mismatch with
+``tad_cmd_aborting`` of three cycles before). A divergence that the abort
+itself clears, for example a job state upset during a job, only aborts the
+job. The pair cannot be brought back into step except by a reset, so if a
+fault leaves state that the abort does not clear (the primary has already
+reported the job, say), the comparator keeps firing, the next job is aborted
+and the engine becomes fatal.
+
+A verification test can upset these registers (paths from the top level):
+
+======================================================  ==================================
+register                                                use
+======================================================  ==================================
+``u_cmd.u_fetch.job_state``                             ``tad_cmd`` job state (3 bits)
+``u_dma.u_ctrl.tad_dma_ctrl_rd_failed``                 ``tad_dma_ctrl`` read error state
+``u_dma.u_ctrl.tad_dma_ctrl_wr_beats_ready``            ``tad_dma_ctrl`` granted write
+                                                        beat count
+``u_dma.u_data.tad_dma_data_w_beat``                    the W beat counter of the data
+                                                        path, checked by the burst tracker
+======================================================  ==================================
+
+Burst tracker
+~~~~~~~~~~~~~
+
+``tad_safe_burst`` sits between ``tad_dma`` and ``m_axi`` and keeps its own
+counts from the handshakes at the port: the lengths of accepted write bursts
+whose data is not complete (a FIFO of ``TAD_AXI_WR_OUTST`` entries), the
+write beats sent and not yet matched to a burst, the write responses owed and
+the read bursts owed. Write beats are matched to bursts by count, never by the
+DMA's ``wlast``, so beats that run ahead of their AW handshake are counted
+correctly.
+
+In normal operation the tracker is transparent except in three ways. It
+drives ``wlast`` from its own count once the burst's AW has been accepted,
+and flags a DMA ``wlast`` that disagrees as a lockstep mismatch. It lets a
+write beat out only into a burst whose address is accepted or on the bus, so
+the surplus beats of a DMA that lost count wait inside the engine instead of
+at the port. And it refuses an address it could not count, which the DMA's
+own limits never reach. The DMA's idle, as ``tad_cmd`` sees it, also waits for
+the tracker to see nothing in flight, so an abort does not end while the bus
+is still busy.
+
+In the fatal state the tracker blocks every new address (an address already
+on the bus is let through and counted, to keep AXI's valid rule), sends the
+missing beats of every accepted burst with zero strobes and its own ``wlast``,
+and holds ``bready`` and ``rready`` high. A DMA write beat already on the bus
+keeps the channel until it is taken. Once nothing is owed it sets
+``STATUS.DRAINED``. If its counts ever stop describing the bus (a response
+with none owed, or a beat count overflow) it never sets DRAINED.
+
+For example, an upset that makes the DMA data path end a 32-beat burst after
+16 beats leaves the memory waiting. The tracker flags the missing ``wlast``,
+the job is aborted, and since the DMA cannot finish the burst the abort runs
+into the watchdog or a further mismatch, the engine becomes fatal, and the
+tracker sends the 16 missing beats with zero strobes. When the upset makes the
+DMA send surplus beats instead, the tracker closes the burst at its length and
+holds the surplus back, so nothing is left to complete.
 
 Model checking
 --------------

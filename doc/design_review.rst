@@ -181,10 +181,10 @@ Second review
        the faulty controller drains the abort itself, the memory waits
        forever, and only a reset of the interconnect recovers.
      - high
-     - An independent burst tracker at ``m_axi`` completes accepted bursts in
-       the fatal state and then reports that the engine alone can be reset.
-       Not built yet (it comes with the lockstep).
-     - ``fatal_burst_complete`` (planned)
+     - An independent burst tracker at ``m_axi`` checks the DMA's ``wlast``
+       against the burst length, completes accepted bursts in the fatal state
+       and then reports that the engine alone can be reset (STATUS.DRAINED).
+     - ``fatal_burst_drain`` (planned)
    * - S4
      - An upset clears the outstanding-write count as job N stores its last
        tile; job N reports success and the lockstep mismatch two cycles later

@@ -61,7 +61,7 @@ behind ``s_axil``, because a burst cut short by reset can be completed by
 neither side (a write burst with 12 of 32 beats sent would otherwise be
 finished by the next job's data). A reset of the engine alone is allowed only
 when the engine is idle, which software ensures with an abort or by waiting
-for the ring to drain.
+for the ring to drain, or when it is fatal with ``STATUS.DRAINED`` set.
 
 Reset clears every register to the value in the CSR tables below, empties
 every queue, clears the alarms and the fatal state, and disarms error
@@ -116,8 +116,10 @@ Job end waits for the safety checks of the job. A job ends only after its
 last write response has returned (or, with resident output, its last
 write-back has been committed) and a further 16 cycles have passed; the
 longest latency from a datapath fault or a lockstep mismatch to its
-abort request is shorter than that. An alarm in that window fails the job,
-so the log and the interrupt name the job that was running.
+abort request is shorter than that (a differing output of the command
+processor or DMA control raises the abort request four cycles later). An
+alarm in that window fails the job, so the log and the interrupt name the
+job that was running.
 
 Descriptor format
 -----------------
@@ -440,7 +442,8 @@ bit   name      access  function
 STATUS (RO): bit 0 IDLE (no job and nothing outstanding), bit 1 BUSY (a job
 is being fetched or run), bit 2 HALTED, bit 3 FATAL, bit 4 FILLED (zero-fill
 done), bit 5 STDONE and bit 6 STPASS (self-test, zero in this release), bit
-7 ABORTING.
+7 ABORTING, bit 8 DRAINED (fatal, and every burst accepted on ``m_axi`` has
+completed, see Fatal state).
 
 RING_BASE_LO holds address bits 31:7 in bits 31:7 (bits 6:0 read as zero) and
 RING_BASE_HI holds bits 39:32 in bits 7:0. RING_SIZE, RING_HEAD and RING_TAIL
@@ -493,9 +496,34 @@ bit   name        meaning
 
 An abort stops issuing loads, tile commands and stores, lets the rows
 already in the array drain, discards the output buffer instead of writing
-it, and waits for every outstanding burst to complete. If the drain takes
-more than 4,096 cycles the engine enters the fatal state: STATUS.FATAL and
-IRQ_STATUS.FATAL are set and no job runs until reset.
+it, and waits for every outstanding burst to complete.
+
+The lockstep also checks the DMA's write framing against the AW lengths
+accepted on ``m_axi``: a DMA ``wlast`` that does not fall on the last beat of
+its burst counts as a lockstep mismatch. ``m_axi_wlast`` itself always
+follows AWLEN once the burst's AW has been accepted, and a write beat is
+presented only once the AW of its burst is accepted or presented.
+
+Fatal state
+-----------
+
+The engine enters the fatal state when an abort drains for more than 4,096
+cycles, or when the lockstep comparator finds a mismatch in outputs that the
+command processor or DMA control produced while aborting (the controller
+that drains the abort is then not trusted to finish it). STATUS.FATAL and
+IRQ_STATUS.FATAL are set, the running job ends at once with the cause of its
+abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), and no job runs until
+reset. A mismatch before the abort only aborts the job.
+
+In the fatal state the engine completes every burst already accepted on
+``m_axi`` by itself: no new address is issued (one already presented stays
+valid until accepted), the missing write beats of each accepted burst are
+sent with all strobes low and ``wlast`` on the burst's last beat, and every
+read beat and write response is accepted. When nothing is in flight,
+``STATUS.DRAINED`` is set and the engine can be reset alone, without the
+interconnect. If the engine's own count of the bus goes wrong (a response
+arrives with none owed), DRAINED stays clear and the interconnect must be
+reset with the engine.
 
 ECC error injection
 -------------------

@@ -59,6 +59,9 @@ builds.
   integer stage, the accumulator read-modify-write and the requantization
   multiply; alarms, error log, abort, halt, resume and skip, the abort
   watchdog and fatal state; performance and safety counters.
+- Delayed lockstep copies of the command processor and the DMA control with
+  a folded output compare, and a burst tracker at `m_axi` that checks the
+  DMA's write framing and completes accepted bursts in the fatal state.
 
 ## Measured results
 
@@ -79,8 +82,8 @@ stated in `formal/mac/tad_mac_residue.sby`).
 
 - Floating-point formats are not built; descriptors that use them end with
   UNSUPPORTED. The stage rules and the error bound are specified.
-- Depthwise convolution, element-wise jobs, the start-up self-test and the
-  lockstep copies of the command processor and DMA control are not built.
+- Depthwise convolution, element-wise jobs and the start-up self-test are
+  not built.
 - Raw netlist timing at the slow corner is still negative on a few paths in
   the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
   small), although the synthesis tool's layout estimate meets the clock. The
@@ -109,5 +112,6 @@ stated in `formal/mac/tad_mac_residue.sby`).
 - No top-level test places a safety event inside the 16-cycle window
   between a job's last write response and its completion; the nearest an
   injected error lands is four cycles before the response.
-- In the fatal state, bursts already accepted on `m_axi` are not completed by
-  an independent tracker (specified, not built).
+- The safety logic share in the table was measured before the lockstep
+  copies of the command processor and DMA control and the burst tracker
+  were added.

@@ -153,7 +153,8 @@ uncorrectable one first, then the lowest port (DMA, A, B), then the lowest
 word. Injection applies to DMA and WB writes only, never to the zero-fill or
 a corrected write-back.
 
-After reset the scratchpad writes zero with valid check bits into every word
+After reset the scratchpad writes zero data, with the check bits of each
+word's own address (see Address folding), into every word
 (``TAD_SPM_DEPTH`` cycles, 2,048 on the large build) and grants nothing until
 ``tad_spm_filled`` rises. The DMA write data carries transport residues that
 are checked before encoding; the read data of all ports carries residues
@@ -239,13 +240,17 @@ pass reads input pixel
 
 or a padding row when ``ih`` or ``iw`` is outside the input. All of these
 are kept by counters and added strides, with no multiplier in the row path.
-A padding row holds the pad value in every element. GEMM is the case
-``in_w = out_w = 1``, a 1x1 kernel and stride 1, with one pixel per output
-row.
+A padding row holds the pad value in every element, or +0 for a float job.
+GEMM is the case ``in_w = out_w = 1``, a 1x1 kernel and stride 1, with one
+pixel per output row.
 
-Element ``e`` of chunk ``c`` (32 INT8 or 64 INT4 elements a row) is valid
-when ``c x E + e < in_c``. ``tad_opf`` forces every invalid element of A rows,
-padding rows included, and of B rows to zero.
+Element ``e`` of chunk ``c`` is valid when ``c x E + e < in_c``, where ``E``
+is the number of elements in a row: 64 for INT4, 32 for INT8 and FP8, 16 for
+BF16 and FP16. ``tad_opf`` forces every invalid element of A rows, padding
+rows included, and of B rows to zero. For float jobs this is what keeps stale
+bytes out of the sum. An E4M3 pixel of 40 channels, for example, has 24
+padding bytes in its second chunk, and one old 0x7F byte (an E4M3 NaN) there
+would otherwise turn every output of the pixel into NaN.
 
 The B words of channel ``n`` for pass ``p`` of the run are the 32 bytes at
 ``b_base + n * b_ch_stride + 32 * (p - first)``. They are loaded through the
@@ -296,6 +301,64 @@ as configured, adds the products and the incoming value with no truncation
 (at least 35 bits) and wraps to 32 bits at the output. It outputs a zero
 bypass flag when every product is zero.
 
+The float path is the instance ``u_fp`` of ``tad_mac_fp`` inside each stage.
+It shares the stage's input registers and its s6 output register with the
+integer path, and the row's format picks which result is loaded into s6.
+Each wide step has its own cycle:
+
+=====  ==============================  ==============================================
+cycle  integer path                    float path
+=====  ==============================  ==============================================
+s1     B word and incoming sum          same registers; the A word comes registered
+       registered                       from its column
+s2     5x5 sub-products                 element decode, significand products, exponent
+                                        sums, largest exponent E, the shift of each
+                                        term, NaN and infinity
+s3     sum of the slot products         alignment into the window with the sticky bit
+s4     untruncated sum                  signed sum of the five terms
+s5     padding                          magnitude, leading-one shift, exponent
+s6     output register                  rounding, range and bypass selection into the
+                                        output register
+=====  ==============================  ==============================================
+
+E4M3 and E5M2 words hold four elements (element i in bits ``8i+7:8i``), BF16
+and FP16 words two (element i in bits ``16i+15:16i``). An element with a zero
+exponent field is taken as zero, which flushes denormals, and so is an
+incoming FP32 value with a zero exponent field. Slots 0 and 1 have 11x11
+significand multipliers and serve every format, while slots 2 and 3 have 4x4
+multipliers and serve FP8 only. The products are exact.
+
+We take a product's exponent to be the sum of its two unbiased operand
+exponents, even when its significand product is 2 or more, because E has to
+be known before the multiply ends. The sums are kept in a 10-bit signed
+field, so a BF16 product down at 2^-252 is still aligned correctly. The
+incoming value keeps its own exponent, and zero terms do not take part. E is
+the largest of these exponents, and the window has bit 0 at position E-44
+and bit 48 at E+4. With a shift of zero, a product's leading bit lands in
+window bit 44 or 45 and the incoming value's in bit 44. Each term is shifted
+right by its distance from E (saturated at 63, where the whole term is
+sticky), and the bits shifted out are ORed into window bit 0 before the
+term's sign is applied. Five terms below 2^46 cannot reach 2^49, so the sum
+is 50 bits signed.
+
+The sum's magnitude is normalized to 24 bits with a guard and a sticky bit
+and rounded once to nearest even. The range checks look at the rounded
+exponent, so a sum that rounds up to 2^-126 stays normal. A rounded result
+below 2^-126 becomes a zero with the sign of the sum, a biased exponent of
+255 or more becomes an infinity with that sign, and an exact zero sum gives
++0. For example, a BF16 row with A = 0x3FC03F80 (1.0 and 1.5), B =
+0x40003F80 (1.0 and 2.0) and the incoming value 0x3F800000 has product
+exponents 0 and 1, so E = 1, and the stage returns 5.0 (0x40A00000).
+
+NaN and infinity are settled in s2 from the exponent fields and carried
+beside the datapath, and they replace the sum at s6. A NaN element or
+incoming value, infinity times zero in one slot, or infinities of both signs
+give 0x7FC00000 (``TAD_FP32_QNAN``). Otherwise an infinite term gives an
+infinity of its sign. E4M3 has no infinity: only exponent 1111 with mantissa
+111 is NaN. ``tad_mac_flags`` carries the NaN, infinity and zero flags of the
+output word (bits ``TAD_FLAG_NAN``, ``TAD_FLAG_INF`` and ``TAD_FLAG_ZERO``),
+decoded from its exponent field. An integer row sets only the zero flag.
+
 Each stage column registers its A word once, checks that register's
 transport residue once, and computes the residues of its elements once; the
 registered word goes to the multipliers of every channel and the element
@@ -311,13 +374,28 @@ output itself. A stage's residue and transport alarms pulse in the cycle its
 row leaves the stage; ``tad_array`` ORs them and registers the result, one
 cycle after ``tad_array_valid``.
 
-Note the limit of the shared A check. A fault on the broadcast wires between
-the column register and one channel's multipliers changes that channel's
-product, and the residue check catches it only when the paired B element is
-not a nonzero multiple of 3. The unit testbench measures this: of the
-injected single-wire faults that changed a sum, about 30% raised no alarm. A
-parity check of each stage's A word against the column would close it for
-about 0.6% of standard-cell area; it is not built.
+The column also registers the parity of the incoming A word beside the word
+and sends it to every channel (``tad_mac_a_par_s1`` at the stage). Each stage
+compares it with the parity of the word it received (``tad_mac_a_s1``) and
+raises its transport alarm on a mismatch. Without this check a fault on the
+broadcast wires after the column register would escape the residue check
+whenever the paired B element is a nonzero multiple of 3, because the
+prediction uses the column's element residues. The parity catches any odd
+number of wrong bits on one stage's branch, so every single stuck wire.
+
+A float row cannot have the residue of its sum predicted, so the checks
+change for it. Every significand product is checked instead (``tad_res_fp``):
+the residue of each slot of the multiplier output must equal the product of
+the residues of its two operand significands, and a mismatch raises the
+residue alarm with the row. The multiplier output is the flat wire
+``tad_mac_fp_sig_prod`` in ``u_fp`` (4 x 22 bits, slot i in bits
+``[22i+21:22i]``, FP8 in slots 0 to 3 and the 16-bit formats in slots 0 and
+1). It is the combinational output that both the datapath and the check
+read, so a testbench can force a fault onto it. The incoming FP32 word is
+checked whole against its carried residue at s1, and a mismatch raises the
+transport alarm. The carried residue of the output is generated from the
+output word as it is loaded into s6. The words through the chain and the
+accumulator thus carry a residue exactly as INT32 words do.
 
 Accumulator
 -----------
@@ -332,7 +410,82 @@ to ``tad_ppu`` at ``t + TAD_ARRAY_OUT + 1``. The bias residue is checked on firs
 is generated at the read and checked, after the array, against the carried
 residue of the stage 7 result predicted from it, so a fault in the
 read-modify-write path raises ``tad_acc_alm_residue``. A corrected error
-raises ``tad_acc_ce``; an uncorrectable one ``tad_acc_ue``.
+raises ``tad_acc_ce``; an uncorrectable one ``tad_acc_ue``. The row index
+is folded into the check bits (see Address folding): the encoder takes it
+from the captured sideband of the result and the decoder from the sideband
+delay line, not from the RAM address ports.
+
+Address folding
+---------------
+
+Both RAM codes fold the word address into the check bits, so a word that
+comes back from the wrong row is flagged as uncorrectable. The encoder XORs
+a fold vector ``F(a)`` into the check bits of a word written at address
+``a``, and the decoder XORs ``F(a')`` of the address it meant to read into
+the syndrome. At the right address the two cancel, so data, syndromes and
+error injection behave exactly as without the fold. A word from another
+address (a RAM decoder fault, a wrong bank-pair or word select) leaves the
+syndrome ``F(a) ^ F(a')``. ``F`` is linear: address bit ``i`` has a fixed
+fold column and ``F(a)`` is the XOR of the columns of the bits set in ``a``.
+
+We chose the columns so that the decoders need no change beyond the XOR:
+
+- every column has even weight, while a single-bit error always gives an
+  odd syndrome, so a fold difference is never taken for a correctable error;
+- one check bit is set in every column, so a difference in an odd number of
+  address bits never cancels, and two distinct columns never cancel either.
+
+A wrong address in one bit, two bits or any odd number of bits is therefore
+always uncorrectable. An even difference of four or more bits can cancel.
+
+=============  ===============  ====================================  ==========================
+code           address          fold columns, address bit 0 upward    bit set in every column
+=============  ===============  ====================================  ==========================
+(72,64)        word address,    the 8-bit values of weight 4 with     check bit 7
+               byte address     bit 7 set, ascending: 0x87, 0x8B,
+               bits 19:3        0x8D, 0x8E, 0x93, 0x95, 0x96, 0x99,
+               (16 bits large,  0x9A, 0x9C, 0xA3, 0xA5, 0xA6, 0xA9,
+               14 small)        0xAA, 0xAC (check bits 71:64)
+(39,32)        row, 8 bits      0x21, 0x22, 0x24, 0x28, 0x30, 0x63,   check bit 5 (code bit 37)
+                                0x65, 0x66 over code bits 38:32
+                                (overall parity in bit 6)
+=============  ===============  ====================================  ==========================
+
+For example, a read of word address 0x0012 that gets the word stored at
+0x0013 (one stuck decoder bit) gives the syndrome ``F(0x0012) ^ F(0x0013)``,
+which is the column of bit 0, 0x87. That has weight 4, so the decoder flags
+a double error, returns the data with ``rerr`` and logs ``ECC_UE`` with
+syndrome 0x87. A read of 0x0012 that gets the word at 0x0011 differs in
+address bits 0 and 1 and gives ``0x87 ^ 0x8B = 0x0C``, weight 2, also
+uncorrectable. In the accumulator the
+even columns keep the overall parity even while the position part is
+nonzero, which the extended Hamming decoder also reports as uncorrectable.
+Among random pairs of distinct addresses, about one in 128 cancels in the
+scratchpad and about one in 32 of the even differences of four or more bits
+in the accumulator.
+
+The zero-fill writes zero data with the fold of each word's address. A
+corrected write-back keeps the stored check bits, which already hold the
+fold of the same address, so it needs no encoder.
+
+The fold covers the path from the address registers at the RAM to the
+decoder. It does not see a wrong address requested by ``tad_opf``,
+``tad_ppu`` or the accumulator control, because the right word is then read
+from the wrong place. A write to the wrong accumulator row is caught when
+the overwritten row is read, but the row that missed its write keeps an
+older value with a valid code. A wrong address together with a single-bit
+error in the same word can give an odd syndrome that matches a column and
+is miscorrected; that takes two independent faults.
+
+``make unit-spm-large`` forces the line register of one bank pair to each
+line-address bit flipped in turn, and the read select of a port to each
+bank-pair bit flipped, and expects an uncorrectable event with the fold
+difference as syndrome. The accumulator fold has no wrong-row test yet.
+
+Every value is handled as a 32-bit word, so FP32 sums and the FP32 bias pass
+through the buffer, the ECC and the residue checks exactly as INT32 values
+do. For a float job the stage carries the residue of its own output word,
+which is what the check after the array compares.
 
 Post-processor and write-back
 -----------------------------
@@ -349,11 +502,48 @@ then gives ``max(y, zp)`` and clamp gives ``min(max(y, cmin), cmax)``. INT32
 output passes ``x`` unchanged (ReLU gives ``max(x, 0)``; clamp does not
 apply). Channels at or beyond ``nvalid`` write zero.
 
+For a float job the lane takes the FP32 sum through ``tad_ppu_fp`` instead,
+in the same six cycles, so ``TAD_PPU_LAT`` does not depend on the format. The
+requantization multiply still runs, with a scale of one and no shift, and its
+result is dropped.
+
+=====  ====================================  ============================================
+cycle  integer path                          float path
+=====  ====================================  ============================================
+1      input register, transport check       the same register
+2      three partial products                ReLU or clamp
+3      product                               exponent in the output format, shift amount
+4      shift by ``h - 1``                    significand shift with guard and sticky
+                                             bits, exponent field placed
+5      rounding, clamp to 12 bits            rounding increment added
+6      zero point, saturation, activation    overflow, saturate bit, NaN and sign
+=====  ====================================  ============================================
+
+The activation compares the sum with ``cmin`` and ``cmax`` as numbers, with
+-0 equal to +0. ReLU gives +0 for -0 as for any sum not above zero, while
+clamp keeps a -0 that lies inside its bounds. With ``cmin`` above ``cmax``, clamp gives ``cmax``
+for every value, as ``min(max(x, cmin), cmax)`` does. A NaN passes both.
+
+The conversion keeps the magnitude as one word of exponent and fraction
+fields and adds the rounding increment to that word. A carry out of the
+fraction then raises the exponent by itself, and a subnormal that rounds up
+becomes the smallest normal number with no special case. A sum below the
+output's normal range gets a longer shift and comes out as a subnormal or a
+signed zero. Overflow is a rounded code beyond the largest finite one, and an
+infinity lands there too because of its exponent. For example, FP32
+0x3F808001 (1 + 2^-8 + 2^-23) becomes BF16 0x3F81, because the dropped bits
+are more than half an ulp, while 0x3F808000 is a tie and stays at the even
+0x3F80. FP32 output runs the same path with nothing to round. It passes an
+infinity unchanged whatever the saturate bit says, and a NaN leaves as
+0x7FC00000.
+
 Finished rows go to a 128-entry output buffer of 256-bit entries. A row takes
 ``ceil(G / 32)`` entries, where ``G`` is ``TAD_CHANNELS`` times the output
-element size in bytes (so 1 for INT8 on either build and 4 for INT32 on the
-large build). ``tad_ppu_credit`` pulses for every entry whose write-back the
-scratchpad has granted. Pixel ``q`` of the tile is written at
+element size in bytes (so 1 for INT8 or FP8 on either build, and 2 for BF16
+or FP16 and 4 for INT32 or FP32 on the large build). A 16-bit row fills
+whole entries on both builds. ``tad_ppu_credit`` pulses for every entry
+whose write-back the scratchpad has granted. Pixel ``q`` of the tile is
+written at
 ``c_base + (q / out_w) * c_line_stride + (q % out_w) * c_pix_stride``, kept
 by counters; where ``G`` is under 32 bytes, the word enables select the
 64-bit words at bits 4:3 of the pixel address. The last group of a tile (the
@@ -366,7 +556,8 @@ entry of a tile whose information has ``c_done`` set has been granted.
 row arriving while the flush is high or within ``TAD_PASS_SPACING`` cycles
 after it rises; ``tad_ppu_idle`` waits for that window. Each lane also checks
 the residue of its requantization product against ``r(x) r(S)`` from the
-carried residue of ``x``.
+carried residue of ``x``. On a float job that check sees only the multiply
+by one, and nothing checks the activation or the conversion.
 
 Command processor
 -----------------
@@ -439,14 +630,19 @@ mechanism                              covers
 =====================================  =====================================================
 SECDED (72,64) per scratchpad word     scratchpad storage
 SECDED (39,32) per accumulator value   accumulator storage
+address fold in both codes             RAM address decoders, bank-pair and word selects
+                                       between the address registers and the decoder
 mod-3 transport residue per word       words in flight between ECC decode and use: DMA
                                        FIFOs, A FIFO, skew registers, the A register of
                                        each stage column, B buffers and stage B
-                                       registers, accumulator seed, PPU input,
-                                       write-back data
+                                       registers, accumulator seed, incoming FP32 word
+                                       of each float stage, PPU input, write-back data
 mod-3 residue of each integer stage    the untruncated sum (products and incoming value),
                                        predicted from the operand words and the carried
                                        residue only
+A word parity per stage                the A broadcast wires from each column register to
+                                       the multipliers of every channel
+mod-3 residue of each float product    the significand multipliers of the float stages
 accumulator read-modify-write residue  the path from the accumulator read through the
                                        array to the accumulator write and the PPU input
 PPU multiplier residue                 the requantization product
@@ -455,6 +651,8 @@ delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their o
 burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
+start-up self-test                     the stage, accumulator and PPU residue checkers
+                                       themselves, after reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
 
@@ -465,18 +663,19 @@ No mechanism covers, in this release:
 - the DMA data path beyond the ``wlast`` check: its read beat counter and
   the scratchpad addresses it generates;
 - the address and issue control of ``tad_opf`` and the write address control
-  of ``tad_acc`` and ``tad_ppu``, and the RAM address decoders: a wrong
-  address reads or writes a valid code word. The planned fix extends the
-  lockstep to this logic and folds the word address into the check bits of
-  both RAMs;
+  of ``tad_acc`` and ``tad_ppu``: a wrong requested address reads or writes
+  a valid code word. The planned fix extends the lockstep to this logic;
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
+- the float activation and conversion of ``tad_ppu`` (``tad_ppu_fp``),
+  which has no residue check;
 - part of the A broadcast wires after the column register (see Array and
   stage);
-- the floating-point alignment, addition, normalization and rounding (the
-  floating-point path is not built);
+- the float element decode, exponent logic, alignment, addition,
+  normalization and rounding, whose output residue is generated from the
+  output word;
 - the CSR block, the reset synchronizer and ``tad_safe`` itself;
-- write beats that the DMA sends before the AW of their burst has been
+- write beats sent while the AW of their burst is presented but not yet
   accepted, whose ``wlast`` the tracker cannot check.
 
 Delayed lockstep
@@ -575,6 +774,110 @@ into the watchdog or a further mismatch, the engine becomes fatal, and the
 tracker sends the 16 missing beats with zero strobes. When the upset makes the
 DMA send surplus beats instead, the tracker closes the burst at its length and
 holds the surplus back, so nothing is left to complete.
+
+Start-up self-test
+------------------
+
+``tad_res_selftest`` proves, before the first job, that the residue
+checkers can still fire. It drives a short sequence through the datapath
+with the prediction of each checker under test inverted, and expects every
+one of them to raise its alarm. It runs once after reset, starting in the
+cycle after ``tad_spm_filled`` rises, and again when software writes
+``CTRL.SELFTEST`` while no job is fetched, running or aborting.
+
+Each checker under test has an invert input, ``tad_res_st_invert``. With it
+high, the checker compares the residue of the datapath with its own
+prediction advanced by one (0 to 1, 1 to 2, 2 to 0), so a correct datapath
+and a working comparator give a mismatch on every valid word, whatever the
+data. Only the copy of the prediction that goes into the compare is
+advanced. The carried residues that travel on to the next stage, the
+accumulator and the post-processor stay right, so the inversion of one
+checker never leaks into another.
+
+The sequencer pushes one tile command of its own into ``tad_opf``, through
+the same queue as the commands of ``tad_cmd``, with the configuration of
+``tad_cmd`` replaced by INT8 signed operands and INT8 output. The command is
+one output pixel with a 1x1 kernel and 64 input channels, so it runs two
+passes of one row each, loads its parameters, and is both the first and the
+last run:
+
+- pass 0 is seeded with the bias, goes through all eight stages of every
+  channel and is written to accumulator row 0;
+- pass 1 reads row 0 back as its seed, goes through the array again and is
+  sent to ``tad_ppu``, which requantizes it and writes it back.
+
+So one command reaches the stage residue check of every stage, the
+accumulator read-modify-write check (on both passes, the second one through
+the RAM) and the PPU multiplier check. The operands come from a fixed
+region, the top 4 KiB of the scratchpad, which the zero-fill has just
+cleared, and the output row goes back into the same region:
+
+=========================  ===============================  =============
+data                       scratchpad byte address          size
+=========================  ===============================  =============
+A, chunks 0 and 1          ``TAD_SPM_BYTES - 4096``          64 bytes
+output row                 ``TAD_SPM_BYTES - 4096 + 64``     32 bytes
+B, 64 bytes per channel    ``TAD_SPM_BYTES - 4096 + 1024``   64 x channels
+parameters                 ``TAD_SPM_BYTES - 4096 + 3072``   8 x channels
+=========================  ===============================  =============
+
+The values do not matter to the checks, so a self-test started by software
+runs on whatever the region holds, and overwrites its output row. Its
+commands carry no release and no ``c_done``, so ``tad_cmd`` sees none of
+its pulses.
+
+Each checker has a sticky fired bit, and the self-test passes when every
+bit of a reached checker is set. A bit must prove every copy of its
+checker, not just one, so the units give the sequencer an AND over their
+copies next to the usual OR:
+
+- ``tad_array`` pulses ``tad_array_st_column`` in a cycle where every
+  channel of one stage column fired. Only one self-test row is in the array
+  at a time, so the sequencer counts these pulses and sets the array bit at
+  16, eight columns on each of the two passes.
+- ``tad_acc`` and ``tad_ppu`` pulse ``tad_acc_st_all`` and
+  ``tad_ppu_st_all`` when every channel fired in the same cycle.
+
+The sequence ends once ``tad_opf`` and ``tad_ppu`` are idle again and eight
+more cycles have passed for the last alarm, or after 1,024 cycles. It then
+sets STATUS.STDONE and STPASS, and on a failure raises ``alarm_ue``
+through ALARM.SELFTEST. A self-test that times out leaves the datapath in
+an unknown state until reset.
+
+Not every checker is reached yet. The fired bits of the float stage, the
+DMA FIFOs and the lockstep comparators are defined, but read zero and are
+left out of the pass, until their steps are built:
+
+- a float row through the array, once the floating-point stage is built;
+- one word through both DMA data FIFOs, from the R FIFO into the scratchpad
+  DMA port and from the scratchpad into the W FIFO up to its check, with no
+  AXI request;
+- one flipped compared bit in each lockstep comparator
+  (``tad_res_st_lock_flip``), once the comparators are built.
+
+Depthwise and element-wise lanes join the sequence when they are built. The
+transport checks are not part of the self-test.
+
+While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
+array, the accumulator and the post-processor away from ``tad_safe`` and
+the counters, so they never show as real events, and ``tad_csr`` does not
+count the self-test rows. ``tad_cmd`` sees the scratchpad as not yet filled
+until the self-test ends, so a doorbell rung during it waits, as it does
+during the zero-fill. A real ECC or transport event during the self-test
+still reaches ``tad_safe`` as usual.
+
+A testbench can blind one copy of a checker by forcing its mismatch flop or
+wire low for the whole sequence, which must then fail with only that fired
+bit clear. The invert inputs are not a good place for this, because a
+simulator may merge a port with the net of every unit it feeds.
+
+===================================================================  ===========
+force to 0 (under ``tad_top``)                                       bit clear
+===================================================================  ===========
+``u_array.g_channel[n].g_stage[s].u_mac.u_res.tad_res_mismatch_s5``  ARRAY_INT
+``u_acc.tad_acc_cap_bad[n]``                                         ACC
+``u_ppu.g_lane[n].u_lane.tad_ppu_lane_mul_bad_q_s4``                 PPU
+===================================================================  ===========
 
 Model checking
 --------------

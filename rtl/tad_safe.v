@@ -20,6 +20,7 @@ module tad_safe (
     tad_safe_lock_dma_mismatch,
     tad_safe_burst_mismatch,
     tad_cmd_aborting,
+    tad_res_st_fail,
     alarm_ce,
     alarm_ue,
     tad_safe_alarm,
@@ -61,6 +62,7 @@ module tad_safe (
   input wire tad_safe_lock_dma_mismatch;
   input wire tad_safe_burst_mismatch;
   input wire tad_cmd_aborting;
+  input wire tad_res_st_fail;
   output wire alarm_ce;
   output wire alarm_ue;
   output wire [TAD_ALM_BITS-1:0] tad_safe_alarm;
@@ -78,9 +80,7 @@ module tad_safe (
   output wire tad_safe_ev_transport;
   output wire tad_safe_ev_lockstep;
 
-  // The self-test is not built in this release. Its source is held at zero
-  // so that the SELFTEST alarm bit stays clear.
-  wire tad_safe_selftest_fail = 1'b0;
+  wire tad_safe_selftest_fail = tad_res_st_fail;
 
   reg [TAD_ALM_BITS-1:0] tad_safe_alarm_q;
   reg tad_safe_fatal_q;

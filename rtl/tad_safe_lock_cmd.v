@@ -60,6 +60,7 @@ module tad_safe_lock_cmd (
     tad_cmd_cfg_ozp,
     tad_cmd_cfg_cmin,
     tad_cmd_cfg_cmax,
+    tad_cmd_cfg_fsat,
     tad_cmd_cfg_padv,
     tad_cmd_tile_valid,
     tad_cmd_tile_a_base,
@@ -132,7 +133,7 @@ module tad_safe_lock_cmd (
   `include "tad_defs.vh"
 
   localparam IN_BITS = 313;
-  localparam OUT_BITS = 1048 + (TAD_CH_BITS + 1);
+  localparam OUT_BITS = 1049 + (TAD_CH_BITS + 1);
   localparam FOLD_BITS = 32;
   localparam TILE_BITS = 373 + TAD_CH_BITS + 1;
   localparam RD_BITS = 216;
@@ -197,6 +198,7 @@ module tad_safe_lock_cmd (
   input wire [7:0] tad_cmd_cfg_ozp;
   input wire [7:0] tad_cmd_cfg_cmin;
   input wire [7:0] tad_cmd_cfg_cmax;
+  input wire tad_cmd_cfg_fsat;
   input wire [7:0] tad_cmd_cfg_padv;
   input wire tad_cmd_tile_valid;
   input wire [19:0] tad_cmd_tile_a_base;
@@ -323,6 +325,7 @@ module tad_safe_lock_cmd (
   wire [7:0] tad_safe_copy_cmd_cfg_ozp;
   wire [7:0] tad_safe_copy_cmd_cfg_cmin;
   wire [7:0] tad_safe_copy_cmd_cfg_cmax;
+  wire tad_safe_copy_cmd_cfg_fsat;
   wire [7:0] tad_safe_copy_cmd_cfg_padv;
   wire tad_safe_copy_cmd_tile_valid;
   wire [19:0] tad_safe_copy_cmd_tile_a_base;
@@ -552,6 +555,7 @@ module tad_safe_lock_cmd (
       .tad_cmd_cfg_ozp(tad_safe_copy_cmd_cfg_ozp),
       .tad_cmd_cfg_cmin(tad_safe_copy_cmd_cfg_cmin),
       .tad_cmd_cfg_cmax(tad_safe_copy_cmd_cfg_cmax),
+      .tad_cmd_cfg_fsat(tad_safe_copy_cmd_cfg_fsat),
       .tad_cmd_cfg_padv(tad_safe_copy_cmd_cfg_padv),
       .tad_cmd_tile_valid(tad_safe_copy_cmd_tile_valid),
       .tad_cmd_tile_a_base(tad_safe_copy_cmd_tile_a_base),
@@ -706,6 +710,7 @@ module tad_safe_lock_cmd (
     tad_cmd_cfg_ozp,
     tad_cmd_cfg_cmin,
     tad_cmd_cfg_cmax,
+    tad_cmd_cfg_fsat,
     tad_cmd_cfg_padv,
     tad_cmd_tile_valid,
     tad_cmd_flush,
@@ -807,6 +812,7 @@ module tad_safe_lock_cmd (
     tad_safe_copy_cmd_cfg_ozp,
     tad_safe_copy_cmd_cfg_cmin,
     tad_safe_copy_cmd_cfg_cmax,
+    tad_safe_copy_cmd_cfg_fsat,
     tad_safe_copy_cmd_cfg_padv,
     tad_safe_copy_cmd_tile_valid,
     tad_safe_copy_cmd_flush,

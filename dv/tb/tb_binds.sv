@@ -45,6 +45,7 @@ bind tad_fifo tad_fifo_checker u_fifo_checker (
     .empty(empty)
 );
 
+bind tad_res_selftest tad_res_selftest_checker u_selftest_checker (.*);
 
 bind tad_safe_burst tad_safe_checker u_safe_checker (
     .clk                     (clk),

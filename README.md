@@ -82,8 +82,11 @@ stated in `formal/mac/tad_mac_residue.sby`).
 
 - Floating-point formats are not built; descriptors that use them end with
   UNSUPPORTED. The stage rules and the error bound are specified.
-- Depthwise convolution, element-wise jobs and the start-up self-test are
-  not built.
+- Depthwise convolution and element-wise jobs are not built.
+- The start-up self-test reaches the integer stage, accumulator and PPU
+  residue checkers only. Its steps for the float stage, the DMA data FIFOs
+  and the lockstep comparators are not built, and their fired bits are left
+  out of the pass.
 - Raw netlist timing at the slow corner is still negative on a few paths in
   the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
   small), although the synthesis tool's layout estimate meets the clock. The
@@ -97,8 +100,10 @@ stated in `formal/mac/tad_mac_residue.sby`).
   on them changing at most every second cycle; no assertion checks that yet.
 - The requirement that every normal floating-point result be within one ulp
   cannot hold when terms inside the alignment window cancel exactly; the
-  specification states the condition and the example, and the test comes
-  with the floating-point stage.
+  specification states the condition and the example. The known test
+  `mac_fp_cancel` (`make test`, targets `known-mac-fp_cancel-*`) checks the
+  bound on that example and on the random stage vectors that meet the
+  condition, and fails on each of them.
 - Not yet run: line and branch coverage, the stuck-at fault grading of the
   residue checkers (target 90%), formal proofs of the control properties, `make pnr`, equivalence checking of netlists and gate-level
   simulation.
@@ -106,9 +111,10 @@ stated in `formal/mac/tad_mac_residue.sby`).
   survive their tests and are equivalent by reasoning, but no proof has
   finished; they are listed in `dv/mutants/waivers.tsv` as known, beside the
   two waived equivalent rows.
-- Faults in the operand, accumulator and write-back address logic are not
-  covered by any mechanism yet (lockstep of that logic and address-folded
-  check bits are specified, not built).
+- Faults in the operand, accumulator and write-back address control are not
+  covered by any mechanism yet (lockstep of that logic is specified, not
+  built). The address folded into the check bits covers the RAM address
+  decoders and selects, but the accumulator fold has no wrong-row test yet.
 - No top-level test places a safety event inside the 16-cycle window
   between a job's last write response and its completion; the nearest an
   injected error lands is four cycles before the response.

@@ -60,7 +60,7 @@ set units {tad_csr tad_cmd tad_dma tad_spm tad_opf tad_array tad_acc tad_ppu
 if {$top eq "tad_top"} {
   set_keep_hierarchy {*}$units
 }
-set_keep_hierarchy tad_res_* tad_secded* tad_dma_res_* tad_spm_res_*
+set_keep_hierarchy tad_res_* tad_secded* tad_dma_res_* tad_spm_res_* tad_safe_lock_* tad_safe_burst
 set_reset_inputs rst_n
 set_thread_count $threads
 

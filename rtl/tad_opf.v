@@ -98,7 +98,39 @@ module tad_opf (
     tad_opf_ev_stall_param,
     tad_opf_ev_stall_spacing,
     tad_opf_ev_stall_credit,
-    tad_opf_alm_transport
+    tad_opf_alm_transport,
+    tad_opf_agen_cmd_avail,
+    tad_opf_agen_a_base,
+    tad_opf_agen_pix_stride,
+    tad_opf_agen_line_stride,
+    tad_opf_agen_band_row0,
+    tad_opf_agen_in_h,
+    tad_opf_agen_in_w,
+    tad_opf_agen_in_c,
+    tad_opf_agen_oh0,
+    tad_opf_agen_out_w,
+    tad_opf_agen_pixels,
+    tad_opf_agen_kw,
+    tad_opf_agen_sh,
+    tad_opf_agen_sw,
+    tad_opf_agen_dh,
+    tad_opf_agen_dw,
+    tad_opf_agen_pt,
+    tad_opf_agen_pl,
+    tad_opf_agen_chunks,
+    tad_opf_agen_pass_count,
+    tad_opf_agen_kc0,
+    tad_opf_agen_kr0,
+    tad_opf_agen_chunk0,
+    tad_opf_agen_release,
+    tad_opf_agen_cmd_done,
+    tad_opf_agen_reserve,
+    tad_opf_agen_alloc,
+    tad_opf_agen_alloc_pad,
+    tad_opf_agen_alloc_nibbles,
+    tad_opf_agen_alloc_release,
+    tad_opf_agen_busy,
+    tad_opf_aret_space
 );
 
   `include "tad_defs.vh"
@@ -212,6 +244,39 @@ module tad_opf (
   output wire tad_opf_ev_stall_spacing;
   output wire tad_opf_ev_stall_credit;
   output wire tad_opf_alm_transport;
+  // A address generator, seen by its lockstep copy
+  output wire tad_opf_agen_cmd_avail;
+  output wire [19:0] tad_opf_agen_a_base;
+  output wire [19:0] tad_opf_agen_pix_stride;
+  output wire [19:0] tad_opf_agen_line_stride;
+  output wire [15:0] tad_opf_agen_band_row0;
+  output wire [15:0] tad_opf_agen_in_h;
+  output wire [15:0] tad_opf_agen_in_w;
+  output wire [15:0] tad_opf_agen_in_c;
+  output wire [15:0] tad_opf_agen_oh0;
+  output wire [8:0] tad_opf_agen_out_w;
+  output wire [8:0] tad_opf_agen_pixels;
+  output wire [3:0] tad_opf_agen_kw;
+  output wire [3:0] tad_opf_agen_sh;
+  output wire [3:0] tad_opf_agen_sw;
+  output wire [3:0] tad_opf_agen_dh;
+  output wire [3:0] tad_opf_agen_dw;
+  output wire [3:0] tad_opf_agen_pt;
+  output wire [3:0] tad_opf_agen_pl;
+  output wire [11:0] tad_opf_agen_chunks;
+  output wire [15:0] tad_opf_agen_pass_count;
+  output wire [3:0] tad_opf_agen_kc0;
+  output wire [3:0] tad_opf_agen_kr0;
+  output wire [11:0] tad_opf_agen_chunk0;
+  output wire tad_opf_agen_release;
+  output wire tad_opf_agen_cmd_done;
+  output wire tad_opf_agen_reserve;
+  output wire tad_opf_agen_alloc;
+  output wire tad_opf_agen_alloc_pad;
+  output wire [6:0] tad_opf_agen_alloc_nibbles;
+  output wire tad_opf_agen_alloc_release;
+  output wire tad_opf_agen_busy;
+  output wire tad_opf_aret_space;
 
   // Command queue
   reg [19:0] tad_opf_cmdq_a_base[0:QUEUE_DEPTH-1];
@@ -262,14 +327,6 @@ module tad_opf (
   wire [QUEUE_BITS:0] tad_opf_cmdq_used;
   wire tad_opf_cmdq_push;
 
-  wire tad_opf_agen_cmd_done;
-  wire tad_opf_agen_reserve;
-  wire tad_opf_agen_alloc;
-  wire tad_opf_agen_alloc_pad;
-  wire [6:0] tad_opf_agen_alloc_nibbles;
-  wire tad_opf_agen_alloc_release;
-  wire tad_opf_agen_busy;
-  wire tad_opf_aret_space;
   wire tad_opf_aret_ready;
   wire [TAD_ROW_BITS-1:0] tad_opf_aret_head;
   wire [15:0] tad_opf_aret_head_res;
@@ -367,35 +424,61 @@ module tad_opf (
   end
 
   // A address generator
+  // Command at the A pointer
+  assign tad_opf_agen_cmd_avail = tad_opf_cmdq_a_ptr != tad_opf_cmdq_wr_ptr;
+  assign tad_opf_agen_a_base = tad_opf_cmdq_a_base[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_pix_stride = tad_opf_cmdq_a_pix_stride[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_line_stride = tad_opf_cmdq_a_line_stride[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_band_row0 = tad_opf_cmdq_band_row0[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_in_h = tad_opf_cmdq_in_h[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_in_w = tad_opf_cmdq_in_w[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_in_c = tad_opf_cmdq_in_c[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_oh0 = tad_opf_cmdq_oh0[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_out_w = tad_opf_cmdq_out_w[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_pixels = tad_opf_cmdq_pixels[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_kw = tad_opf_cmdq_kw[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_sh = tad_opf_cmdq_sh[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_sw = tad_opf_cmdq_sw[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_dh = tad_opf_cmdq_dh[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_dw = tad_opf_cmdq_dw[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_pt = tad_opf_cmdq_pt[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_pl = tad_opf_cmdq_pl[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_chunks = tad_opf_cmdq_chunks[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_pass_count = tad_opf_cmdq_pass_count[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_kc0 = tad_opf_cmdq_kc0[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_kr0 = tad_opf_cmdq_kr0[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_chunk0 = tad_opf_cmdq_chunk0[tad_opf_cmdq_a_idx];
+  assign tad_opf_agen_release = tad_opf_cmdq_a_release[tad_opf_cmdq_a_idx];
+
   tad_opf_agen u_agen (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .tad_cmd_flush             (tad_cmd_flush),
       .tad_cmd_cfg_afmt          (tad_cmd_cfg_afmt),
-      .tad_opf_agen_cmd_avail    (tad_opf_cmdq_a_ptr != tad_opf_cmdq_wr_ptr),
-      .tad_opf_agen_a_base       (tad_opf_cmdq_a_base[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_pix_stride   (tad_opf_cmdq_a_pix_stride[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_line_stride  (tad_opf_cmdq_a_line_stride[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_band_row0    (tad_opf_cmdq_band_row0[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_in_h         (tad_opf_cmdq_in_h[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_in_w         (tad_opf_cmdq_in_w[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_in_c         (tad_opf_cmdq_in_c[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_oh0          (tad_opf_cmdq_oh0[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_out_w        (tad_opf_cmdq_out_w[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_pixels       (tad_opf_cmdq_pixels[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_kw           (tad_opf_cmdq_kw[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_sh           (tad_opf_cmdq_sh[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_sw           (tad_opf_cmdq_sw[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_dh           (tad_opf_cmdq_dh[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_dw           (tad_opf_cmdq_dw[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_pt           (tad_opf_cmdq_pt[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_pl           (tad_opf_cmdq_pl[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_chunks       (tad_opf_cmdq_chunks[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_pass_count   (tad_opf_cmdq_pass_count[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_kc0          (tad_opf_cmdq_kc0[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_kr0          (tad_opf_cmdq_kr0[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_chunk0       (tad_opf_cmdq_chunk0[tad_opf_cmdq_a_idx]),
-      .tad_opf_agen_release      (tad_opf_cmdq_a_release[tad_opf_cmdq_a_idx]),
+      .tad_opf_agen_cmd_avail    (tad_opf_agen_cmd_avail),
+      .tad_opf_agen_a_base       (tad_opf_agen_a_base),
+      .tad_opf_agen_pix_stride   (tad_opf_agen_pix_stride),
+      .tad_opf_agen_line_stride  (tad_opf_agen_line_stride),
+      .tad_opf_agen_band_row0    (tad_opf_agen_band_row0),
+      .tad_opf_agen_in_h         (tad_opf_agen_in_h),
+      .tad_opf_agen_in_w         (tad_opf_agen_in_w),
+      .tad_opf_agen_in_c         (tad_opf_agen_in_c),
+      .tad_opf_agen_oh0          (tad_opf_agen_oh0),
+      .tad_opf_agen_out_w        (tad_opf_agen_out_w),
+      .tad_opf_agen_pixels       (tad_opf_agen_pixels),
+      .tad_opf_agen_kw           (tad_opf_agen_kw),
+      .tad_opf_agen_sh           (tad_opf_agen_sh),
+      .tad_opf_agen_sw           (tad_opf_agen_sw),
+      .tad_opf_agen_dh           (tad_opf_agen_dh),
+      .tad_opf_agen_dw           (tad_opf_agen_dw),
+      .tad_opf_agen_pt           (tad_opf_agen_pt),
+      .tad_opf_agen_pl           (tad_opf_agen_pl),
+      .tad_opf_agen_chunks       (tad_opf_agen_chunks),
+      .tad_opf_agen_pass_count   (tad_opf_agen_pass_count),
+      .tad_opf_agen_kc0          (tad_opf_agen_kc0),
+      .tad_opf_agen_kr0          (tad_opf_agen_kr0),
+      .tad_opf_agen_chunk0       (tad_opf_agen_chunk0),
+      .tad_opf_agen_release      (tad_opf_agen_release),
       .tad_opf_agen_cmd_done     (tad_opf_agen_cmd_done),
       .tad_opf_aret_space        (tad_opf_aret_space),
       .tad_opf_agen_reserve      (tad_opf_agen_reserve),

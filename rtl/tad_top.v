@@ -439,6 +439,41 @@ module tad_top (
   wire tad_dma_data_r_empty;
   wire tad_dma_data_w_idle;
 
+  // A address generator of tad_opf, seen by its lockstep copy
+  wire tad_opf_agen_cmd_avail;
+  wire [19:0] tad_opf_agen_a_base;
+  wire [19:0] tad_opf_agen_pix_stride;
+  wire [19:0] tad_opf_agen_line_stride;
+  wire [15:0] tad_opf_agen_band_row0;
+  wire [15:0] tad_opf_agen_in_h;
+  wire [15:0] tad_opf_agen_in_w;
+  wire [15:0] tad_opf_agen_in_c;
+  wire [15:0] tad_opf_agen_oh0;
+  wire [8:0] tad_opf_agen_out_w;
+  wire [8:0] tad_opf_agen_pixels;
+  wire [3:0] tad_opf_agen_kw;
+  wire [3:0] tad_opf_agen_sh;
+  wire [3:0] tad_opf_agen_sw;
+  wire [3:0] tad_opf_agen_dh;
+  wire [3:0] tad_opf_agen_dw;
+  wire [3:0] tad_opf_agen_pt;
+  wire [3:0] tad_opf_agen_pl;
+  wire [11:0] tad_opf_agen_chunks;
+  wire [15:0] tad_opf_agen_pass_count;
+  wire [3:0] tad_opf_agen_kc0;
+  wire [3:0] tad_opf_agen_kr0;
+  wire [11:0] tad_opf_agen_chunk0;
+  wire tad_opf_agen_release;
+  wire tad_opf_agen_cmd_done;
+  wire tad_opf_agen_reserve;
+  wire tad_opf_agen_alloc;
+  wire tad_opf_agen_alloc_pad;
+  wire [6:0] tad_opf_agen_alloc_nibbles;
+  wire tad_opf_agen_alloc_release;
+  wire tad_opf_agen_busy;
+  wire tad_opf_aret_space;
+  wire tad_safe_lock_agen_mismatch;
+
   // Lockstep comparators and burst tracker
   wire [2:0] tad_cmd_job_state;
   wire tad_safe_lock_cmd_mismatch;
@@ -448,8 +483,9 @@ module tad_top (
   wire tad_safe_dma_idle;
 
   // Comparator self-test flips, driven by the self-test once it is built:
-  // bit 0 for the tad_cmd comparator, bit 1 for tad_dma_ctrl
-  wire [1:0] tad_res_st_lock_flip = 2'b00;
+  // bit 0 for the tad_cmd comparator, bit 1 for tad_dma_ctrl, bit 2 for the
+  // A address generator
+  wire [2:0] tad_res_st_lock_flip = 3'b000;
 
   // tad_res_alarm
   wire tad_res_alm_residue;
@@ -922,7 +958,39 @@ module tad_top (
       .tad_opf_ev_stall_param(tad_opf_ev_stall_param),
       .tad_opf_ev_stall_spacing(tad_opf_ev_stall_spacing),
       .tad_opf_ev_stall_credit(tad_opf_ev_stall_credit),
-      .tad_opf_alm_transport(tad_opf_alm_transport)
+      .tad_opf_alm_transport(tad_opf_alm_transport),
+      .tad_opf_agen_cmd_avail(tad_opf_agen_cmd_avail),
+      .tad_opf_agen_a_base(tad_opf_agen_a_base),
+      .tad_opf_agen_pix_stride(tad_opf_agen_pix_stride),
+      .tad_opf_agen_line_stride(tad_opf_agen_line_stride),
+      .tad_opf_agen_band_row0(tad_opf_agen_band_row0),
+      .tad_opf_agen_in_h(tad_opf_agen_in_h),
+      .tad_opf_agen_in_w(tad_opf_agen_in_w),
+      .tad_opf_agen_in_c(tad_opf_agen_in_c),
+      .tad_opf_agen_oh0(tad_opf_agen_oh0),
+      .tad_opf_agen_out_w(tad_opf_agen_out_w),
+      .tad_opf_agen_pixels(tad_opf_agen_pixels),
+      .tad_opf_agen_kw(tad_opf_agen_kw),
+      .tad_opf_agen_sh(tad_opf_agen_sh),
+      .tad_opf_agen_sw(tad_opf_agen_sw),
+      .tad_opf_agen_dh(tad_opf_agen_dh),
+      .tad_opf_agen_dw(tad_opf_agen_dw),
+      .tad_opf_agen_pt(tad_opf_agen_pt),
+      .tad_opf_agen_pl(tad_opf_agen_pl),
+      .tad_opf_agen_chunks(tad_opf_agen_chunks),
+      .tad_opf_agen_pass_count(tad_opf_agen_pass_count),
+      .tad_opf_agen_kc0(tad_opf_agen_kc0),
+      .tad_opf_agen_kr0(tad_opf_agen_kr0),
+      .tad_opf_agen_chunk0(tad_opf_agen_chunk0),
+      .tad_opf_agen_release(tad_opf_agen_release),
+      .tad_opf_agen_cmd_done(tad_opf_agen_cmd_done),
+      .tad_opf_agen_reserve(tad_opf_agen_reserve),
+      .tad_opf_agen_alloc(tad_opf_agen_alloc),
+      .tad_opf_agen_alloc_pad(tad_opf_agen_alloc_pad),
+      .tad_opf_agen_alloc_nibbles(tad_opf_agen_alloc_nibbles),
+      .tad_opf_agen_alloc_release(tad_opf_agen_alloc_release),
+      .tad_opf_agen_busy(tad_opf_agen_busy),
+      .tad_opf_aret_space(tad_opf_aret_space)
   );
 
   tad_array u_array (
@@ -1052,6 +1120,7 @@ module tad_top (
       .tad_res_alm_transport(tad_res_alm_transport),
       .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),
       .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
+      .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch),
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_aborting(tad_cmd_aborting),
       .tad_res_st_fail(tad_res_st_fail),
@@ -1277,6 +1346,50 @@ module tad_top (
       .tad_dma_ctrl_stop(tad_dma_ctrl_stop),
       .tad_res_st_lock_flip(tad_res_st_lock_flip[1]),
       .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch)
+  );
+
+  tad_safe_lock_agen u_safe_lock_agen (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_cmd_flush(tad_cmd_flush),
+      .tad_cmd_cfg_afmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_afmt),
+      .tad_opf_agen_cmd_avail(tad_opf_agen_cmd_avail),
+      .tad_opf_agen_a_base(tad_opf_agen_a_base),
+      .tad_opf_agen_pix_stride(tad_opf_agen_pix_stride),
+      .tad_opf_agen_line_stride(tad_opf_agen_line_stride),
+      .tad_opf_agen_band_row0(tad_opf_agen_band_row0),
+      .tad_opf_agen_in_h(tad_opf_agen_in_h),
+      .tad_opf_agen_in_w(tad_opf_agen_in_w),
+      .tad_opf_agen_in_c(tad_opf_agen_in_c),
+      .tad_opf_agen_oh0(tad_opf_agen_oh0),
+      .tad_opf_agen_out_w(tad_opf_agen_out_w),
+      .tad_opf_agen_pixels(tad_opf_agen_pixels),
+      .tad_opf_agen_kw(tad_opf_agen_kw),
+      .tad_opf_agen_sh(tad_opf_agen_sh),
+      .tad_opf_agen_sw(tad_opf_agen_sw),
+      .tad_opf_agen_dh(tad_opf_agen_dh),
+      .tad_opf_agen_dw(tad_opf_agen_dw),
+      .tad_opf_agen_pt(tad_opf_agen_pt),
+      .tad_opf_agen_pl(tad_opf_agen_pl),
+      .tad_opf_agen_chunks(tad_opf_agen_chunks),
+      .tad_opf_agen_pass_count(tad_opf_agen_pass_count),
+      .tad_opf_agen_kc0(tad_opf_agen_kc0),
+      .tad_opf_agen_kr0(tad_opf_agen_kr0),
+      .tad_opf_agen_chunk0(tad_opf_agen_chunk0),
+      .tad_opf_agen_release(tad_opf_agen_release),
+      .tad_opf_aret_space(tad_opf_aret_space),
+      .tad_spm_a_gnt(tad_spm_a_gnt),
+      .tad_opf_agen_cmd_done(tad_opf_agen_cmd_done),
+      .tad_opf_agen_reserve(tad_opf_agen_reserve),
+      .tad_opf_spma_req(tad_opf_spma_req),
+      .tad_opf_spma_addr(tad_opf_spma_addr),
+      .tad_opf_agen_alloc(tad_opf_agen_alloc),
+      .tad_opf_agen_alloc_pad(tad_opf_agen_alloc_pad),
+      .tad_opf_agen_alloc_nibbles(tad_opf_agen_alloc_nibbles),
+      .tad_opf_agen_alloc_release(tad_opf_agen_alloc_release),
+      .tad_opf_agen_busy(tad_opf_agen_busy),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip[2]),
+      .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch)
   );
 
   // Fatal-state burst tracker

@@ -647,7 +647,8 @@ accumulator read-modify-write residue  the path from the accumulator read throug
                                        array to the accumulator write and the PPU input
 PPU multiplier residue                 the requantization product
 delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their outputs and the
-                                       job state of ``tad_cmd``)
+                                       job state of ``tad_cmd``), and the A address
+                                       generator of ``tad_opf`` (``tad_opf_agen``)
 burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
@@ -662,9 +663,12 @@ No mechanism covers, in this release:
   compared output (the lockstep sees only outputs and the job state);
 - the DMA data path beyond the ``wlast`` check: its read beat counter and
   the scratchpad addresses it generates;
-- the address and issue control of ``tad_opf`` and the write address control
-  of ``tad_acc`` and ``tad_ppu``: a wrong requested address reads or writes
-  a valid code word. The planned fix extends the lockstep to this logic;
+- the issue control of ``tad_opf`` (``tad_opf_issue``: row index, pass and
+  command ends, output tile info), its B and parameter address generation
+  (``tad_opf_bload``), its command queue, the write-back address control of
+  ``tad_ppu`` (``tad_ppu_wb``) and the address control of ``tad_acc``: a wrong
+  requested address there reads or writes a valid code word. Of the planned
+  lockstep of this logic only ``tad_opf_agen`` is built;
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
 - the float activation and conversion of ``tad_ppu`` (``tad_ppu_fp``),
@@ -681,15 +685,18 @@ No mechanism covers, in this release:
 Delayed lockstep
 ~~~~~~~~~~~~~~~~
 
-``tad_safe_lock_cmd`` and ``tad_safe_lock_dma`` each hold a second copy of
-their unit (``tad_cmd`` and ``tad_dma_ctrl``) that runs two cycles behind the
-primary. The copy gets every input of the primary through two registers and
+``tad_safe_lock_cmd``, ``tad_safe_lock_dma`` and ``tad_safe_lock_agen`` each
+hold a second copy of their unit (``tad_cmd``, ``tad_dma_ctrl`` and the A
+address generator ``tad_opf_agen``) that runs two cycles behind the primary. The copy gets every input of the primary through two registers and
 its reset through its own two-flop release, so in every cycle it holds the
 state the primary held two cycles before and sees the inputs the primary saw
 then. Nothing of the copy is used except by its comparator, and nothing of
 the primary is copied into it. We put the DMA wrapper's control and data path
 signals on ports of ``tad_dma`` so that the copy of ``tad_dma_ctrl`` gets the
-same data path inputs as the primary.
+same data path inputs as the primary, and ``tad_opf`` brings out the inputs
+and outputs of ``tad_opf_agen`` in the same way. The copy of ``tad_opf_agen``
+takes the command at the A pointer of the ``tad_opf`` queue, so an upset of
+the queue storage itself reaches both copies and is not caught.
 
 The comparator takes every output of the primary, plus the job state of
 ``tad_cmd`` (``tad_cmd_job_state``), which we compare so that an upset of the
@@ -708,7 +715,7 @@ the same cycle cancel. The primary fold is registered three times and the
 copy fold once, and the two registers are compared. The flip input
 ``tad_res_st_lock_flip`` inverts fold bit 0 on the copy side while it is high,
 so the self-test can see each comparator fire (bit 0 of the top-level wire
-for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``).
+for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``, bit 2 for ``tad_opf_agen``).
 
 The copy is released from reset two cycles after the primary, and the two
 compared registers are held at zero by the copy's reset, so the comparator is
@@ -736,6 +743,8 @@ register                                                use
                                                         beat count
 ``u_dma.u_data.tad_dma_data_w_beat``                    the W beat counter of the data
                                                         path, checked by the burst tracker
+``u_opf.u_agen.tad_opf_spma_addr``                      A row address requested from
+                                                        the scratchpad
 ======================================================  ==================================
 
 Burst tracker

@@ -59,9 +59,10 @@ builds.
   integer stage, the accumulator read-modify-write and the requantization
   multiply; alarms, error log, abort, halt, resume and skip, the abort
   watchdog and fatal state; performance and safety counters.
-- Delayed lockstep copies of the command processor and the DMA control with
-  a folded output compare, and a burst tracker at `m_axi` that checks the
-  DMA's write framing and completes accepted bursts in the fatal state.
+- Delayed lockstep copies of the command processor, the DMA control and the
+  A address generator of the operand stager with a folded output compare,
+  and a burst tracker at `m_axi` that checks the DMA's write framing and
+  completes accepted bursts in the fatal state.
 
 ## Measured results
 
@@ -111,13 +112,17 @@ stated in `formal/mac/tad_mac_residue.sby`).
   survive their tests and are equivalent by reasoning, but no proof has
   finished; they are listed in `dv/mutants/waivers.tsv` as known, beside the
   two waived equivalent rows.
-- Faults in the operand, accumulator and write-back address control are not
-  covered by any mechanism yet (lockstep of that logic is specified, not
-  built). The address folded into the check bits covers the RAM address
+- Of the operand, accumulator and write-back address control only the A
+  address generator of `tad_opf` is under lockstep. The issue control and B
+  loader of `tad_opf`, the write-back address control of `tad_ppu` and the
+  address control of `tad_acc` are not covered yet. The address folded into the check bits covers the RAM address
   decoders and selects, but the accumulator fold has no wrong-row test yet.
 - No top-level test places a safety event inside the 16-cycle window
   between a job's last write response and its completion; the nearest an
   injected error lands is four cycles before the response.
 - The safety logic share in the table was measured before the lockstep
-  copies of the command processor and DMA control and the burst tracker
-  were added.
+  copies and the burst tracker were added.
+- After a lockstep mismatch that leaves the command processor and its copy
+  out of step (for example an upset that ends a job early), the comparator
+  keeps firing until a reset, so the next job is aborted and the engine
+  becomes fatal.

@@ -79,7 +79,8 @@ ERRI_VALID, ERRI_OVERFLOW = 1 << 8, 1 << 9
 # SELFTEST_FIRED bits, and those the self-test reaches in this release
 FIRED = {"ARRAY_INT": 1, "ACC": 2, "PPU": 4, "ARRAY_FP": 8, "DMA_RD": 16, "DMA_WR": 32,
          "LOCK_CMD": 64, "LOCK_DMA": 128}
-FIRED_REACHED = FIRED["ARRAY_INT"] | FIRED["ACC"] | FIRED["PPU"]
+FIRED_REACHED = (FIRED["ARRAY_INT"] | FIRED["ACC"] | FIRED["PPU"] | FIRED["ARRAY_FP"]
+                 | FIRED["DMA_RD"] | FIRED["DMA_WR"])
 COUNTERS = [
     "BUSY", "ROWS", "MAC_ACTIVE", "STALL_A", "STALL_B", "STALL_PARAM",
     "STALL_SPACING", "STALL_CREDIT", "DMA_RD_BYTES", "DMA_WR_BYTES", "JOBS",

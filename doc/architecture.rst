@@ -649,7 +649,7 @@ mod-3 residue of each float product    the significand multipliers of the float 
 accumulator read-modify-write residue  the path from the accumulator read through the
                                        array to the accumulator write and the PPU input
 PPU multiplier residue                 the requantization product
-start-up self-test                     the stage, accumulator and PPU residue checkers
+start-up self-test                     the stage, accumulator, PPU and DMA FIFO checkers
                                        themselves, after reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================

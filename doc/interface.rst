@@ -532,7 +532,8 @@ Alarms
 ``alarm_ce`` rises on a corrected ECC error. ``alarm_ue`` rises on an
 uncorrectable ECC error, a residue or transport mismatch, a lockstep
 mismatch, a self-test failure or an abort watchdog expiry, and the running
-job is aborted (a self-test runs with no job). Each output is held until software clears it in ALARM:
+job is aborted (a self-test runs with no job). Each output is held until
+software clears it in ALARM:
 
 ====  ==========  ============================================
 bit   name        meaning

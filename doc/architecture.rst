@@ -657,7 +657,7 @@ delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their o
 burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
-start-up self-test                     the stage, accumulator and PPU residue checkers
+start-up self-test                     the stage, accumulator, PPU and DMA FIFO checkers
                                        themselves, after reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================

@@ -4,10 +4,12 @@
 // Published fault sites. A site left undefined makes every test that uses it
 // fail with a message naming the macro, so a missing name is never a pass.
 //
-// Lockstep: a tad_cmd state bit, a tad_dma_ctrl state bit and its write beat counter
-// `define TAD_SITE_CMD_STATE
-// `define TAD_SITE_DMA_STATE
-// `define TAD_SITE_DMA_WBEAT
+// Lockstep: the tad_cmd job state, the tad_dma_ctrl read error state and its
+// granted write beat count, and the W beat counter of the DMA data path
+// `define TAD_SITE_CMD_STATE tb_top.dut.u_cmd.u_fetch.job_state
+// `define TAD_SITE_DMA_STATE tb_top.dut.u_dma.u_ctrl.tad_dma_ctrl_rd_failed
+// `define TAD_SITE_DMA_WREADY tb_top.dut.u_dma.u_ctrl.tad_dma_ctrl_wr_beats_ready
+// `define TAD_SITE_DMA_WBEAT tb_top.dut.u_dma.u_data.tad_dma_data_w_beat
 // Address control: A row address, accumulator address, write-back address
 // `define TAD_SITE_OPF_A_ADDR
 // `define TAD_SITE_ACC_ADDR
@@ -28,8 +30,8 @@ module tb_faults (
   localparam int SITE_CMD_STATE = 0, SITE_DMA_STATE = 1, SITE_DMA_WBEAT = 2;
   localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
-  localparam int SITE_ST_BLIND_DMA = 9;
-  localparam int SITES = 10;
+  localparam int SITE_ST_BLIND_DMA = 9, SITE_DMA_WREADY = 10;
+  localparam int SITES = 11;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -52,6 +54,7 @@ module tb_faults (
       SITE_ST_BLIND: return "TAD_SITE_ST_BLIND";
       SITE_ST_BLIND_PPU: return "TAD_SITE_ST_BLIND_PPU";
       SITE_ST_BLIND_DMA: return "TAD_SITE_ST_BLIND_DMA";
+      SITE_DMA_WREADY: return "TAD_SITE_DMA_WREADY";
       default: return "unknown site";
     endcase
   endfunction
@@ -87,6 +90,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_DMA_WBEAT
       SITE_DMA_WBEAT: `TAD_FAULT_FORCE(`TAD_SITE_DMA_WBEAT)
+`endif
+`ifdef TAD_SITE_DMA_WREADY
+      SITE_DMA_WREADY: `TAD_FAULT_FORCE(`TAD_SITE_DMA_WREADY)
 `endif
 `ifdef TAD_SITE_OPF_A_ADDR
       SITE_OPF_A_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_OPF_A_ADDR)
@@ -124,6 +130,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_DMA_WBEAT
       SITE_DMA_WBEAT: `TAD_FAULT_RELEASE(`TAD_SITE_DMA_WBEAT)
+`endif
+`ifdef TAD_SITE_DMA_WREADY
+      SITE_DMA_WREADY: `TAD_FAULT_RELEASE(`TAD_SITE_DMA_WREADY)
 `endif
 `ifdef TAD_SITE_OPF_A_ADDR
       SITE_OPF_A_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_A_ADDR)

@@ -1,4 +1,4 @@
-# One-cycle upsets of a tad_cmd and a tad_dma_ctrl state bit during a job
+# One-cycle upsets of a tad_cmd and two tad_dma_ctrl state bits during a job
 import tad_model as tm
 
 SEED = 2401
@@ -6,11 +6,12 @@ SEED = 2401
 # Bits of the published state registers that are upset
 CMD_STATE_BIT = 0
 DMA_STATE_BIT = 0
+DMA_WREADY_BIT = 0
 
 
-def upset_job(t, site, bit, tag):
-    """Upsets one register bit well into a job, which must end with LOCKSTEP
-    and run again in full on resume."""
+def upset_job(t, site, bit, tag, in_burst=False):
+    """Upsets one register bit well into a job, or in the middle of a 32-beat
+    write burst, which must end with LOCKSTEP and run again in full on resume."""
     ch = t.channels
     case = t.gemm_case(256, 2 * ch, 128, tile=64, tag=tag)
     t.clear_counters()
@@ -18,9 +19,12 @@ def upset_job(t, site, bit, tag):
     t.doorbell(outcomes={index: tm.CAUSE["LOCKSTEP"]})
 
     # the descriptor is in and loads are running
-    t.wait_event("desc", 1, timeout=20000)
-    t.wait(400)
-    t.act("MEMBUSY", 3, note="transfers running")
+    if in_burst:
+        t.wait_event("wbeat", 9, 32, timeout=100000, note="beat 10 of a 32-beat write")
+    else:
+        t.wait_event("desc", 1, timeout=20000)
+        t.wait(400)
+        t.act("MEMBUSY", 3, note="transfers running")
     t.fault(site, bit)
     t.wait_irq()
     t.check_ring()
@@ -45,4 +49,5 @@ def build(t):
     t.memcfg(latency=60, bp_w=32, bp_r=32, seed=5)
     upset_job(t, "cmd_state", CMD_STATE_BIT, 0x2410)
     upset_job(t, "dma_state", DMA_STATE_BIT, 0x2420)
+    upset_job(t, "dma_wready", DMA_WREADY_BIT, 0x2421, in_burst=True)
     t.finish()

@@ -79,8 +79,8 @@ ERRI_VALID, ERRI_OVERFLOW = 1 << 8, 1 << 9
 # SELFTEST_FIRED bits, and those the self-test reaches in this release
 FIRED = {"ARRAY_INT": 1, "ACC": 2, "PPU": 4, "ARRAY_FP": 8, "DMA_RD": 16, "DMA_WR": 32,
          "LOCK_CMD": 64, "LOCK_DMA": 128}
-FIRED_REACHED = (FIRED["ARRAY_INT"] | FIRED["ACC"] | FIRED["PPU"] | FIRED["DMA_RD"]
-                 | FIRED["DMA_WR"])
+FIRED_REACHED = (FIRED["ARRAY_INT"] | FIRED["ACC"] | FIRED["PPU"] | FIRED["ARRAY_FP"]
+                 | FIRED["DMA_RD"] | FIRED["DMA_WR"])
 COUNTERS = [
     "BUSY", "ROWS", "MAC_ACTIVE", "STALL_A", "STALL_B", "STALL_PARAM",
     "STALL_SPACING", "STALL_CREDIT", "DMA_RD_BYTES", "DMA_WR_BYTES", "JOBS",
@@ -102,7 +102,7 @@ ACTIONS = {
 SITES = {
     "cmd_state": 0, "dma_state": 1, "dma_wbeat": 2, "opf_a_addr": 3, "acc_addr": 4,
     "wb_addr": 5, "acc_alm_residue": 6, "st_blind": 7, "st_blind_ppu": 8,
-    "st_blind_dma": 9, "dma_wready": 10,
+    "st_blind_dma": 9, "dma_wready": 10, "st_blind_fp": 11,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}

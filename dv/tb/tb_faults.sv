@@ -16,9 +16,11 @@
 // `define TAD_SITE_WB_ADDR
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
-// One copy of a checker that the self-test must see fire: stage 3 of channel 5,
-// the multiplier check of PPU lane 2 and word 2 of the W FIFO check
+// One copy of a checker that the self-test must see fire: stage 3 of channel 5
+// (integer) and stage 6 of channel 7 (float), the multiplier check of PPU
+// lane 2 and word 2 of the W FIFO check
 `define TAD_SITE_ST_BLIND tb_top.dut.u_array.g_channel[5].g_stage[3].u_mac.u_res.tad_res_mismatch_s5
+`define TAD_SITE_ST_BLIND_FP tb_top.dut.u_array.g_channel[7].g_stage[6].u_mac.u_res.tad_res_fp_bad_s5
 `define TAD_SITE_ST_BLIND_PPU tb_top.dut.u_ppu.g_lane[2].u_lane.tad_ppu_lane_mul_bad_q_s4
 `define TAD_SITE_ST_BLIND_DMA tb_top.dut.u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[2]
 
@@ -31,7 +33,8 @@ module tb_faults (
   localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
   localparam int SITE_ST_BLIND_DMA = 9, SITE_DMA_WREADY = 10;
-  localparam int SITES = 11;
+  localparam int SITE_ST_BLIND_FP = 11;
+  localparam int SITES = 12;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -55,6 +58,7 @@ module tb_faults (
       SITE_ST_BLIND_PPU: return "TAD_SITE_ST_BLIND_PPU";
       SITE_ST_BLIND_DMA: return "TAD_SITE_ST_BLIND_DMA";
       SITE_DMA_WREADY: return "TAD_SITE_DMA_WREADY";
+      SITE_ST_BLIND_FP: return "TAD_SITE_ST_BLIND_FP";
       default: return "unknown site";
     endcase
   endfunction
@@ -112,6 +116,9 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_PPU
       SITE_ST_BLIND_PPU: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_PPU)
 `endif
+`ifdef TAD_SITE_ST_BLIND_FP
+      SITE_ST_BLIND_FP: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_FP)
+`endif
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_DMA)
 `endif
@@ -151,6 +158,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_PPU
       SITE_ST_BLIND_PPU: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_PPU)
+`endif
+`ifdef TAD_SITE_ST_BLIND_FP
+      SITE_ST_BLIND_FP: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_FP)
 `endif
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_DMA)

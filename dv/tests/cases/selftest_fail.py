@@ -4,8 +4,8 @@ import tad_model as tm
 SEED = 2602
 
 # Blinded checker copies and the SELFTEST_FIRED bit each leaves clear
-BLINDS = [("st_blind", tm.FIRED["ARRAY_INT"]), ("st_blind_ppu", tm.FIRED["PPU"]),
-          ("st_blind_dma", tm.FIRED["DMA_WR"])]
+BLINDS = [("st_blind", tm.FIRED["ARRAY_INT"]), ("st_blind_fp", tm.FIRED["ARRAY_FP"]),
+          ("st_blind_ppu", tm.FIRED["PPU"]), ("st_blind_dma", tm.FIRED["DMA_WR"])]
 
 
 def start(t, status):

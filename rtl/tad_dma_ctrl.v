@@ -237,6 +237,7 @@ module tad_dma_ctrl (
   reg [7:0] tad_dma_ctrl_aw_len;
   reg [3:0] tad_dma_ctrl_wr_outstanding;
   reg [6:0] tad_dma_ctrl_wr_beats_ready;
+  reg tad_dma_ctrl_wr_granted_q;
   wire tad_dma_ctrl_wr_take;
   wire [WR_PEND_BITS-1:0] tad_dma_ctrl_wr_pend;
   wire tad_dma_ctrl_wr_pend_full;
@@ -565,13 +566,18 @@ module tad_dma_ctrl (
   assign m_axi_awvalid = tad_dma_ctrl_aw_valid;
 
   // Granted beats not yet claimed by an AW, all dropped by an abort
+  // The grant comes late from the scratchpad arbiter, so it is counted a
+  // cycle after it is given. An AW then leaves a cycle later, never earlier.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tad_dma_ctrl_wr_granted_q   <= 1'b0;
       tad_dma_ctrl_wr_beats_ready <= 7'd0;
     end else if (tad_dma_ctrl_abort) begin
+      tad_dma_ctrl_wr_granted_q   <= 1'b0;
       tad_dma_ctrl_wr_beats_ready <= 7'd0;
     end else begin
-      tad_dma_ctrl_wr_beats_ready <= tad_dma_ctrl_wr_beats_ready + {6'd0, tad_dma_data_wr_granted}
+      tad_dma_ctrl_wr_granted_q <= tad_dma_data_wr_granted;
+      tad_dma_ctrl_wr_beats_ready <= tad_dma_ctrl_wr_beats_ready + {6'd0, tad_dma_ctrl_wr_granted_q}
                                    - (tad_dma_ctrl_aw_load ? {1'b0, tad_dma_ctrl_wr_pend_beats} : 7'd0);
     end
   end

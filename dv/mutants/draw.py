@@ -28,9 +28,12 @@ TESTS = [
     ("tad_opf", "unit-opf-large"),
     ("tad_mac", "unit-mac-large"), ("tad_res_stage", "unit-mac-large"), ("tad_res_chk", "unit-mac-large"),
     ("tad_array", "unit-mac-large"), ("tad_res_gen", "unit-mac-large"),
+    ("tad_res_fp", "unit-mac-large"), ("tad_res_selftest", "top:selftest"),
+    ("tad_safe_lock", "top:lockstep_mismatch"), ("tad_safe_delay", "top:lockstep_mismatch"),
+    ("tad_safe_fold", "top:lockstep_mismatch"), ("tad_safe_burst", "top:fatal_burst_drain"),
     ("tad_csr", "top:desc_checks"), ("tad_safe", "top:ecc_ue_midjob"), ("tad_res_alarm", "top:ecc_ue_midjob"),
     ("tad_cmd", "top:gemm_dram_bp"), ("tad_acc", "top:gemm_groups"), ("tad_secded39", "top:ecc_ce_corrected"),
-    ("tad_ppu", "top:gemm_groups"), ("tad_ram_1r1w", "top:gemm_groups"),
+    ("tad_ppu_fp", "top:gemm_fp_random"), ("tad_ppu", "top:gemm_groups"), ("tad_ram_1r1w", "top:gemm_groups"),
 ]
 
 SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|endmodule|`|\.\w+\s*\(|integer|genvar)")
@@ -59,15 +62,38 @@ def candidates():
     return rows
 
 
-def shuf(lines, count):
-    source = (SEED * 4096).encode()
+def shuf(lines, count, seed=SEED):
+    source = (seed * 4096).encode()
     Path("/tmp/tad_mutant_seed").write_bytes(source)
     out = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/tad_mutant_seed"],
                          input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     return out.stdout.splitlines()
 
 
+def add_rows(control_count, data_count, seed):
+    """Adds rows for rows that left the table, drawn from lines not yet in it."""
+    text = TABLE.read_text()
+    rows = [line.split("\t") for line in text.splitlines() if line and not line.startswith("#")]
+    taken = {f"{Path(r[2]).stem}:{r[3]}" for r in rows}
+    last = max(int(r[0][1:]) for r in rows)
+    keys = {f"{r[0]}:{r[1]}": r for r in candidates() if f"{r[0]}:{r[1]}" not in taken}
+    control = [k for k, r in keys.items() if CONTROL.match(r[0])]
+    data = [k for k, r in keys.items() if not CONTROL.match(r[0])]
+    picked = [(k, "control") for k in shuf(control, control_count, seed)]
+    picked += [(k, "data") for k in shuf(data, data_count, seed)]
+    with TABLE.open("a") as table:
+        for index, (key, kind) in enumerate(picked, last + 1):
+            unit, number, line, old, new = keys[key]
+            mutated = line.replace(old, new, 1)
+            table.write(f"m{index:02d}\t{kind}\trtl/{unit}.v\t{number}\t{line.strip()}\t{mutated.strip()}\t{test_for(unit)}\n")
+    print(f"{len(picked)} rows added")
+
+
 def main():
+    # draw.py --add CONTROL DATA SEED: rows for those that left the table
+    if len(sys.argv) == 5 and sys.argv[1] == "--add":
+        add_rows(int(sys.argv[2]), int(sys.argv[3]), sys.argv[4])
+        return
     if TABLE.exists():
         sys.exit("mutants.tsv exists: the draw is done once, later draws only add rows")
     rows = candidates()

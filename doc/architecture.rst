@@ -193,6 +193,13 @@ without waiting on another burst. All data reads use ``TAD_ARID_DATA`` and
 return in order; descriptor fetches use ``TAD_ARID_DESC`` and their beats are
 steered to ``tad_dma_df_beat`` by RID.
 
+Each direction has its own address generator. A command spends two setup
+cycles after it is taken, in which the generator forms the run length of
+merged lines (as two 16 x 8 products and their sum) and the DRAM addresses of
+the next line and plane. From then on it hands out one burst a cycle into a
+two-entry queue, and the walk advances on the queue's registered fill level,
+so the AR or AW ready reaches only the queue.
+
 Transfers of one kind complete in the order they were accepted. A read
 transfer completes (``tad_dma_rd_done``) when the scratchpad has granted its
 last beat; a write transfer (``tad_dma_wr_done``) when its last B response

@@ -42,8 +42,8 @@ Python reference model.
 
 `make lint elab test mutants` is the test command; `.ci/run` installs what it needs
 and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal`
-the stage proof (needs SymbiYosys) and `make synth` the synthesis of both
-builds.
+the stage proof (needs SymbiYosys), `make mutants-equiv` the equivalence proof
+of mutant row m02 and `make synth` the synthesis of both builds.
 
 ## Features that work
 
@@ -64,34 +64,41 @@ builds.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| INT8 GEMM M=256, N=K=128, resident, large build | 91.8% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
-| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.9% | at least 75% | `make test` (conv_util) |
+| INT8 GEMM M=256, N=K=128, resident, large build | 91.4% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
+| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.7% | at least 75% | `make test` (conv_util) |
 | safety logic share of standard-cell area | 12.9% large, 12.3% small | under 15% | `make synth` |
-| worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
+| worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate (+73 ps large, +16 ps small); raw netlist -144 ps large (`tad_mac` products), -46 ps small (`tad_ppu` write-back count) | no negative slack | `make synth` |
 
-Mutants: 26 of the 30 rows in `dv/mutants/mutants.tsv` are killed by their
-tests, two are waived as equivalent and two are known survivors (`make
-mutants`). The Murphi models pass (`make model`), and so do the stage residue
+Mutants: 25 of the 28 rows in `dv/mutants/mutants.tsv` are killed by their
+tests and two are waived as equivalent (`make mutants`). Row m02 survives its
+test and is proved equivalent (`make mutants-equiv`). Rows m03 and m04 left
+the table when their lines were removed. The Murphi models pass (`make model`), and so do the stage residue
 proofs (`make formal`, k-induction at depth 10 over restricted operand sets,
 stated in `formal/mac/tad_mac_residue.sby`).
 
 ## Known issues
 
-- Floating-point formats are not built; descriptors that use them end with
-  UNSUPPORTED. The stage rules and the error bound are specified.
+- Floating-point arithmetic is not built. The descriptor checks accept the
+  float formats, so a float job runs on the integer stage and its results are
+  wrong. The stage rules and the error bound are specified.
 - Depthwise convolution, element-wise jobs, the start-up self-test and the
   lockstep copies of the command processor and DMA control are not built.
-- Raw netlist timing at the slow corner is still negative on a few paths in
-  the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
-  small), although the synthesis tool's layout estimate meets the clock. The
-  raw slack moves by up to about 250 ps between synthesis runs. `make pnr`
-  has not been run.
+- Raw netlist timing at the slow corner is still negative on a few paths,
+  although the synthesis tool's layout estimate meets the clock. In the last
+  `make synth` the worst paths were in the `tad_mac` products (-144 ps) and
+  the `tad_opf` address generator (-67 ps) on the large build, and in the
+  `tad_ppu` write-back count (-46 ps), the `tad_cmd` LOAD walk (-17 ps) and
+  the STORE tile address (-2 ps) on the small one. The descriptor checks
+  have at least +300 ps and the DMA at least +86 ps in both builds.
+  Synthesis sizes adders to just meet its own estimate, so the raw slack of
+  a unit whose RTL did not change moves by up to about 400 ps when other RTL
+  changes (`tad_mac` went from +266 ps to -144 ps between the last two
+  runs). `summary.txt` lists the worst path into each unit. `make pnr` has
+  not been run.
 - A fault on the A broadcast wires after a stage column's register escapes
   the residue check when the paired B element is a nonzero multiple of 3
   (about 30% of such faults in the `tad_mac` testbench); a per-stage parity
   check that would close it is not built.
-- `tad_opf_bload` computes its end-of-pass values a cycle early, which relies
-  on them changing at most every second cycle; no assertion checks that yet.
 - The requirement that every normal floating-point result be within one ulp
   cannot hold when terms inside the alignment window cancel exactly; the
   specification states the condition and the example, and the test comes
@@ -99,10 +106,6 @@ stated in `formal/mac/tad_mac_residue.sby`).
 - Not yet run: line and branch coverage, the stuck-at fault grading of the
   residue checkers (target 90%), formal proofs of the control properties, `make pnr`, equivalence checking of netlists and gate-level
   simulation.
-- Mutants: two of the 30 rows (m02 in `tad_cmd_store`, m04 in `tad_dma_agen`)
-  survive their tests and are equivalent by reasoning, but no proof has
-  finished; they are listed in `dv/mutants/waivers.tsv` as known, beside the
-  two waived equivalent rows.
 - Faults in the operand, accumulator and write-back address logic are not
   covered by any mechanism yet (lockstep of that logic and address-folded
   check bits are specified, not built).

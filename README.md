@@ -89,7 +89,7 @@ stated in `formal/mac/tad_mac_residue.sby`).
   the `tad_opf` address generator (-67 ps) on the large build, and in the
   `tad_ppu` write-back count (-46 ps), the `tad_cmd` LOAD walk (-17 ps) and
   the STORE tile address (-2 ps) on the small one. The descriptor checks
-  have at least +300 ps and the DMA at least +86 ps in both builds.
+  have at least +300 ps and the DMA at least +85 ps in both builds.
   Synthesis sizes adders to just meet its own estimate, so the raw slack of
   a unit whose RTL did not change moves by up to about 400 ps when other RTL
   changes (`tad_mac` went from +266 ps to -144 ps between the last two

@@ -42,8 +42,8 @@ Python reference model.
 
 `make lint elab test mutants` is the test command; `.ci/run` installs what it needs
 and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal`
-the stage proof (needs SymbiYosys) and `make synth` the synthesis of both
-builds.
+the stage proof (needs SymbiYosys), `make mutants-equiv` the equivalence proof
+of mutant row m02 and `make synth` the synthesis of both builds.
 
 ## Features that work
 
@@ -73,9 +73,10 @@ builds.
 | safety logic share of standard-cell area | 13.1% large, 12.6% small | under 15% | `make synth` |
 | worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
 
-Mutants: 26 of the 30 rows in `dv/mutants/mutants.tsv` are killed by their
-tests, two are waived as equivalent and two are known survivors (`make
-mutants`). The Murphi models pass (`make model`), and so do the stage residue
+Mutants: 25 of the 28 rows in `dv/mutants/mutants.tsv` are killed by their
+tests and two are waived as equivalent (`make mutants`). Row m02 survives its
+test and is proved equivalent (`make mutants-equiv`). Rows m03 and m04 left
+the table when their lines were removed. The Murphi models pass (`make model`), and so do the stage residue
 proofs (`make formal`, k-induction at depth 10 over restricted operand sets,
 stated in `formal/mac/tad_mac_residue.sby`).
 
@@ -97,8 +98,6 @@ stated in `formal/mac/tad_mac_residue.sby`).
   the residue check when the paired B element is a nonzero multiple of 3
   (about 30% of such faults in the `tad_mac` testbench); a per-stage parity
   check that would close it is not built.
-- `tad_opf_bload` computes its end-of-pass values a cycle early, which relies
-  on them changing at most every second cycle; no assertion checks that yet.
 - The requirement that every normal floating-point result be within one ulp
   cannot hold when terms inside the alignment window cancel exactly; the
   specification states the condition and the example. The known test

@@ -738,7 +738,7 @@ A verification test can upset these registers (paths from the top level):
 register                                                use
 ======================================================  ==================================
 ``u_cmd.u_fetch.job_state``                             ``tad_cmd`` job state (3 bits)
-``u_dma.u_ctrl.tad_dma_ctrl_rd_failed``                 ``tad_dma_ctrl`` read error state
+``u_dma.u_ctrl.tad_dma_ctrl_rd_done_q``                 ``tad_dma_ctrl`` read completion
 ``u_dma.u_ctrl.tad_dma_ctrl_wr_beats_ready``            ``tad_dma_ctrl`` granted write
                                                         beat count
 ``u_dma.u_data.tad_dma_data_w_beat``                    the W beat counter of the data
@@ -746,6 +746,15 @@ register                                                use
 ``u_opf.u_agen.tad_opf_spma_addr``                      A row address requested from
                                                         the scratchpad
 ======================================================  ==================================
+
+Note that the outcome of an upset depends on whether the abort clears it.
+Setting ``tad_dma_ctrl_rd_failed`` for one cycle, for example, stops the
+primary's read issue while the copy issues a further read, so the copy then
+waits for a response that never comes, the pair stays out of step and the
+engine becomes fatal during the abort. The registers in the table are
+cleared by the abort (the job state, the completion pulse) or checked
+elsewhere (the W beat counter), except ``tad_opf_spma_addr``, whose upset
+can also leave the A address generator out of step with its copy.
 
 Burst tracker
 ~~~~~~~~~~~~~

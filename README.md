@@ -70,7 +70,7 @@ builds.
 |---|---|---|---|
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.8% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.9% | at least 75% | `make test` (conv_util) |
-| safety logic share of standard-cell area | 12.9% large, 12.3% small | under 15% | `make synth` |
+| safety logic share of standard-cell area | 13.2% large (with the lockstep copies and the burst tracker); small not measured since | under 15% | `make synth` |
 | worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
 
 Mutants: 26 of the 30 rows in `dv/mutants/mutants.tsv` are killed by their
@@ -120,7 +120,7 @@ stated in `formal/mac/tad_mac_residue.sby`).
 - No top-level test places a safety event inside the 16-cycle window
   between a job's last write response and its completion; the nearest an
   injected error lands is four cycles before the response.
-- The safety logic share in the table was measured before the lockstep
+- The safety logic share of the small build was measured before the lockstep
   copies and the burst tracker were added.
 - After a lockstep mismatch that leaves the command processor and its copy
   out of step (for example an upset that ends a job early), the comparator

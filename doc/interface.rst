@@ -472,7 +472,10 @@ its alarm. Its steps are
 described in the microarchitecture document. It starts in the cycle after
 the zero-fill ends, and again when software writes ``CTRL.SELFTEST`` while
 no job is being fetched, running or aborting. It fails if it has not
-ended within 1,024 cycles.
+ended within 1,024 cycles. From a ``CTRL.SELFTEST`` write to the STDONE
+interrupt it takes 386 cycles on the large build and 344 on the small, and
+STDONE is first set about 2,440 cycles (large) or 860 cycles (small) after
+the reset release, zero-fill included (``make test``, test ``selftest``).
 
 While it runs, STATUS.STDONE is low, a doorbell waits, and a job starts
 only after it has ended, as during the zero-fill. The alarms it provokes

@@ -66,8 +66,8 @@ builds.
 |---|---|---|---|
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.8% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.1% | at least 75% | `make test` (conv_util) |
-| safety logic share of standard-cell area | 13.1% large, 12.6% small | under 15% | `make synth` |
-| worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
+| safety logic share of standard-cell area | 11.8% large, 11.5% small | under 15% | `make synth` |
+| worst setup slack at the slow corner, 2.5 ns | layout estimate -291 ps large (float product residue check in `tad_mac`), met small; raw netlist -382 ps large, -173 ps small, in the float rounding of `tad_mac` | no negative slack | `make synth` |
 
 Mutants: 26 of the 30 rows in `dv/mutants/mutants.tsv` are killed by their
 tests, two are waived as equivalent and two are known survivors (`make
@@ -85,11 +85,12 @@ stated in `formal/mac/tad_mac_residue.sby`).
   and PPU residue checkers and the DMA data FIFO checks. Its step for the
   lockstep comparators is not built, and their fired bits are left out of
   the pass.
-- Raw netlist timing at the slow corner is still negative on a few paths in
-  the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
-  small), although the synthesis tool's layout estimate meets the clock. The
-  raw slack moves by up to about 250 ps between synthesis runs. `make pnr`
-  has not been run.
+- Timing at the slow corner is negative in the float stage of `tad_mac`:
+  the layout estimate misses the clock by 291 ps on the large build, on the
+  path from the format register through the significand multiplier to the
+  product residue check, and the raw netlist by 382 ps (large) and 173 ps
+  (small) in the float rounding. The raw slack moves by up to about 250 ps
+  between synthesis runs. `make pnr` has not been run.
 - A fault on the A broadcast wires after a stage column's register escapes
   the residue check when the paired B element is a nonzero multiple of 3
   (about 30% of such faults in the `tad_mac` testbench); a per-stage parity

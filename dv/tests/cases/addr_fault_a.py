@@ -1,4 +1,4 @@
-# An A row address bit of the operand stager flipped for 64 cycles in mid-job
+# An upset of the A row address register of the operand stager in mid-job
 import os
 import sys
 
@@ -7,9 +7,10 @@ import address_common  # noqa: E402
 
 SEED = 3101
 
-# Bit of the published address that is flipped
+# Bit of the published address register that is upset
 OPF_A_BIT = 0
 
 
 def build(t):
-    address_common.run(t, "opf_a_addr", OPF_A_BIT, rows_before=300, cycles=64, tag=0x3101)
+    address_common.run(t, "opf_a_addr", OPF_A_BIT, rows_before=300, cycles=1, tag=0x3101,
+                       mode="upset", reset_before_retry=True)

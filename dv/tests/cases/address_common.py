@@ -6,9 +6,11 @@ ADDRESS_CAUSES = ["ECC_UE", "RESIDUE", "TRANSPORT", "LOCKSTEP"]
 ADDRESS_ALARMS = tm.ALM_ECC_UE | tm.ALM_RESIDUE | tm.ALM_TRANSPORT | tm.ALM_LOCKSTEP
 
 
-def run(t, site, bit, rows_before, cycles, tag):
-    """Flips one address bit for a window of cycles once ROWS reaches
-    rows_before, then runs the job again and checks it in full."""
+def run(t, site, bit, rows_before, cycles, tag, mode="flip", reset_before_retry=False):
+    """Flips one address bit for a window of cycles (or upsets a register
+    once) when ROWS reaches rows_before, then runs the job again and checks
+    it in full, after a reset where the fault can leave a lockstep pair out
+    of step."""
     t.setup()
     t.memcfg(latency=40, bp_w=32, seed=tag & 0xFF)
     ch = t.channels
@@ -21,7 +23,7 @@ def run(t, site, bit, rows_before, cycles, tag):
     t.doorbell(outcomes={index: tm.CAUSE["LOCKSTEP"]})
     t.wait_event("counter", rows_before, tm.COUNTERS.index("ROWS"), timeout=40000,
                  note="rows issued")
-    t.fault(site, bit, cycles, mode="flip")
+    t.fault(site, bit, cycles, mode=mode)
 
     # the job fails; which mechanism reports it is left to the design
     t.act("WAITIRQ", 100000)
@@ -44,9 +46,15 @@ def run(t, site, bit, rows_before, cycles, tag):
     t.clear_err()
 
     # the same descriptor again, checked in full
-    t.resume()
-    t.wait_irq()
-    t.check_ring()
+    if reset_before_retry:
+        t.reset()
+        t.setup()
+        t.memcfg(latency=40, bp_w=32, seed=(tag + 1) & 0xFF)
+        t.run_jobs(*case["pre"], case["job"])
+    else:
+        t.resume()
+        t.wait_irq()
+        t.check_ring()
     t.check_alarms()
     t.expect(*case["expect"])
     t.finish()

@@ -12,25 +12,25 @@ visible at the ports and in the registers. The unit structure is in
 Top-level ports
 ---------------
 
-================  =====  ======  ============================================
-port              dir    width   description
-================  =====  ======  ============================================
-``clk``           in     1       clock, 400 MHz target
-``rst_n``         in     1       asynchronous reset, active low
-``s_axil_aw*``    in/out         AXI4-Lite write address: ``awaddr[11:0]``, ``awprot[2:0]``, ``awvalid``, ``awready``
-``s_axil_w*``     in/out         write data: ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``, ``wready``
-``s_axil_b*``     in/out         write response: ``bresp[1:0]``, ``bvalid``, ``bready``
-``s_axil_ar*``    in/out         read address: ``araddr[11:0]``, ``arprot[2:0]``, ``arvalid``, ``arready``
-``s_axil_r*``     in/out         read data: ``rdata[31:0]``, ``rresp[1:0]``, ``rvalid``, ``rready``
-``m_axi_aw*``     out/in         AXI4 write address: ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``, ``awprot[2:0]``, ``awqos[3:0]``, ``awvalid``, ``awready``
-``m_axi_w*``      out/in         write data: ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``, ``wvalid``, ``wready``
-``m_axi_b*``      in/out         write response: ``bid[3:0]``, ``bresp[1:0]``, ``bvalid``, ``bready``
-``m_axi_ar*``     out/in         read address, as for write
-``m_axi_r*``      in/out         read data: ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``, ``rvalid``, ``rready``
-``irq``           out    1       level interrupt, OR of the enabled pending causes
-``alarm_ce``      out    1       correctable safety alarm, held until cleared
-``alarm_ue``      out    1       uncorrectable safety alarm, held until cleared
-================  =====  ======  ============================================
+================  ======  ======  ============================================
+port              dir     width   description
+================  ======  ======  ============================================
+``clk``           in      1       clock, 400 MHz target
+``rst_n``         in      1       asynchronous reset, active low
+``s_axil_aw*``    in/out          AXI4-Lite write address: ``awaddr[11:0]``, ``awprot[2:0]``, ``awvalid``, ``awready``
+``s_axil_w*``     in/out          write data: ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``, ``wready``
+``s_axil_b*``     in/out          write response: ``bresp[1:0]``, ``bvalid``, ``bready``
+``s_axil_ar*``    in/out          read address: ``araddr[11:0]``, ``arprot[2:0]``, ``arvalid``, ``arready``
+``s_axil_r*``     in/out          read data: ``rdata[31:0]``, ``rresp[1:0]``, ``rvalid``, ``rready``
+``m_axi_aw*``     out/in          AXI4 write address: ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``, ``awprot[2:0]``, ``awqos[3:0]``, ``awvalid``, ``awready``
+``m_axi_w*``      out/in          write data: ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``, ``wvalid``, ``wready``
+``m_axi_b*``      in/out          write response: ``bid[3:0]``, ``bresp[1:0]``, ``bvalid``, ``bready``
+``m_axi_ar*``     out/in          read address, as for write
+``m_axi_r*``      in/out          read data: ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``, ``rvalid``, ``rready``
+``irq``           out     1       level interrupt, OR of the enabled pending causes
+``alarm_ce``      out     1       correctable safety alarm, held until cleared
+``alarm_ue``      out     1       uncorrectable safety alarm, held until cleared
+================  ======  ======  ============================================
 
 The master issues INCR bursts of 16-byte beats (``awsize`` = ``arsize`` = 4),
 at most 32 beats long, never crossing a 4 KiB boundary, with every strobe
@@ -128,61 +128,61 @@ Descriptor format
 A descriptor is 32 little-endian 32-bit words. Fields not used by a job type
 are ignored; words 29 to 31 are reserved and should be zero.
 
-=====  =========  ==========================================================
-word   bits       field
-=====  =========  ==========================================================
-0      7:0        opcode: 1 GEMM, 2 CONV, 3 DWCONV, 4 ELTWISE, 5 COPY
-0      8          interrupt on completion
-0      31:16      tag, reported in ``LAST_JOB``
-1      3:0        A format
-1      7:4        B format
-1      11:8       output format
-1      12         A signed (integer formats)
-1      13         B signed
-1      14         output signed
-1      15         saturate float conversion (else overflow gives infinity)
-1      17:16      activation: 0 none, 1 ReLU, 2 clamp
-1      22:20      element-wise operation: 0 add, 1 subtract, 2 multiply, 3 max, 4 min
-2-3    39:0       A address (word 3 bits 7:0 are address bits 39:32)
-3      8          A resident in the scratchpad (address is a scratchpad byte address)
-4-5               B address and resident bit, as for A
-6-7               C (output) address and resident bit, as for A
-8      15:0       input height (GEMM: M)
-8      31:16      input width (GEMM: ignored, taken as 1)
-9      15:0       input channels (GEMM: K)
-9      31:16      output channels N
-10     15:0       output height (GEMM: ignored, taken as M)
-10     31:16      output width (GEMM: ignored, taken as 1)
-11     3:0/7:4    kernel height, kernel width
-11     11:8/15:12 stride height, stride width
-11     19:16/23:20 dilation height, dilation width
-11     27:24      padding top
-11     31:28      padding left
-12     3:0        padding bottom
-12     7:4        padding right
-12     15:8       pad value (input zero point; float jobs ignore it and pad with +0)
-12     24:16      tile height in output rows (GEMM: pixels per tile)
-13     31:0       A pixel stride in bytes (GEMM: A row stride; COPY: source line stride)
-14     31:0       A line stride in bytes (COPY: source plane stride)
-15     31:0       C pixel stride in bytes (COPY: destination line stride)
-16     31:0       C line stride in bytes (COPY: destination plane stride)
-17     19:0       A staging region, scratchpad byte address of slot 0
-18     19:0       A slot size in bytes (slot 1 follows slot 0)
-19-20  19:0       B staging region and slot size
-21-22  19:0       C staging region and slot size
-23     7:0        output zero point
-23     23:16      clamp minimum
-23     31:24      clamp maximum
-24     15:0       element-wise scale of A (unsigned 16 bits)
-24     31:16      element-wise scale of B
-25     7:0        element-wise zero point of A
-25     15:8       element-wise zero point of B
-25     23:16      element-wise shift
-26     23:0       COPY bytes per line
-27     15:0       COPY lines
-27     31:16      COPY planes
-28     15:0       K passes per B run (0: a whole channel group per run)
-=====  =========  ==========================================================
+=====  ===========  ==========================================================
+word   bits         field
+=====  ===========  ==========================================================
+0      7:0          opcode: 1 GEMM, 2 CONV, 3 DWCONV, 4 ELTWISE, 5 COPY
+0      8            interrupt on completion
+0      31:16        tag, reported in ``LAST_JOB``
+1      3:0          A format
+1      7:4          B format
+1      11:8         output format
+1      12           A signed (integer formats)
+1      13           B signed
+1      14           output signed
+1      15           saturate float conversion (else overflow gives infinity)
+1      17:16        activation: 0 none, 1 ReLU, 2 clamp
+1      22:20        element-wise operation: 0 add, 1 subtract, 2 multiply, 3 max, 4 min
+2-3    39:0         A address (word 3 bits 7:0 are address bits 39:32)
+3      8            A resident in the scratchpad (address is a scratchpad byte address)
+4-5                 B address and resident bit, as for A
+6-7                 C (output) address and resident bit, as for A
+8      15:0         input height (GEMM: M)
+8      31:16        input width (GEMM: ignored, taken as 1)
+9      15:0         input channels (GEMM: K)
+9      31:16        output channels N
+10     15:0         output height (GEMM: ignored, taken as M)
+10     31:16        output width (GEMM: ignored, taken as 1)
+11     3:0/7:4      kernel height, kernel width
+11     11:8/15:12   stride height, stride width
+11     19:16/23:20  dilation height, dilation width
+11     27:24        padding top
+11     31:28        padding left
+12     3:0          padding bottom
+12     7:4          padding right
+12     15:8         pad value (input zero point; float jobs ignore it and pad with +0)
+12     24:16        tile height in output rows (GEMM: pixels per tile)
+13     31:0         A pixel stride in bytes (GEMM: A row stride; COPY: source line stride)
+14     31:0         A line stride in bytes (COPY: source plane stride)
+15     31:0         C pixel stride in bytes (COPY: destination line stride)
+16     31:0         C line stride in bytes (COPY: destination plane stride)
+17     19:0         A staging region, scratchpad byte address of slot 0
+18     19:0         A slot size in bytes (slot 1 follows slot 0)
+19-20  19:0         B staging region and slot size
+21-22  19:0         C staging region and slot size
+23     7:0          output zero point
+23     23:16        clamp minimum
+23     31:24        clamp maximum
+24     15:0         element-wise scale of A (unsigned 16 bits)
+24     31:16        element-wise scale of B
+25     7:0          element-wise zero point of A
+25     15:8         element-wise zero point of B
+25     23:16        element-wise shift
+26     23:0         COPY bytes per line
+27     15:0         COPY lines
+27     31:16        COPY planes
+28     15:0         K passes per B run (0: a whole channel group per run)
+=====  ===========  ==========================================================
 
 The bit positions are given once more as localparams in
 ``rtl/include/tad_desc.vh`` and as macros in ``sw/tad_regs.h``.
@@ -190,18 +190,18 @@ The bit positions are given once more as localparams in
 Data formats
 ------------
 
-========  ====  =========================================================
-code      name  element
-========  ====  =========================================================
-0         INT4  4-bit integer, two per byte, element 2i in bits 3:0
-1         INT8  8-bit integer
-2         E4M3  FP8, 4 exponent bits (bias 7), 3 mantissa bits, no infinity
-3         E5M2  FP8, 5 exponent bits (bias 15), 2 mantissa bits
-4         BF16  bfloat16
-5         FP16  IEEE binary16
-6         INT32 32-bit integer (output and bias only)
-7         FP32  IEEE binary32 (output and bias only)
-========  ====  =========================================================
+========  =====  =========================================================
+code      name   element
+========  =====  =========================================================
+0         INT4   4-bit integer, two per byte, element 2i in bits 3:0
+1         INT8   8-bit integer
+2         E4M3   FP8, 4 exponent bits (bias 7), 3 mantissa bits, no infinity
+3         E5M2   FP8, 5 exponent bits (bias 15), 2 mantissa bits
+4         BF16   bfloat16
+5         FP16   IEEE binary16
+6         INT32  32-bit integer (output and bias only)
+7         FP32   IEEE binary32 (output and bias only)
+========  =====  =========================================================
 
 A and B must pair as INT4 with INT4, INT8 with INT8 (each signed or unsigned),
 or the same float format (E4M3, E5M2, BF16 or FP16). Integer inputs give

@@ -410,6 +410,83 @@ module tad_top (
   wire tad_safe_ev_transport;
   wire tad_safe_ev_lockstep;
 
+  // DMA at m_axi, through the burst tracker
+  wire tad_dma_axi_awvalid;
+  wire [127:0] tad_dma_axi_wdata;
+  wire [15:0] tad_dma_axi_wstrb;
+  wire tad_dma_axi_wlast;
+  wire tad_dma_axi_wvalid;
+  wire tad_dma_axi_bready;
+  wire tad_dma_axi_arvalid;
+  wire tad_dma_axi_rready;
+  wire tad_safe_axi_awready;
+  wire tad_safe_axi_wready;
+  wire tad_safe_axi_arready;
+
+  // DMA control and data path, seen by the lockstep copy
+  wire tad_dma_ctrl_r_keep;
+  wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_r_spm;
+  wire tad_dma_ctrl_r_done;
+  wire tad_dma_ctrl_wseq_valid;
+  wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_wseq_spm;
+  wire [5:0] tad_dma_ctrl_wseq_beats;
+  wire tad_dma_ctrl_wq_push;
+  wire [5:0] tad_dma_ctrl_wq_beats;
+  wire tad_dma_ctrl_stop;
+  wire tad_dma_data_wseq_ready;
+  wire tad_dma_data_rd_done;
+  wire tad_dma_data_wr_granted;
+  wire tad_dma_data_r_empty;
+  wire tad_dma_data_w_idle;
+
+  // A address generator of tad_opf, seen by its lockstep copy
+  wire tad_opf_agen_cmd_avail;
+  wire [19:0] tad_opf_agen_a_base;
+  wire [19:0] tad_opf_agen_pix_stride;
+  wire [19:0] tad_opf_agen_line_stride;
+  wire [15:0] tad_opf_agen_band_row0;
+  wire [15:0] tad_opf_agen_in_h;
+  wire [15:0] tad_opf_agen_in_w;
+  wire [15:0] tad_opf_agen_in_c;
+  wire [15:0] tad_opf_agen_oh0;
+  wire [8:0] tad_opf_agen_out_w;
+  wire [8:0] tad_opf_agen_pixels;
+  wire [3:0] tad_opf_agen_kw;
+  wire [3:0] tad_opf_agen_sh;
+  wire [3:0] tad_opf_agen_sw;
+  wire [3:0] tad_opf_agen_dh;
+  wire [3:0] tad_opf_agen_dw;
+  wire [3:0] tad_opf_agen_pt;
+  wire [3:0] tad_opf_agen_pl;
+  wire [11:0] tad_opf_agen_chunks;
+  wire [15:0] tad_opf_agen_pass_count;
+  wire [3:0] tad_opf_agen_kc0;
+  wire [3:0] tad_opf_agen_kr0;
+  wire [11:0] tad_opf_agen_chunk0;
+  wire tad_opf_agen_release;
+  wire tad_opf_agen_cmd_done;
+  wire tad_opf_agen_reserve;
+  wire tad_opf_agen_alloc;
+  wire tad_opf_agen_alloc_pad;
+  wire [6:0] tad_opf_agen_alloc_nibbles;
+  wire tad_opf_agen_alloc_release;
+  wire tad_opf_agen_busy;
+  wire tad_opf_aret_space;
+  wire tad_safe_lock_agen_mismatch;
+
+  // Lockstep comparators and burst tracker
+  wire [2:0] tad_cmd_job_state;
+  wire tad_safe_lock_cmd_mismatch;
+  wire tad_safe_lock_dma_mismatch;
+  wire tad_safe_burst_mismatch;
+  wire tad_safe_drained;
+  wire tad_safe_dma_idle;
+
+  // Comparator self-test flips, driven by the self-test once it is built:
+  // bit 0 for the tad_cmd comparator, bit 1 for tad_dma_ctrl, bit 2 for the
+  // A address generator
+  wire [2:0] tad_res_st_lock_flip = 3'b000;
+
   // tad_res_alarm
   wire tad_res_alm_residue;
   wire tad_res_alm_transport;
@@ -491,6 +568,7 @@ module tad_top (
       .tad_acc_inj_done(tad_acc_inj_done),
       .tad_safe_alarm(tad_safe_alarm),
       .tad_safe_fatal(tad_safe_fatal),
+      .tad_safe_drained(tad_safe_drained),
       .tad_csr_alarm_clear(tad_csr_alarm_clear),
       .tad_safe_log_valid(tad_safe_log_valid),
       .tad_safe_log_cause(tad_safe_log_cause),
@@ -639,8 +717,9 @@ module tad_top (
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
-      .tad_dma_idle(tad_dma_idle),
-      .tad_cmd_ev_busy(tad_cmd_ev_busy)
+      .tad_dma_idle(tad_safe_dma_idle),
+      .tad_cmd_ev_busy(tad_cmd_ev_busy),
+      .tad_cmd_job_state(tad_cmd_job_state)
   );
 
   tad_dma u_dma (
@@ -651,30 +730,30 @@ module tad_top (
       .m_axi_awlen(m_axi_awlen),
       .m_axi_awsize(m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata(m_axi_wdata),
-      .m_axi_wstrb(m_axi_wstrb),
-      .m_axi_wlast(m_axi_wlast),
-      .m_axi_wvalid(m_axi_wvalid),
-      .m_axi_wready(m_axi_wready),
+      .m_axi_awvalid(tad_dma_axi_awvalid),
+      .m_axi_awready(tad_safe_axi_awready),
+      .m_axi_wdata(tad_dma_axi_wdata),
+      .m_axi_wstrb(tad_dma_axi_wstrb),
+      .m_axi_wlast(tad_dma_axi_wlast),
+      .m_axi_wvalid(tad_dma_axi_wvalid),
+      .m_axi_wready(tad_safe_axi_wready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_bready(m_axi_bready),
+      .m_axi_bready(tad_dma_axi_bready),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
       .m_axi_arsize(m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
+      .m_axi_arvalid(tad_dma_axi_arvalid),
+      .m_axi_arready(tad_safe_axi_arready),
       .m_axi_rid(m_axi_rid),
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
+      .m_axi_rready(tad_dma_axi_rready),
       .tad_cmd_rd_valid(tad_cmd_rd_valid),
       .tad_dma_rd_ready(tad_dma_rd_ready),
       .tad_cmd_rd_dram(tad_cmd_rd_dram),
@@ -727,7 +806,21 @@ module tad_top (
       .tad_dma_alm_transport(tad_dma_alm_transport),
       .tad_res_st_dma_go(tad_res_st_dma_go),
       .tad_res_st_dma_step(tad_res_st_dma_step),
-      .tad_dma_st_w_all(tad_dma_st_w_all)
+      .tad_dma_st_w_all(tad_dma_st_w_all),
+      .tad_dma_ctrl_r_keep(tad_dma_ctrl_r_keep),
+      .tad_dma_ctrl_r_spm(tad_dma_ctrl_r_spm),
+      .tad_dma_ctrl_r_done(tad_dma_ctrl_r_done),
+      .tad_dma_ctrl_wseq_valid(tad_dma_ctrl_wseq_valid),
+      .tad_dma_ctrl_wseq_spm(tad_dma_ctrl_wseq_spm),
+      .tad_dma_ctrl_wseq_beats(tad_dma_ctrl_wseq_beats),
+      .tad_dma_ctrl_wq_push(tad_dma_ctrl_wq_push),
+      .tad_dma_ctrl_wq_beats(tad_dma_ctrl_wq_beats),
+      .tad_dma_ctrl_stop(tad_dma_ctrl_stop),
+      .tad_dma_data_wseq_ready(tad_dma_data_wseq_ready),
+      .tad_dma_data_rd_done(tad_dma_data_rd_done),
+      .tad_dma_data_wr_granted(tad_dma_data_wr_granted),
+      .tad_dma_data_r_empty(tad_dma_data_r_empty),
+      .tad_dma_data_w_idle(tad_dma_data_w_idle)
   );
 
   tad_spm u_spm (
@@ -876,7 +969,39 @@ module tad_top (
       .tad_opf_ev_stall_param(tad_opf_ev_stall_param),
       .tad_opf_ev_stall_spacing(tad_opf_ev_stall_spacing),
       .tad_opf_ev_stall_credit(tad_opf_ev_stall_credit),
-      .tad_opf_alm_transport(tad_opf_alm_transport)
+      .tad_opf_alm_transport(tad_opf_alm_transport),
+      .tad_opf_agen_cmd_avail(tad_opf_agen_cmd_avail),
+      .tad_opf_agen_a_base(tad_opf_agen_a_base),
+      .tad_opf_agen_pix_stride(tad_opf_agen_pix_stride),
+      .tad_opf_agen_line_stride(tad_opf_agen_line_stride),
+      .tad_opf_agen_band_row0(tad_opf_agen_band_row0),
+      .tad_opf_agen_in_h(tad_opf_agen_in_h),
+      .tad_opf_agen_in_w(tad_opf_agen_in_w),
+      .tad_opf_agen_in_c(tad_opf_agen_in_c),
+      .tad_opf_agen_oh0(tad_opf_agen_oh0),
+      .tad_opf_agen_out_w(tad_opf_agen_out_w),
+      .tad_opf_agen_pixels(tad_opf_agen_pixels),
+      .tad_opf_agen_kw(tad_opf_agen_kw),
+      .tad_opf_agen_sh(tad_opf_agen_sh),
+      .tad_opf_agen_sw(tad_opf_agen_sw),
+      .tad_opf_agen_dh(tad_opf_agen_dh),
+      .tad_opf_agen_dw(tad_opf_agen_dw),
+      .tad_opf_agen_pt(tad_opf_agen_pt),
+      .tad_opf_agen_pl(tad_opf_agen_pl),
+      .tad_opf_agen_chunks(tad_opf_agen_chunks),
+      .tad_opf_agen_pass_count(tad_opf_agen_pass_count),
+      .tad_opf_agen_kc0(tad_opf_agen_kc0),
+      .tad_opf_agen_kr0(tad_opf_agen_kr0),
+      .tad_opf_agen_chunk0(tad_opf_agen_chunk0),
+      .tad_opf_agen_release(tad_opf_agen_release),
+      .tad_opf_agen_cmd_done(tad_opf_agen_cmd_done),
+      .tad_opf_agen_reserve(tad_opf_agen_reserve),
+      .tad_opf_agen_alloc(tad_opf_agen_alloc),
+      .tad_opf_agen_alloc_pad(tad_opf_agen_alloc_pad),
+      .tad_opf_agen_alloc_nibbles(tad_opf_agen_alloc_nibbles),
+      .tad_opf_agen_alloc_release(tad_opf_agen_alloc_release),
+      .tad_opf_agen_busy(tad_opf_agen_busy),
+      .tad_opf_aret_space(tad_opf_aret_space)
   );
 
   tad_array u_array (
@@ -1005,7 +1130,10 @@ module tad_top (
       .tad_acc_err_syn(tad_acc_err_syn),
       .tad_res_alm_residue(tad_res_alm_residue),
       .tad_res_alm_transport(tad_res_alm_transport),
-      .tad_cmd_busy(tad_cmd_busy),
+      .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),
+      .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
+      .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch),
+      .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_aborting(tad_cmd_aborting),
       .tad_res_st_fail(tad_res_st_fail),
       .alarm_ce(alarm_ce),
@@ -1024,6 +1152,293 @@ module tad_top (
       .tad_safe_ev_residue(tad_safe_ev_residue),
       .tad_safe_ev_transport(tad_safe_ev_transport),
       .tad_safe_ev_lockstep(tad_safe_ev_lockstep)
+  );
+
+  // Delayed lockstep of the command processor and DMA control
+  tad_safe_lock_cmd u_safe_lock_cmd (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_csr_enable(tad_csr_enable),
+      .tad_csr_ring_base(tad_csr_ring_base),
+      .tad_csr_ring_size(tad_csr_ring_size),
+      .tad_csr_ring_tail(tad_csr_ring_tail),
+      .tad_csr_doorbell(tad_csr_doorbell),
+      .tad_csr_abort(tad_csr_abort),
+      .tad_csr_resume(tad_csr_resume),
+      .tad_csr_skip(tad_csr_skip),
+      .tad_spm_filled(tad_res_st_filled),
+      .tad_safe_abort_req(tad_safe_abort_req),
+      .tad_safe_abort_cause(tad_safe_abort_cause),
+      .tad_safe_fatal(tad_safe_fatal),
+      .tad_opf_tile_ready(tad_opf_tile_ready),
+      .tad_opf_a_release(tad_opf_a_release),
+      .tad_opf_b_release(tad_opf_b_release),
+      .tad_ppu_c_done(tad_ppu_c_done),
+      .tad_opf_idle(tad_opf_idle),
+      .tad_ppu_idle(tad_ppu_idle),
+      .tad_dma_rd_ready(tad_dma_rd_ready),
+      .tad_dma_rd_done(tad_dma_rd_done),
+      .tad_dma_rd_resp(tad_dma_rd_resp),
+      .tad_dma_rd_err_addr(tad_dma_rd_err_addr),
+      .tad_dma_wr_ready(tad_dma_wr_ready),
+      .tad_dma_wr_done(tad_dma_wr_done),
+      .tad_dma_wr_resp(tad_dma_wr_resp),
+      .tad_dma_wr_err_addr(tad_dma_wr_err_addr),
+      .tad_dma_df_ready(tad_dma_df_ready),
+      .tad_dma_df_beat_valid(tad_dma_df_beat_valid),
+      .tad_dma_df_beat(tad_dma_df_beat),
+      .tad_dma_df_beat_last(tad_dma_df_beat_last),
+      .tad_dma_df_resp(tad_dma_df_resp),
+      .tad_dma_idle(tad_safe_dma_idle),
+      .tad_cmd_ring_head(tad_cmd_ring_head),
+      .tad_cmd_cur_index(tad_cmd_cur_index),
+      .tad_cmd_busy(tad_cmd_busy),
+      .tad_cmd_idle(tad_cmd_idle),
+      .tad_cmd_halted(tad_cmd_halted),
+      .tad_cmd_aborting(tad_cmd_aborting),
+      .tad_cmd_job_done(tad_cmd_job_done),
+      .tad_cmd_job_irq(tad_cmd_job_irq),
+      .tad_cmd_job_error(tad_cmd_job_error),
+      .tad_cmd_job_cause(tad_cmd_job_cause),
+      .tad_cmd_job_index(tad_cmd_job_index),
+      .tad_cmd_job_tag(tad_cmd_job_tag),
+      .tad_cmd_job_addr(tad_cmd_job_addr),
+      .tad_cmd_job_detail(tad_cmd_job_detail),
+      .tad_cmd_cfg_afmt(tad_cmd_cfg_afmt),
+      .tad_cmd_cfg_asigned(tad_cmd_cfg_asigned),
+      .tad_cmd_cfg_bsigned(tad_cmd_cfg_bsigned),
+      .tad_cmd_cfg_ofmt(tad_cmd_cfg_ofmt),
+      .tad_cmd_cfg_osigned(tad_cmd_cfg_osigned),
+      .tad_cmd_cfg_act(tad_cmd_cfg_act),
+      .tad_cmd_cfg_ozp(tad_cmd_cfg_ozp),
+      .tad_cmd_cfg_cmin(tad_cmd_cfg_cmin),
+      .tad_cmd_cfg_cmax(tad_cmd_cfg_cmax),
+      .tad_cmd_cfg_fsat(tad_cmd_cfg_fsat),
+      .tad_cmd_cfg_padv(tad_cmd_cfg_padv),
+      .tad_cmd_tile_valid(tad_cmd_tile_valid),
+      .tad_cmd_tile_a_base(tad_cmd_tile_a_base),
+      .tad_cmd_tile_a_pix_stride(tad_cmd_tile_a_pix_stride),
+      .tad_cmd_tile_a_line_stride(tad_cmd_tile_a_line_stride),
+      .tad_cmd_tile_band_row0(tad_cmd_tile_band_row0),
+      .tad_cmd_tile_in_h(tad_cmd_tile_in_h),
+      .tad_cmd_tile_in_w(tad_cmd_tile_in_w),
+      .tad_cmd_tile_in_c(tad_cmd_tile_in_c),
+      .tad_cmd_tile_oh0(tad_cmd_tile_oh0),
+      .tad_cmd_tile_rows(tad_cmd_tile_rows),
+      .tad_cmd_tile_out_w(tad_cmd_tile_out_w),
+      .tad_cmd_tile_pixels(tad_cmd_tile_pixels),
+      .tad_cmd_tile_kh(tad_cmd_tile_kh),
+      .tad_cmd_tile_kw(tad_cmd_tile_kw),
+      .tad_cmd_tile_sh(tad_cmd_tile_sh),
+      .tad_cmd_tile_sw(tad_cmd_tile_sw),
+      .tad_cmd_tile_dh(tad_cmd_tile_dh),
+      .tad_cmd_tile_dw(tad_cmd_tile_dw),
+      .tad_cmd_tile_pt(tad_cmd_tile_pt),
+      .tad_cmd_tile_pl(tad_cmd_tile_pl),
+      .tad_cmd_tile_chunks(tad_cmd_tile_chunks),
+      .tad_cmd_tile_pass_count(tad_cmd_tile_pass_count),
+      .tad_cmd_tile_kr0(tad_cmd_tile_kr0),
+      .tad_cmd_tile_kc0(tad_cmd_tile_kc0),
+      .tad_cmd_tile_chunk0(tad_cmd_tile_chunk0),
+      .tad_cmd_tile_b_base(tad_cmd_tile_b_base),
+      .tad_cmd_tile_b_ch_stride(tad_cmd_tile_b_ch_stride),
+      .tad_cmd_tile_param_addr(tad_cmd_tile_param_addr),
+      .tad_cmd_tile_load_params(tad_cmd_tile_load_params),
+      .tad_cmd_tile_first_run(tad_cmd_tile_first_run),
+      .tad_cmd_tile_last_run(tad_cmd_tile_last_run),
+      .tad_cmd_tile_nvalid(tad_cmd_tile_nvalid),
+      .tad_cmd_tile_c_base(tad_cmd_tile_c_base),
+      .tad_cmd_tile_c_pix_stride(tad_cmd_tile_c_pix_stride),
+      .tad_cmd_tile_c_line_stride(tad_cmd_tile_c_line_stride),
+      .tad_cmd_tile_a_release(tad_cmd_tile_a_release),
+      .tad_cmd_tile_b_release(tad_cmd_tile_b_release),
+      .tad_cmd_tile_c_done(tad_cmd_tile_c_done),
+      .tad_cmd_flush(tad_cmd_flush),
+      .tad_cmd_rd_valid(tad_cmd_rd_valid),
+      .tad_cmd_rd_dram(tad_cmd_rd_dram),
+      .tad_cmd_rd_spm(tad_cmd_rd_spm),
+      .tad_cmd_rd_len(tad_cmd_rd_len),
+      .tad_cmd_rd_lines(tad_cmd_rd_lines),
+      .tad_cmd_rd_planes(tad_cmd_rd_planes),
+      .tad_cmd_rd_dram_lstride(tad_cmd_rd_dram_lstride),
+      .tad_cmd_rd_dram_pstride(tad_cmd_rd_dram_pstride),
+      .tad_cmd_rd_spm_lstride(tad_cmd_rd_spm_lstride),
+      .tad_cmd_rd_spm_pstride(tad_cmd_rd_spm_pstride),
+      .tad_cmd_wr_valid(tad_cmd_wr_valid),
+      .tad_cmd_wr_dram(tad_cmd_wr_dram),
+      .tad_cmd_wr_spm(tad_cmd_wr_spm),
+      .tad_cmd_wr_len(tad_cmd_wr_len),
+      .tad_cmd_wr_lines(tad_cmd_wr_lines),
+      .tad_cmd_wr_planes(tad_cmd_wr_planes),
+      .tad_cmd_wr_dram_lstride(tad_cmd_wr_dram_lstride),
+      .tad_cmd_wr_dram_pstride(tad_cmd_wr_dram_pstride),
+      .tad_cmd_wr_spm_lstride(tad_cmd_wr_spm_lstride),
+      .tad_cmd_wr_spm_pstride(tad_cmd_wr_spm_pstride),
+      .tad_cmd_df_valid(tad_cmd_df_valid),
+      .tad_cmd_df_addr(tad_cmd_df_addr),
+      .tad_cmd_dma_abort(tad_cmd_dma_abort),
+      .tad_cmd_ev_busy(tad_cmd_ev_busy),
+      .tad_cmd_job_state(tad_cmd_job_state),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip[0]),
+      .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch)
+  );
+
+  tad_safe_lock_dma u_safe_lock_dma (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .m_axi_awready(tad_safe_axi_awready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_arready(tad_safe_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(tad_dma_axi_rready),
+      .tad_cmd_rd_valid(tad_cmd_rd_valid),
+      .tad_cmd_rd_dram(tad_cmd_rd_dram),
+      .tad_cmd_rd_spm(tad_cmd_rd_spm),
+      .tad_cmd_rd_len(tad_cmd_rd_len),
+      .tad_cmd_rd_lines(tad_cmd_rd_lines),
+      .tad_cmd_rd_planes(tad_cmd_rd_planes),
+      .tad_cmd_rd_dram_lstride(tad_cmd_rd_dram_lstride),
+      .tad_cmd_rd_dram_pstride(tad_cmd_rd_dram_pstride),
+      .tad_cmd_rd_spm_lstride(tad_cmd_rd_spm_lstride),
+      .tad_cmd_rd_spm_pstride(tad_cmd_rd_spm_pstride),
+      .tad_cmd_wr_valid(tad_cmd_wr_valid),
+      .tad_cmd_wr_dram(tad_cmd_wr_dram),
+      .tad_cmd_wr_spm(tad_cmd_wr_spm),
+      .tad_cmd_wr_len(tad_cmd_wr_len),
+      .tad_cmd_wr_lines(tad_cmd_wr_lines),
+      .tad_cmd_wr_planes(tad_cmd_wr_planes),
+      .tad_cmd_wr_dram_lstride(tad_cmd_wr_dram_lstride),
+      .tad_cmd_wr_dram_pstride(tad_cmd_wr_dram_pstride),
+      .tad_cmd_wr_spm_lstride(tad_cmd_wr_spm_lstride),
+      .tad_cmd_wr_spm_pstride(tad_cmd_wr_spm_pstride),
+      .tad_cmd_df_valid(tad_cmd_df_valid),
+      .tad_cmd_df_addr(tad_cmd_df_addr),
+      .tad_cmd_dma_abort(tad_cmd_dma_abort),
+      .tad_dma_data_wseq_ready(tad_dma_data_wseq_ready),
+      .tad_dma_data_rd_done(tad_dma_data_rd_done),
+      .tad_dma_data_wr_granted(tad_dma_data_wr_granted),
+      .tad_dma_data_r_empty(tad_dma_data_r_empty),
+      .tad_dma_data_w_idle(tad_dma_data_w_idle),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(tad_dma_axi_awvalid),
+      .m_axi_bready(tad_dma_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(tad_dma_axi_arvalid),
+      .tad_dma_rd_ready(tad_dma_rd_ready),
+      .tad_dma_rd_done(tad_dma_rd_done),
+      .tad_dma_rd_resp(tad_dma_rd_resp),
+      .tad_dma_rd_err_addr(tad_dma_rd_err_addr),
+      .tad_dma_wr_ready(tad_dma_wr_ready),
+      .tad_dma_wr_done(tad_dma_wr_done),
+      .tad_dma_wr_resp(tad_dma_wr_resp),
+      .tad_dma_wr_err_addr(tad_dma_wr_err_addr),
+      .tad_dma_df_ready(tad_dma_df_ready),
+      .tad_dma_idle(tad_dma_idle),
+      .tad_dma_ctrl_r_keep(tad_dma_ctrl_r_keep),
+      .tad_dma_ctrl_r_spm(tad_dma_ctrl_r_spm),
+      .tad_dma_ctrl_r_done(tad_dma_ctrl_r_done),
+      .tad_dma_ctrl_wseq_valid(tad_dma_ctrl_wseq_valid),
+      .tad_dma_ctrl_wseq_spm(tad_dma_ctrl_wseq_spm),
+      .tad_dma_ctrl_wseq_beats(tad_dma_ctrl_wseq_beats),
+      .tad_dma_ctrl_wq_push(tad_dma_ctrl_wq_push),
+      .tad_dma_ctrl_wq_beats(tad_dma_ctrl_wq_beats),
+      .tad_dma_ctrl_stop(tad_dma_ctrl_stop),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip[1]),
+      .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch)
+  );
+
+  tad_safe_lock_agen u_safe_lock_agen (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_cmd_flush(tad_cmd_flush),
+      .tad_cmd_cfg_afmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_afmt),
+      .tad_opf_agen_cmd_avail(tad_opf_agen_cmd_avail),
+      .tad_opf_agen_a_base(tad_opf_agen_a_base),
+      .tad_opf_agen_pix_stride(tad_opf_agen_pix_stride),
+      .tad_opf_agen_line_stride(tad_opf_agen_line_stride),
+      .tad_opf_agen_band_row0(tad_opf_agen_band_row0),
+      .tad_opf_agen_in_h(tad_opf_agen_in_h),
+      .tad_opf_agen_in_w(tad_opf_agen_in_w),
+      .tad_opf_agen_in_c(tad_opf_agen_in_c),
+      .tad_opf_agen_oh0(tad_opf_agen_oh0),
+      .tad_opf_agen_out_w(tad_opf_agen_out_w),
+      .tad_opf_agen_pixels(tad_opf_agen_pixels),
+      .tad_opf_agen_kw(tad_opf_agen_kw),
+      .tad_opf_agen_sh(tad_opf_agen_sh),
+      .tad_opf_agen_sw(tad_opf_agen_sw),
+      .tad_opf_agen_dh(tad_opf_agen_dh),
+      .tad_opf_agen_dw(tad_opf_agen_dw),
+      .tad_opf_agen_pt(tad_opf_agen_pt),
+      .tad_opf_agen_pl(tad_opf_agen_pl),
+      .tad_opf_agen_chunks(tad_opf_agen_chunks),
+      .tad_opf_agen_pass_count(tad_opf_agen_pass_count),
+      .tad_opf_agen_kc0(tad_opf_agen_kc0),
+      .tad_opf_agen_kr0(tad_opf_agen_kr0),
+      .tad_opf_agen_chunk0(tad_opf_agen_chunk0),
+      .tad_opf_agen_release(tad_opf_agen_release),
+      .tad_opf_aret_space(tad_opf_aret_space),
+      .tad_spm_a_gnt(tad_spm_a_gnt),
+      .tad_opf_agen_cmd_done(tad_opf_agen_cmd_done),
+      .tad_opf_agen_reserve(tad_opf_agen_reserve),
+      .tad_opf_spma_req(tad_opf_spma_req),
+      .tad_opf_spma_addr(tad_opf_spma_addr),
+      .tad_opf_agen_alloc(tad_opf_agen_alloc),
+      .tad_opf_agen_alloc_pad(tad_opf_agen_alloc_pad),
+      .tad_opf_agen_alloc_nibbles(tad_opf_agen_alloc_nibbles),
+      .tad_opf_agen_alloc_release(tad_opf_agen_alloc_release),
+      .tad_opf_agen_busy(tad_opf_agen_busy),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip[2]),
+      .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch)
+  );
+
+  // Fatal-state burst tracker
+  tad_safe_burst u_safe_burst (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_safe_fatal(tad_safe_fatal),
+      .tad_dma_axi_awvalid(tad_dma_axi_awvalid),
+      .tad_safe_axi_awready(tad_safe_axi_awready),
+      .tad_dma_axi_wdata(tad_dma_axi_wdata),
+      .tad_dma_axi_wstrb(tad_dma_axi_wstrb),
+      .tad_dma_axi_wlast(tad_dma_axi_wlast),
+      .tad_dma_axi_wvalid(tad_dma_axi_wvalid),
+      .tad_safe_axi_wready(tad_safe_axi_wready),
+      .tad_dma_axi_bready(tad_dma_axi_bready),
+      .tad_dma_axi_arvalid(tad_dma_axi_arvalid),
+      .tad_safe_axi_arready(tad_safe_axi_arready),
+      .tad_dma_axi_rready(tad_dma_axi_rready),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .tad_dma_idle(tad_dma_idle),
+      .tad_safe_dma_idle(tad_safe_dma_idle),
+      .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
+      .tad_safe_drained(tad_safe_drained)
   );
 
   tad_res_alarm u_res_alarm (

@@ -42,8 +42,8 @@ Python reference model.
 
 `make lint elab test mutants` is the test command; `.ci/run` installs what it needs
 and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal`
-the stage proof (needs SymbiYosys) and `make synth` the synthesis of both
-builds.
+the stage proof (needs SymbiYosys), `make mutants-equiv` the equivalence proof
+of mutant row m02 and `make synth` the synthesis of both builds.
 
 ## Features that work
 
@@ -59,6 +59,10 @@ builds.
   integer stage, the accumulator read-modify-write and the requantization
   multiply; alarms, error log, abort, halt, resume and skip, the abort
   watchdog and fatal state; performance and safety counters.
+- Delayed lockstep copies of the command processor, the DMA control and the
+  A address generator of the operand stager with a folded output compare,
+  and a burst tracker at `m_axi` that checks the DMA's write framing and
+  completes accepted bursts in the fatal state.
 
 ## Measured results
 
@@ -69,9 +73,10 @@ builds.
 | safety logic share of standard-cell area | 13.1% large, 12.6% small | under 15% | `make synth` |
 | worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
 
-Mutants: 26 of the 30 rows in `dv/mutants/mutants.tsv` are killed by their
-tests, two are waived as equivalent and two are known survivors (`make
-mutants`). The Murphi models pass (`make model`), and so do the stage residue
+Mutants: 25 of the 28 rows in `dv/mutants/mutants.tsv` are killed by their
+tests and two are waived as equivalent (`make mutants`). Row m02 survives its
+test and is proved equivalent (`make mutants-equiv`). Rows m03 and m04 left
+the table when their lines were removed. The Murphi models pass (`make model`), and so do the stage residue
 proofs (`make formal`, k-induction at depth 10 over restricted operand sets,
 stated in `formal/mac/tad_mac_residue.sby`).
 
@@ -79,12 +84,11 @@ stated in `formal/mac/tad_mac_residue.sby`).
 
 - Floating-point formats are not built; descriptors that use them end with
   UNSUPPORTED. The stage rules and the error bound are specified.
-- Depthwise convolution, element-wise jobs and the lockstep copies of the
-  command processor and DMA control are not built.
-- The start-up self-test reaches the integer and float stage, accumulator
-  and PPU residue checkers and the DMA data FIFO checks. Its step for the
-  lockstep comparators is not built, and their fired bits are left out of
-  the pass.
+- Depthwise convolution and element-wise jobs are not built.
+- The start-up self-test reaches the integer stage, accumulator and PPU
+  residue checkers only. Its steps for the float stage, the DMA data FIFOs
+  and the lockstep comparators are not built, and their fired bits are left
+  out of the pass.
 - Raw netlist timing at the slow corner is still negative on a few paths in
   the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
   small), although the synthesis tool's layout estimate meets the clock. The
@@ -94,8 +98,6 @@ stated in `formal/mac/tad_mac_residue.sby`).
   the residue check when the paired B element is a nonzero multiple of 3
   (about 30% of such faults in the `tad_mac` testbench); a per-stage parity
   check that would close it is not built.
-- `tad_opf_bload` computes its end-of-pass values a cycle early, which relies
-  on them changing at most every second cycle; no assertion checks that yet.
 - The requirement that every normal floating-point result be within one ulp
   cannot hold when terms inside the alignment window cancel exactly; the
   specification states the condition and the example. The known test
@@ -109,12 +111,17 @@ stated in `formal/mac/tad_mac_residue.sby`).
   survive their tests and are equivalent by reasoning, but no proof has
   finished; they are listed in `dv/mutants/waivers.tsv` as known, beside the
   two waived equivalent rows.
-- Faults in the operand, accumulator and write-back address control are not
-  covered by any mechanism yet (lockstep of that logic is specified, not
-  built). The address folded into the check bits covers the RAM address
+- Of the operand, accumulator and write-back address control only the A
+  address generator of `tad_opf` is under lockstep. The issue control and B
+  loader of `tad_opf`, the write-back address control of `tad_ppu` and the
+  address control of `tad_acc` are not covered yet. The address folded into the check bits covers the RAM address
   decoders and selects, but the accumulator fold has no wrong-row test yet.
 - No top-level test places a safety event inside the 16-cycle window
   between a job's last write response and its completion; the nearest an
   injected error lands is four cycles before the response.
-- In the fatal state, bursts already accepted on `m_axi` are not completed by
-  an independent tracker (specified, not built).
+- The safety logic share in the table was measured before the lockstep
+  copies and the burst tracker were added.
+- After a lockstep mismatch that leaves the command processor and its copy
+  out of step (for example an upset that ends a job early), the comparator
+  keeps firing until a reset, so the next job is aborted and the engine
+  becomes fatal.

@@ -6,12 +6,12 @@
 //
 // Lockstep: the tad_cmd job state, the tad_dma_ctrl read completion and its
 // granted write beat count, and the W beat counter of the DMA data path
-// `define TAD_SITE_CMD_STATE tb_top.dut.u_cmd.u_fetch.job_state
-// `define TAD_SITE_DMA_STATE tb_top.dut.u_dma.u_ctrl.tad_dma_ctrl_rd_done_q
-// `define TAD_SITE_DMA_WREADY tb_top.dut.u_dma.u_ctrl.tad_dma_ctrl_wr_beats_ready
-// `define TAD_SITE_DMA_WBEAT tb_top.dut.u_dma.u_data.tad_dma_data_w_beat
+`define TAD_SITE_CMD_STATE tb_top.dut.u_cmd.u_fetch.job_state
+`define TAD_SITE_DMA_STATE tb_top.dut.u_dma.u_ctrl.tad_dma_ctrl_rd_done_q
+`define TAD_SITE_DMA_WREADY tb_top.dut.u_dma.u_ctrl.tad_dma_ctrl_wr_beats_ready
+`define TAD_SITE_DMA_WBEAT tb_top.dut.u_dma.u_data.tad_dma_data_w_beat
 // Address control: A row address, accumulator address, write-back address
-// `define TAD_SITE_OPF_A_ADDR tb_top.dut.u_opf.u_agen.tad_opf_spma_addr
+`define TAD_SITE_OPF_A_ADDR tb_top.dut.u_opf.u_agen.tad_opf_spma_addr
 // `define TAD_SITE_ACC_ADDR
 // `define TAD_SITE_WB_ADDR
 // Safety events into tad_safe

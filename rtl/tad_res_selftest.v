@@ -3,7 +3,8 @@
 // holds the invert input of the residue checkers high, so every stage, the
 // accumulator and the post-processor must report a mismatch. The same tile
 // runs again as E4M3 for the float product checks. It then sends one beat
-// through both DMA data FIFOs with their transport checks inverted.
+// through both DMA data FIFOs with their transport checks inverted, and
+// last flips one compared bit of each lockstep copy for a cycle.
 // The all-word pulses of each unit set sticky fired bits, and the self-test
 // passes when every reached checker has fired. Jobs see the scratchpad as
 // unfilled until the sequence has ended.
@@ -21,6 +22,9 @@ module tad_res_selftest (
     tad_ppu_st_all,
     tad_spm_st_dma_all,
     tad_dma_st_w_all,
+    tad_safe_lock_cmd_mismatch,
+    tad_safe_lock_dma_mismatch,
+    tad_safe_lock_agen_mismatch,
     tad_res_st_filled,
     tad_res_st_busy,
     tad_res_st_tile_valid,
@@ -29,6 +33,8 @@ module tad_res_selftest (
     tad_res_st_fmt,
     tad_res_st_dma_go,
     tad_res_st_dma_step,
+    tad_res_st_lock_flip,
+    tad_res_st_lock_step,
     tad_res_st_done,
     tad_res_st_pass,
     tad_res_st_fired,
@@ -40,14 +46,16 @@ module tad_res_selftest (
   `include "tad_csr.vh"
   `include "tad_selftest.vh"
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_PUSH = 3'd1;
-  localparam [2:0] STATE_RUN = 3'd2;
-  localparam [2:0] STATE_SETTLE = 3'd3;
-  localparam [2:0] STATE_END = 3'd4;
-  localparam [2:0] STATE_DMA_GO = 3'd5;
-  localparam [2:0] STATE_DMA_WAIT = 3'd6;
-  localparam [2:0] STATE_DMA_SETTLE = 3'd7;
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_PUSH = 4'd1;
+  localparam [3:0] STATE_RUN = 4'd2;
+  localparam [3:0] STATE_SETTLE = 4'd3;
+  localparam [3:0] STATE_END = 4'd4;
+  localparam [3:0] STATE_DMA_GO = 4'd5;
+  localparam [3:0] STATE_DMA_WAIT = 4'd6;
+  localparam [3:0] STATE_DMA_SETTLE = 4'd7;
+  localparam [3:0] STATE_LOCK_FLIP = 4'd8;
+  localparam [3:0] STATE_LOCK_SETTLE = 4'd9;
 
   localparam TIME_BITS = $clog2(TAD_ST_LIMIT + 1);
   localparam [TIME_BITS-1:0] TIME_LIMIT = TAD_ST_LIMIT;
@@ -69,6 +77,9 @@ module tad_res_selftest (
   input wire tad_ppu_st_all;
   input wire tad_spm_st_dma_all;
   input wire tad_dma_st_w_all;
+  input wire tad_safe_lock_cmd_mismatch;
+  input wire tad_safe_lock_dma_mismatch;
+  input wire tad_safe_lock_agen_mismatch;
   output wire tad_res_st_filled;
   output wire tad_res_st_busy;
   output wire tad_res_st_tile_valid;
@@ -77,13 +88,15 @@ module tad_res_selftest (
   output wire [3:0] tad_res_st_fmt;
   output wire tad_res_st_dma_go;
   output wire tad_res_st_dma_step;
+  output wire [2:0] tad_res_st_lock_flip;
+  output wire tad_res_st_lock_step;
   output wire tad_res_st_done;
   output wire tad_res_st_pass;
   output wire [TAD_ST_BITS-1:0] tad_res_st_fired;
   output wire tad_res_st_fail;
   output wire tad_res_st_irq;
 
-  reg [2:0] tad_res_st_state;
+  reg [3:0] tad_res_st_state;
   reg tad_res_st_startup;
   reg tad_res_st_by_csr;
   reg tad_res_st_worked;
@@ -93,6 +106,8 @@ module tad_res_selftest (
   reg [TIME_BITS-1:0] tad_res_st_settle;
   reg [COLUMN_BITS-1:0] tad_res_st_columns;
   reg [1:0] tad_res_st_acc_seen;
+  reg tad_res_st_cmd_seen;
+  reg tad_res_st_agen_seen;
   reg [TAD_ST_BITS-1:0] tad_res_st_fired_q;
   reg tad_res_st_done_q;
   reg tad_res_st_pass_q;
@@ -124,8 +139,9 @@ module tad_res_selftest (
   assign tad_res_st_fired_next[TAD_ST_ARRAY_FP] = (tad_res_st_fp_columns == COLUMN_PULSES);
   assign tad_res_st_fired_next[TAD_ST_DMA_RD] = tad_res_st_fired_q[TAD_ST_DMA_RD] | tad_spm_st_dma_all;
   assign tad_res_st_fired_next[TAD_ST_DMA_WR] = tad_res_st_fired_q[TAD_ST_DMA_WR] | tad_dma_st_w_all;
-  assign tad_res_st_fired_next[TAD_ST_LOCK_CMD] = 1'b0;
-  assign tad_res_st_fired_next[TAD_ST_LOCK_DMA] = 1'b0;
+  assign tad_res_st_fired_next[TAD_ST_LOCK_CMD] = tad_res_st_cmd_seen && tad_res_st_agen_seen;
+  assign tad_res_st_fired_next[TAD_ST_LOCK_DMA] = tad_res_st_fired_q[TAD_ST_LOCK_DMA] |
+      (tad_res_st_lock_step && tad_safe_lock_dma_mismatch);
 
   // Sequence
   always @(posedge clk or negedge rst_n) begin
@@ -203,6 +219,18 @@ module tad_res_selftest (
         STATE_DMA_SETTLE: begin
           tad_res_st_settle <= tad_res_st_settle + 1'b1;
           if (tad_res_st_settle == SETTLE_CYCLES) begin
+            tad_res_st_state <= STATE_LOCK_FLIP;
+          end
+        end
+
+        STATE_LOCK_FLIP: begin
+          tad_res_st_state  <= STATE_LOCK_SETTLE;
+          tad_res_st_settle <= {TIME_BITS{1'b0}};
+        end
+
+        STATE_LOCK_SETTLE: begin
+          tad_res_st_settle <= tad_res_st_settle + 1'b1;
+          if (tad_res_st_settle == SETTLE_CYCLES) begin
             tad_res_st_state <= STATE_END;
           end
         end
@@ -220,11 +248,15 @@ module tad_res_selftest (
       tad_res_st_columns <= {COLUMN_BITS{1'b0}};
       tad_res_st_fp_columns <= {COLUMN_BITS{1'b0}};
       tad_res_st_acc_seen <= 2'd0;
+      tad_res_st_cmd_seen <= 1'b0;
+      tad_res_st_agen_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_start) begin
       tad_res_st_columns <= {COLUMN_BITS{1'b0}};
       tad_res_st_fp_columns <= {COLUMN_BITS{1'b0}};
       tad_res_st_acc_seen <= 2'd0;
+      tad_res_st_cmd_seen <= 1'b0;
+      tad_res_st_agen_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_state != STATE_IDLE) begin
       if (tad_array_st_column && !tad_res_st_float && tad_res_st_columns != COLUMN_PULSES) begin
@@ -235,6 +267,12 @@ module tad_res_selftest (
       end
       if (tad_acc_st_all && tad_res_st_acc_seen != ACC_PULSES) begin
         tad_res_st_acc_seen <= tad_res_st_acc_seen + 1'b1;
+      end
+      if (tad_res_st_lock_step && tad_safe_lock_cmd_mismatch) begin
+        tad_res_st_cmd_seen <= 1'b1;
+      end
+      if (tad_res_st_lock_step && tad_safe_lock_agen_mismatch) begin
+        tad_res_st_agen_seen <= 1'b1;
       end
       tad_res_st_fired_q <= tad_res_st_fired_next;
     end
@@ -273,6 +311,12 @@ module tad_res_selftest (
   assign tad_res_st_dma_go = (tad_res_st_state == STATE_DMA_GO);
   assign tad_res_st_dma_step = (tad_res_st_state == STATE_DMA_GO) || (tad_res_st_state == STATE_DMA_WAIT)
                              || (tad_res_st_state == STATE_DMA_SETTLE);
+
+  // The flipped bit reaches the comparator output one cycle later, and
+  // tad_safe ignores lockstep mismatches for the whole step
+  assign tad_res_st_lock_flip = {3{tad_res_st_state == STATE_LOCK_FLIP}};
+  assign tad_res_st_lock_step = (tad_res_st_state == STATE_LOCK_FLIP) ||
+      (tad_res_st_state == STATE_LOCK_SETTLE);
   assign tad_res_st_done = tad_res_st_done_q;
   assign tad_res_st_pass = tad_res_st_pass_q;
   assign tad_res_st_fired = tad_res_st_fired_q;

@@ -22,6 +22,7 @@ module tad_safe (
     tad_safe_burst_mismatch,
     tad_cmd_aborting,
     tad_res_st_fail,
+    tad_res_st_lock_step,
     alarm_ce,
     alarm_ue,
     tad_safe_alarm,
@@ -65,6 +66,7 @@ module tad_safe (
   input wire tad_safe_burst_mismatch;
   input wire tad_cmd_aborting;
   input wire tad_res_st_fail;
+  input wire tad_res_st_lock_step;
   output wire alarm_ce;
   output wire alarm_ue;
   output wire [TAD_ALM_BITS-1:0] tad_safe_alarm;
@@ -106,6 +108,7 @@ module tad_safe (
   wire tad_safe_wdog_expire;
   wire tad_safe_lockstep_mismatch;
   wire tad_safe_lockstep_fatal;
+  wire tad_safe_lockstep_event;
   reg [TAD_ALM_BITS-1:0] tad_safe_alarm_set;
   reg [4:0] tad_safe_event_cause;
   reg [39:0] tad_safe_event_addr;
@@ -116,8 +119,13 @@ module tad_safe (
       tad_safe_lock_agen_mismatch | tad_safe_burst_mismatch;
   assign tad_safe_ce_event = tad_spm_ce | tad_acc_ce;
   assign tad_safe_ue_event = tad_spm_ue | tad_acc_ue;
+
+  // The mismatches that the self-test provokes in its lockstep step are
+  // dropped here, as its residue alarms are in tad_res_alarm
+  assign tad_safe_lockstep_event = tad_safe_lockstep_mismatch && !tad_res_st_lock_step;
+
   assign tad_safe_abort_event = tad_safe_ue_event | tad_res_alm_residue |
-      tad_res_alm_transport | tad_safe_lockstep_mismatch;
+      tad_res_alm_transport | tad_safe_lockstep_event;
 
   // Abort watchdog
   assign tad_safe_wdog_expire = tad_cmd_aborting && !tad_safe_fatal_q &&
@@ -154,7 +162,7 @@ module tad_safe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_safe_fatal_q <= 1'b0;
-    end else if (tad_safe_wdog_expire || tad_safe_lockstep_fatal) begin
+    end else if (tad_safe_wdog_expire || (tad_safe_lockstep_fatal && !tad_res_st_lock_step)) begin
       tad_safe_fatal_q <= 1'b1;
     end
   end
@@ -166,7 +174,7 @@ module tad_safe (
     tad_safe_alarm_set[TAD_ALM_ECC_UE] = tad_safe_ue_event;
     tad_safe_alarm_set[TAD_ALM_RESIDUE] = tad_res_alm_residue;
     tad_safe_alarm_set[TAD_ALM_TRANSPORT] = tad_res_alm_transport;
-    tad_safe_alarm_set[TAD_ALM_LOCKSTEP] = tad_safe_lockstep_mismatch;
+    tad_safe_alarm_set[TAD_ALM_LOCKSTEP] = tad_safe_lockstep_event;
     tad_safe_alarm_set[TAD_ALM_SELFTEST] = tad_safe_selftest_fail;
     tad_safe_alarm_set[TAD_ALM_WATCHDOG] = tad_safe_wdog_expire;
     tad_safe_alarm_set[TAD_ALM_CE] = tad_safe_ce_event;
@@ -200,7 +208,7 @@ module tad_safe (
       tad_safe_event_cause = TAD_ERR_RESIDUE;
     end else if (tad_res_alm_transport) begin
       tad_safe_event_cause = TAD_ERR_TRANSPORT;
-    end else if (tad_safe_lockstep_mismatch) begin
+    end else if (tad_safe_lockstep_event) begin
       tad_safe_event_cause = TAD_ERR_LOCKSTEP;
     end
   end
@@ -241,7 +249,7 @@ module tad_safe (
       tad_safe_ev_ecc_ue_q    <= tad_safe_ue_event;
       tad_safe_ev_residue_q   <= tad_res_alm_residue;
       tad_safe_ev_transport_q <= tad_res_alm_transport;
-      tad_safe_ev_lockstep_q  <= tad_safe_lockstep_mismatch;
+      tad_safe_ev_lockstep_q  <= tad_safe_lockstep_event;
     end
   end
 

@@ -482,10 +482,10 @@ module tad_top (
   wire tad_safe_drained;
   wire tad_safe_dma_idle;
 
-  // Comparator self-test flips, driven by the self-test once it is built:
-  // bit 0 for the tad_cmd comparator, bit 1 for tad_dma_ctrl, bit 2 for the
-  // A address generator
-  wire [2:0] tad_res_st_lock_flip = 3'b000;
+  // Comparator self-test flips: bit 0 for the tad_cmd comparator, bit 1 for
+  // tad_dma_ctrl, bit 2 for the A address generator
+  wire [2:0] tad_res_st_lock_flip;
+  wire tad_res_st_lock_step;
 
   // tad_res_alarm
   wire tad_res_alm_residue;
@@ -1136,6 +1136,7 @@ module tad_top (
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_aborting(tad_cmd_aborting),
       .tad_res_st_fail(tad_res_st_fail),
+      .tad_res_st_lock_step(tad_res_st_lock_step),
       .alarm_ce(alarm_ce),
       .alarm_ue(alarm_ue),
       .tad_safe_alarm(tad_safe_alarm),
@@ -1473,6 +1474,9 @@ module tad_top (
       .tad_ppu_st_all(tad_ppu_st_all),
       .tad_spm_st_dma_all(tad_spm_st_dma_all),
       .tad_dma_st_w_all(tad_dma_st_w_all),
+      .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),
+      .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
+      .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch),
       .tad_res_st_filled(tad_res_st_filled),
       .tad_res_st_busy(tad_res_st_busy),
       .tad_res_st_tile_valid(tad_res_st_tile_valid),
@@ -1481,10 +1485,12 @@ module tad_top (
       .tad_res_st_fmt(tad_res_st_fmt),
       .tad_res_st_dma_go(tad_res_st_dma_go),
       .tad_res_st_dma_step(tad_res_st_dma_step),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip),
       .tad_res_st_done(tad_res_st_done),
       .tad_res_st_pass(tad_res_st_pass),
       .tad_res_st_fired(tad_res_st_fired),
       .tad_res_st_fail(tad_res_st_fail),
+      .tad_res_st_lock_step(tad_res_st_lock_step),
       .tad_res_st_irq(tad_res_st_irq)
   );
 

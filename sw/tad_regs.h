@@ -147,7 +147,7 @@
 #define TAD_ST_LOCK_DMA   7
 #define TAD_ST_BITS       8
 /* Checkers reached in this release; a pass needs every one of them */
-#define TAD_ST_REACHED    0x3Fu
+#define TAD_ST_REACHED    0xFFu
 
 /* INJ_CTRL */
 #define TAD_INJ_ARM      0

@@ -83,7 +83,7 @@ localparam TAD_ST_LOCK_CMD   = 6;
 localparam TAD_ST_LOCK_DMA   = 7;
 localparam TAD_ST_BITS       = 8;
 // Checkers the sequence reaches in this release; the others read zero
-localparam [TAD_ST_BITS-1:0] TAD_ST_REACHED = 8'b0011_1111;
+localparam [TAD_ST_BITS-1:0] TAD_ST_REACHED = 8'b1111_1111;
 
 // INJ_CTRL
 localparam TAD_INJ_ARM        = 0;

@@ -665,7 +665,8 @@ burst tracker at ``m_axi``             the write framing of the DMA data path (`
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
 start-up self-test                     the stage, accumulator, PPU and DMA FIFO checkers
-                                       themselves, after reset and on request
+                                       and the three lockstep comparators themselves, after
+                                       reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
 
@@ -809,7 +810,7 @@ Start-up self-test
 ------------------
 
 ``tad_res_selftest`` proves, before the first job, that the residue and
-DMA transport checkers can still fire. It drives a short sequence through the datapath
+DMA transport checkers and the lockstep comparators can still fire. It drives a short sequence through the datapath
 with the prediction of each checker under test inverted, and expects every
 one of them to raise its alarm. It runs once after reset, starting in the
 cycle after ``tad_spm_filled`` rises, and again when software writes
@@ -888,15 +889,21 @@ transfer appears on ``m_axi`` or in the done and grant pulses that
 ``tad_dma_ctrl`` counts. ``tad_spm_st_dma_all`` and ``tad_dma_st_w_all``
 pulse when all four words of the beat failed their check.
 
-The sequence ends eight cycles after both DMA bits are set, or after 1,024
-cycles. It then sets STATUS.STDONE and STPASS, and on a failure raises
-``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in the tile
-step leaves the datapath in an unknown state until reset.
+Eight cycles after both DMA bits are set (or at the 1,024-cycle limit) the
+sequencer moves on to the lockstep step. It raises all three bits of
+``tad_res_st_lock_flip`` for one cycle, which inverts fold bit 0 on the copy
+side of each comparator, so every working comparator shows a mismatch in
+the next cycle. No job runs during the self-test, so the folds agree
+otherwise. The step holds ``tad_res_st_lock_step`` for the flip cycle and
+nine more, and the sequencer takes each comparator's mismatch seen in that
+window as its fired bit. There are only two fired bits for three
+comparators, so LOCK_CMD is set only when both the ``tad_cmd`` and the
+``tad_opf_agen`` comparators fired, and LOCK_DMA comes from the
+``tad_dma_ctrl`` comparator.
 
-Not every checker is reached yet. The fired bits of the lockstep
-comparators are defined, but read zero and are left out of the pass, until
-their step is built: one flipped compared bit in each comparator
-(``tad_res_st_lock_flip``), once the comparators are built.
+The sequence then ends. It sets STATUS.STDONE and STPASS, and on a failure
+raises ``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in
+the tile step leaves the datapath in an unknown state until reset.
 
 Depthwise and element-wise lanes join the sequence when they are built.
 Apart from the two DMA FIFO checks, the transport checks are not part of
@@ -906,6 +913,9 @@ While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
 array, the accumulator and the post-processor away from ``tad_safe`` and
 the counters, so they never show as real events, and during the DMA step it
 does the same with the transport alarms of the DMA and the scratchpad.
+During the lockstep step ``tad_safe`` drops every lockstep and tracker
+mismatch, so the provoked ones set no alarm, count in no counter, abort
+nothing, are not logged and cannot make the engine fatal.
 ``tad_csr`` does not count the self-test rows. ``tad_cmd`` sees the
 scratchpad as not yet filled until the self-test ends, so a doorbell rung
 during it waits, as it does during the zero-fill. A real ECC event, or a

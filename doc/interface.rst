@@ -471,21 +471,25 @@ Self-test
 The self-test runs a tile of its own through the array, the accumulator
 and the post-processor, once as INT8 and once as E4M3, and one beat through
 both DMA data FIFOs, with the
-prediction of each checker inverted, and expects every one of them to raise
+prediction of each checker inverted, and then flips one compared bit of
+every lockstep comparator. It expects every one of them to raise
 its alarm. Its steps are
 described in the microarchitecture document. It starts in the cycle after
 the zero-fill ends, and again when software writes ``CTRL.SELFTEST`` while
 no job is being fetched, running or aborting. It fails if it has not
 ended within 1,024 cycles. From a ``CTRL.SELFTEST`` write to the STDONE
-interrupt it takes 386 cycles on the large build and 344 on the small, and
-STDONE is first set about 2,440 cycles (large) or 860 cycles (small) after
+interrupt it takes 396 cycles on the large build and 354 on the small, and
+STDONE is first set about 2,450 cycles (large) or 870 cycles (small) after
 the reset release, zero-fill included (``make test``, test ``selftest``).
 
 While it runs, STATUS.STDONE is low, a doorbell waits, and a job starts
 only after it has ended, as during the zero-fill. The alarms it provokes
 set no ALARM bit, count in no counter, abort nothing and are not logged,
 and its rows do not count in ROWS or MAC_ACTIVE. Its DMA beat makes no AXI
-transfer and counts in neither DMA byte counter. An ECC error, or a
+transfer and counts in neither DMA byte counter. Its lockstep step covers
+the ten cycles just before STDONE is set, and every lockstep or burst tracker
+mismatch in it is dropped in the same way and cannot make the engine
+fatal. An ECC error, or a
 transport error outside the DMA step, found during the self-test is
 reported as usual.
 
@@ -503,8 +507,8 @@ bit   name        reached      checker
 3     ARRAY_FP    yes          float significand products, every stage of every channel, both passes
 4     DMA_RD      yes          DMA read FIFO transport check at the scratchpad DMA port, all four words of the beat
 5     DMA_WR      yes          DMA write FIFO transport check before W, all four words of the beat
-6     LOCK_CMD    no           ``tad_cmd`` lockstep comparator (not built)
-7     LOCK_DMA    no           DMA control lockstep comparator (not built)
+6     LOCK_CMD    yes          ``tad_cmd`` and A address generator lockstep comparators, both must fire
+7     LOCK_DMA    yes          DMA control lockstep comparator
 ====  ==========  ===========  ==================================================
 
 Bits not reached read as zero. A failure sets ALARM.SELFTEST and ALARM.UE,

@@ -18,7 +18,9 @@ module tad_res_selftest_checker (
   `include "tad_defs.vh"
   `include "tad_selftest.vh"
 
-  localparam RUN_BOUND = TAD_ST_LIMIT + TAD_ST_SETTLE + 4;
+  // A DMA step that hits the limit is still followed by its settle and by
+  // the lockstep step, which settles for as long again
+  localparam RUN_BOUND = TAD_ST_LIMIT + 2 * (TAD_ST_SETTLE + 1) + 4;
 
   input wire clk;
   input wire rst_n;

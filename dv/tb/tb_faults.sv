@@ -23,6 +23,8 @@
 `define TAD_SITE_ST_BLIND_FP tb_top.dut.u_array.g_channel[7].g_stage[6].u_mac.u_res.tad_res_fp_bad_s5
 `define TAD_SITE_ST_BLIND_PPU tb_top.dut.u_ppu.g_lane[2].u_lane.tad_ppu_lane_mul_bad_q_s4
 `define TAD_SITE_ST_BLIND_DMA tb_top.dut.u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[2]
+// The A address generator comparator, which shares LOCK_CMD with tad_cmd
+`define TAD_SITE_ST_BLIND_LOCK tb_top.dut.u_safe_lock_agen.tad_safe_lock_agen_mismatch
 
 module tb_faults (
     input logic clk
@@ -33,8 +35,8 @@ module tb_faults (
   localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
   localparam int SITE_ST_BLIND_DMA = 9, SITE_DMA_WREADY = 10;
-  localparam int SITE_ST_BLIND_FP = 11;
-  localparam int SITES = 12;
+  localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12;
+  localparam int SITES = 13;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -59,6 +61,7 @@ module tb_faults (
       SITE_ST_BLIND_DMA: return "TAD_SITE_ST_BLIND_DMA";
       SITE_DMA_WREADY: return "TAD_SITE_DMA_WREADY";
       SITE_ST_BLIND_FP: return "TAD_SITE_ST_BLIND_FP";
+      SITE_ST_BLIND_LOCK: return "TAD_SITE_ST_BLIND_LOCK";
       default: return "unknown site";
     endcase
   endfunction
@@ -119,6 +122,9 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_FP
       SITE_ST_BLIND_FP: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_FP)
 `endif
+`ifdef TAD_SITE_ST_BLIND_LOCK
+      SITE_ST_BLIND_LOCK: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_LOCK)
+`endif
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_DMA)
 `endif
@@ -161,6 +167,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_FP
       SITE_ST_BLIND_FP: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_FP)
+`endif
+`ifdef TAD_SITE_ST_BLIND_LOCK
+      SITE_ST_BLIND_LOCK: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_LOCK)
 `endif
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_DMA)

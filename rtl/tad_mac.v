@@ -1,8 +1,8 @@
 // One dot-product-accumulate stage of the array.
 // The B word and the incoming sum are registered in s1, where the A word
-// arrives already registered and checked by its column. The integer packed
-// products are formed in s2 from 5x5 signed sub-products shared by INT8 and
-// INT4, reduced in s3 and added untruncated to the incoming sum in s4, then
+// arrives already registered and checked by its column. The 5x5 signed
+// sub-products shared by INT8 and INT4 are formed in s2, weighted and reduced
+// in s3 and added untruncated to the incoming sum in s4, then
 // padded to TAD_L. Float rows take the path of u_fp, which rounds into the
 // same s6 output register, while the residue checks run beside both.
 module tad_mac (
@@ -34,7 +34,6 @@ module tad_mac (
 
   localparam TAD_MAC_SLOTS = 4;
   localparam TAD_MAC_SUB_BITS = 10;
-  localparam TAD_MAC_PROD_BITS = 18;
   localparam TAD_MAC_DOT_BITS = 20;
   localparam TAD_MAC_SUM_BITS = 35;
 
@@ -126,23 +125,14 @@ module tad_mac (
       .tad_res_chk_elem_res(tad_mac_b_elem_res_s1)
   );
 
-  // s2 packed products
-  // Each byte slot takes four 5x5 sub-products of its nibbles. INT8 weighs
-  // them into the byte product with its low nibbles unsigned, INT4 adds the
-  // two same-nibble products, which are the slot's pair of element products.
+  // s2 sub-products
+  // Each byte slot takes four 5x5 sub-products of its nibbles. They are
+  // registered as they are and weighted in s3, because the multiply and the
+  // weighting together missed the cycle at the slow corner.
   reg signed [4:0] tad_mac_a_lo[0:TAD_MAC_SLOTS-1];
   reg signed [4:0] tad_mac_a_hi[0:TAD_MAC_SLOTS-1];
   reg signed [4:0] tad_mac_b_lo[0:TAD_MAC_SLOTS-1];
   reg signed [4:0] tad_mac_b_hi[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_ll[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_lh[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_hl[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_hh[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_ll_wide[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_lh_wide[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_hl_wide[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_hh_wide[0:TAD_MAC_SLOTS-1];
-  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_prod[0:TAD_MAC_SLOTS-1];
   reg [TAD_MAC_SLOTS-1:0] tad_mac_byte_zero;
   reg [2*TAD_MAC_SLOTS-1:0] tad_mac_nib_zero;
   integer i;
@@ -158,31 +148,6 @@ module tad_mac (
       };
       tad_mac_b_hi[i] = {tad_mac_bsigned_s1 & tad_mac_b_s1[8*i+7], tad_mac_b_s1[8*i+4+:4]};
 
-      tad_mac_ll[i] = tad_mac_a_lo[i] * tad_mac_b_lo[i];
-      tad_mac_lh[i] = tad_mac_a_lo[i] * tad_mac_b_hi[i];
-      tad_mac_hl[i] = tad_mac_a_hi[i] * tad_mac_b_lo[i];
-      tad_mac_hh[i] = tad_mac_a_hi[i] * tad_mac_b_hi[i];
-
-      tad_mac_ll_wide[i] = {
-        {(TAD_MAC_PROD_BITS - TAD_MAC_SUB_BITS) {tad_mac_ll[i][TAD_MAC_SUB_BITS-1]}}, tad_mac_ll[i]
-      };
-      tad_mac_lh_wide[i] = {
-        {(TAD_MAC_PROD_BITS - TAD_MAC_SUB_BITS) {tad_mac_lh[i][TAD_MAC_SUB_BITS-1]}}, tad_mac_lh[i]
-      };
-      tad_mac_hl_wide[i] = {
-        {(TAD_MAC_PROD_BITS - TAD_MAC_SUB_BITS) {tad_mac_hl[i][TAD_MAC_SUB_BITS-1]}}, tad_mac_hl[i]
-      };
-      tad_mac_hh_wide[i] = {
-        {(TAD_MAC_PROD_BITS - TAD_MAC_SUB_BITS) {tad_mac_hh[i][TAD_MAC_SUB_BITS-1]}}, tad_mac_hh[i]
-      };
-
-      if (tad_mac_int4_s1) begin
-        tad_mac_prod[i] = tad_mac_ll_wide[i] + tad_mac_hh_wide[i];
-      end else begin
-        tad_mac_prod[i] = (tad_mac_hh_wide[i] <<< 8) + ((tad_mac_lh_wide[i] + tad_mac_hl_wide[i]) <<< 4) +
-            tad_mac_ll_wide[i];
-      end
-
       tad_mac_byte_zero[i] = (tad_mac_a_s1[8*i+:8] == 8'd0) | (tad_mac_b_s1[8*i+:8] == 8'd0);
     end
     for (i = 0; i < 2 * TAD_MAC_SLOTS; i = i + 1) begin
@@ -190,42 +155,85 @@ module tad_mac (
     end
   end
 
-  reg signed [TAD_MAC_PROD_BITS-1:0] tad_mac_prod_s2[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_ll_s2[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_lh_s2[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_hl_s2[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_SUB_BITS-1:0] tad_mac_hh_s2[0:TAD_MAC_SLOTS-1];
   reg [31:0] tad_mac_acc_s2;
   reg tad_mac_int_s2;
+  reg tad_mac_int4_s2;
   reg tad_mac_zero_s2;
 
   always @(posedge clk) begin
     if (tad_mac_valid_s1) begin
       for (i = 0; i < TAD_MAC_SLOTS; i = i + 1) begin
-        tad_mac_prod_s2[i] <= tad_mac_prod[i];
+        tad_mac_ll_s2[i] <= tad_mac_a_lo[i] * tad_mac_b_lo[i];
+        tad_mac_lh_s2[i] <= tad_mac_a_lo[i] * tad_mac_b_hi[i];
+        tad_mac_hl_s2[i] <= tad_mac_a_hi[i] * tad_mac_b_lo[i];
+        tad_mac_hh_s2[i] <= tad_mac_a_hi[i] * tad_mac_b_hi[i];
       end
       tad_mac_acc_s2 <= tad_mac_acc_s1;
       tad_mac_int_s2 <= tad_mac_int_s1;
+      tad_mac_int4_s2 <= tad_mac_int4_s1;
       tad_mac_zero_s2 <= tad_mac_int_s1 & (tad_mac_int4_s1 ? (&tad_mac_nib_zero) : (&tad_mac_byte_zero));
     end
   end
 
-  // s3 reduction
+  // s3 weighting and reduction
+  // INT8 weighs the four sub-products into the byte product with its low
+  // nibbles unsigned. INT4 adds the two same-nibble products, which are the
+  // slot's pair of element products. All sixteen terms go into one sum so the
+  // adder tree is shared, and every product fits the dot width.
+  reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_ll_term[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_lh_term[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_hl_term[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_hh_term[0:TAD_MAC_SLOTS-1];
+  reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_dot;
+
+  always @(*) begin
+    tad_mac_dot = {TAD_MAC_DOT_BITS{1'b0}};
+    for (i = 0; i < TAD_MAC_SLOTS; i = i + 1) begin
+      tad_mac_ll_term[i] = {
+        {(TAD_MAC_DOT_BITS - TAD_MAC_SUB_BITS) {tad_mac_ll_s2[i][TAD_MAC_SUB_BITS-1]}},
+        tad_mac_ll_s2[i]
+      };
+      tad_mac_hh_term[i] = {
+        {(TAD_MAC_DOT_BITS - TAD_MAC_SUB_BITS) {tad_mac_hh_s2[i][TAD_MAC_SUB_BITS-1]}},
+        tad_mac_hh_s2[i]
+      };
+      if (tad_mac_int4_s2) begin
+        tad_mac_lh_term[i] = {TAD_MAC_DOT_BITS{1'b0}};
+        tad_mac_hl_term[i] = {TAD_MAC_DOT_BITS{1'b0}};
+      end else begin
+        tad_mac_lh_term[i] = {
+          {(TAD_MAC_DOT_BITS - TAD_MAC_SUB_BITS - 4) {tad_mac_lh_s2[i][TAD_MAC_SUB_BITS-1]}},
+          tad_mac_lh_s2[i],
+          4'd0
+        };
+        tad_mac_hl_term[i] = {
+          {(TAD_MAC_DOT_BITS - TAD_MAC_SUB_BITS - 4) {tad_mac_hl_s2[i][TAD_MAC_SUB_BITS-1]}},
+          tad_mac_hl_s2[i],
+          4'd0
+        };
+        tad_mac_hh_term[i] = {
+          {(TAD_MAC_DOT_BITS - TAD_MAC_SUB_BITS - 8) {tad_mac_hh_s2[i][TAD_MAC_SUB_BITS-1]}},
+          tad_mac_hh_s2[i],
+          8'd0
+        };
+      end
+      tad_mac_dot = tad_mac_dot + tad_mac_ll_term[i] + tad_mac_lh_term[i] + tad_mac_hl_term[i] +
+          tad_mac_hh_term[i];
+    end
+  end
+
   reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_dot_s3;
   reg [31:0] tad_mac_acc_s3;
   reg tad_mac_int_s3;
   reg tad_mac_zero_s3;
 
-  reg signed [TAD_MAC_DOT_BITS-1:0] tad_mac_dot_term[0:TAD_MAC_SLOTS-1];
-
-  always @(*) begin
-    for (i = 0; i < TAD_MAC_SLOTS; i = i + 1) begin
-      tad_mac_dot_term[i] = {
-        {(TAD_MAC_DOT_BITS - TAD_MAC_PROD_BITS) {tad_mac_prod_s2[i][TAD_MAC_PROD_BITS-1]}},
-        tad_mac_prod_s2[i]
-      };
-    end
-  end
-
   always @(posedge clk) begin
     if (tad_mac_valid_s2) begin
-      tad_mac_dot_s3 <= (tad_mac_dot_term[0] + tad_mac_dot_term[1]) + (tad_mac_dot_term[2] + tad_mac_dot_term[3]);
+      tad_mac_dot_s3 <= tad_mac_dot;
       tad_mac_acc_s3 <= tad_mac_acc_s2;
       tad_mac_int_s3 <= tad_mac_int_s2;
       tad_mac_zero_s3 <= tad_mac_zero_s2;

@@ -101,7 +101,7 @@ module tad_opf_agen (
   reg [19:0] tad_opf_agen_sh_step;
   reg [19:0] tad_opf_agen_dw_step;
   reg [19:0] tad_opf_agen_dh_step;
-  reg signed [21:0] tad_opf_agen_tile_ih;
+  reg [19:0] tad_opf_agen_tile_oh_sh;
   reg [7:0] tad_opf_agen_kc_span;
   reg [7:0] tad_opf_agen_kr0_dh;
   reg [7:0] tad_opf_agen_kc0_dw;
@@ -361,11 +361,7 @@ module tad_opf_agen (
         tad_opf_agen_sh_step <= tad_opf_agen_line_stride * tad_opf_agen_sh;
         tad_opf_agen_dw_step <= tad_opf_agen_pix_stride * tad_opf_agen_dw;
         tad_opf_agen_dh_step <= tad_opf_agen_line_stride * tad_opf_agen_dh;
-        tad_opf_agen_tile_ih <= $signed(
-            {2'd0, tad_opf_agen_oh0_sh}
-        ) - $signed(
-            {18'd0, tad_opf_agen_pt}
-        );
+        tad_opf_agen_tile_oh_sh <= tad_opf_agen_oh0_sh;
         tad_opf_agen_kc_span <= ({4'd0, tad_opf_agen_kw} - 8'd1) * {4'd0, tad_opf_agen_dw};
         tad_opf_agen_kr0_dh <= tad_opf_agen_kr0 * tad_opf_agen_dh;
         tad_opf_agen_kc0_dw <= tad_opf_agen_kc0 * tad_opf_agen_dw;
@@ -377,7 +373,15 @@ module tad_opf_agen (
         );
       end
       AGEN_OFFSETS: begin
-        tad_opf_agen_pass_ih <= tad_opf_agen_tile_ih + $signed({14'd0, tad_opf_agen_kr0_dh});
+        // The top padding is taken off here rather than with the product,
+        // which left the queue read, multiply and subtract in one cycle.
+        tad_opf_agen_pass_ih <= $signed(
+            {2'd0, tad_opf_agen_tile_oh_sh}
+        ) - $signed(
+            {18'd0, tad_opf_agen_pt}
+        ) + $signed(
+            {14'd0, tad_opf_agen_kr0_dh}
+        );
         tad_opf_agen_pass_iw <= $signed(
             {10'd0, tad_opf_agen_kc0_dw}
         ) - $signed(

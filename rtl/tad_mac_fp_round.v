@@ -44,28 +44,59 @@ module tad_mac_fp_round (
   output wire [2:0] tad_mac_fp_flags;
 
   // Magnitude and leading zeros
-  // The sum stays inside 2^49, so its negation fits the window width.
+  // The sum stays inside 2^49, so its negation fits the window width. The
+  // negation, the leading zero count and the sticky bit are built from
+  // log-depth OR scans, because the plain subtract and priority loop became
+  // ripple chains that missed the cycle at the slow corner.
   wire tad_mac_fp_neg = tad_mac_fp_sum_s4[TAD_MAC_FP_SUM_BITS-1];
   wire [TAD_FP_WINDOW-1:0] tad_mac_fp_low = tad_mac_fp_sum_s4[TAD_FP_WINDOW-1:0];
-  wire [TAD_FP_WINDOW-1:0] tad_mac_fp_mag = tad_mac_fp_neg ?
-      {TAD_FP_WINDOW{1'b0}} - tad_mac_fp_low : tad_mac_fp_low;
 
+  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_low_scan;
+  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_low_below;
+  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_mag;
+  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_top_scan;
+  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_lead_hot;
+  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_trail_hot;
   reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_lzc;
-  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_count;
+  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_tzc;
   integer i;
+  integer k;
 
   always @(*) begin
-    tad_mac_fp_lzc   = TAD_FP_WINDOW;
-    tad_mac_fp_count = TAD_FP_WINDOW - 1;
+    // low_below[i] is set when a bit under i is set
+    tad_mac_fp_low_scan = tad_mac_fp_low;
+    for (k = 1; k < TAD_FP_WINDOW; k = k * 2) begin
+      tad_mac_fp_low_scan = tad_mac_fp_low_scan | (tad_mac_fp_low_scan << k);
+    end
+    tad_mac_fp_low_below = tad_mac_fp_low_scan << 1;
+
+    // Two's complement negation keeps every bit up to the lowest one
+    tad_mac_fp_mag = tad_mac_fp_low ^ ({TAD_FP_WINDOW{tad_mac_fp_neg}} & tad_mac_fp_low_below);
+
+    // top_scan[i] is set when a bit at or over i is set
+    tad_mac_fp_top_scan = tad_mac_fp_mag;
+    for (k = 1; k < TAD_FP_WINDOW; k = k * 2) begin
+      tad_mac_fp_top_scan = tad_mac_fp_top_scan | (tad_mac_fp_top_scan >> k);
+    end
+    tad_mac_fp_lead_hot = tad_mac_fp_top_scan & ~(tad_mac_fp_top_scan >> 1);
+    tad_mac_fp_trail_hot = tad_mac_fp_low & ~tad_mac_fp_low_below;
+
+    // Encode both one-hot positions, with a zero sum counted as all zeros
+    tad_mac_fp_lzc = (tad_mac_fp_low == {TAD_FP_WINDOW{1'b0}}) ? TAD_FP_WINDOW : {TAD_MAC_FP_LZC_BITS{1'b0}};
+    tad_mac_fp_tzc = {TAD_MAC_FP_LZC_BITS{1'b0}};
     for (i = 0; i < TAD_FP_WINDOW; i = i + 1) begin
-      if (tad_mac_fp_mag[i]) begin
-        tad_mac_fp_lzc = tad_mac_fp_count;
-      end
-      tad_mac_fp_count = tad_mac_fp_count - 1'b1;
+      tad_mac_fp_lzc = tad_mac_fp_lzc | ({TAD_MAC_FP_LZC_BITS{tad_mac_fp_lead_hot[i]}} & (TAD_FP_WINDOW - 1 - i));
+      tad_mac_fp_tzc = tad_mac_fp_tzc | ({TAD_MAC_FP_LZC_BITS{tad_mac_fp_trail_hot[i]}} & i);
     end
   end
 
   wire [TAD_FP_WINDOW-1:0] tad_mac_fp_norm = tad_mac_fp_mag << tad_mac_fp_lzc;
+
+  // After normalizing, the lowest one lands at tzc + lzc, so the sticky bit
+  // is a compare instead of an OR over the shifted bits
+  wire [TAD_MAC_FP_LZC_BITS:0] tad_mac_fp_low_place = {1'b0, tad_mac_fp_tzc} + {1'b0, tad_mac_fp_lzc};
+  wire tad_mac_fp_sticky = (tad_mac_fp_low != {TAD_FP_WINDOW{1'b0}}) &&
+      (tad_mac_fp_low_place <= TAD_FP_WINDOW - 2 - TAD_MAC_FP_MANT_BITS);
 
   // The leading one of bit k stands for 2^(E-44+k), so its exponent is E+4
   // less the leading zeros
@@ -89,7 +120,7 @@ module tad_mac_fp_round (
     if (tad_mac_valid_s4) begin
       tad_mac_fp_mant_s5 <= tad_mac_fp_norm[TAD_FP_WINDOW-1:TAD_FP_WINDOW-TAD_MAC_FP_MANT_BITS];
       tad_mac_fp_guard_s5 <= tad_mac_fp_norm[TAD_FP_WINDOW-1-TAD_MAC_FP_MANT_BITS];
-      tad_mac_fp_sticky_s5 <= |tad_mac_fp_norm[TAD_FP_WINDOW-2-TAD_MAC_FP_MANT_BITS:0];
+      tad_mac_fp_sticky_s5 <= tad_mac_fp_sticky;
       tad_mac_fp_exp_s5 <= tad_mac_fp_lead_exp;
       tad_mac_fp_sign_s5 <= tad_mac_fp_neg;
       tad_mac_fp_zero_s5 <= (tad_mac_fp_sum_s4 == {TAD_MAC_FP_SUM_BITS{1'b0}});

@@ -59,6 +59,8 @@ module tad_mac_fp_round (
   reg [TAD_FP_WINDOW-1:0] tad_mac_fp_trail_hot;
   reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_lzc;
   reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_tzc;
+  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_count;
+  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_place;
   integer i;
   integer k;
 
@@ -84,9 +86,13 @@ module tad_mac_fp_round (
     // Encode both one-hot positions, with a zero sum counted as all zeros
     tad_mac_fp_lzc = (tad_mac_fp_low == {TAD_FP_WINDOW{1'b0}}) ? TAD_FP_WINDOW : {TAD_MAC_FP_LZC_BITS{1'b0}};
     tad_mac_fp_tzc = {TAD_MAC_FP_LZC_BITS{1'b0}};
+    tad_mac_fp_count = TAD_FP_WINDOW - 1;
+    tad_mac_fp_place = {TAD_MAC_FP_LZC_BITS{1'b0}};
     for (i = 0; i < TAD_FP_WINDOW; i = i + 1) begin
-      tad_mac_fp_lzc = tad_mac_fp_lzc | ({TAD_MAC_FP_LZC_BITS{tad_mac_fp_lead_hot[i]}} & (TAD_FP_WINDOW - 1 - i));
-      tad_mac_fp_tzc = tad_mac_fp_tzc | ({TAD_MAC_FP_LZC_BITS{tad_mac_fp_trail_hot[i]}} & i);
+      tad_mac_fp_lzc = tad_mac_fp_lzc | ({TAD_MAC_FP_LZC_BITS{tad_mac_fp_lead_hot[i]}} & tad_mac_fp_count);
+      tad_mac_fp_tzc = tad_mac_fp_tzc | ({TAD_MAC_FP_LZC_BITS{tad_mac_fp_trail_hot[i]}} & tad_mac_fp_place);
+      tad_mac_fp_count = tad_mac_fp_count - 1'b1;
+      tad_mac_fp_place = tad_mac_fp_place + 1'b1;
     end
   end
 
@@ -132,10 +138,21 @@ module tad_mac_fp_round (
   end
 
   // Round to nearest even
+  // The increment flips every bit up to the lowest zero, which an AND scan
+  // finds in log depth where the plain add became a ripple chain.
   wire tad_mac_fp_up = tad_mac_fp_guard_s5 & (tad_mac_fp_sticky_s5 | tad_mac_fp_mant_s5[0]);
-  wire [TAD_MAC_FP_MANT_BITS:0] tad_mac_fp_rounded = {1'b0, tad_mac_fp_mant_s5} + {
-    {TAD_MAC_FP_MANT_BITS{1'b0}}, tad_mac_fp_up
-  };
+  reg [TAD_MAC_FP_MANT_BITS-1:0] tad_mac_fp_ones_scan;
+  reg [TAD_MAC_FP_MANT_BITS:0] tad_mac_fp_flip;
+
+  always @(*) begin
+    tad_mac_fp_ones_scan = tad_mac_fp_mant_s5;
+    for (k = 1; k < TAD_MAC_FP_MANT_BITS; k = k * 2) begin
+      tad_mac_fp_ones_scan = tad_mac_fp_ones_scan & ((tad_mac_fp_ones_scan << k) | ((1 << k) - 1));
+    end
+    tad_mac_fp_flip = {(TAD_MAC_FP_MANT_BITS + 1) {tad_mac_fp_up}} & {tad_mac_fp_ones_scan, 1'b1};
+  end
+
+  wire [TAD_MAC_FP_MANT_BITS:0] tad_mac_fp_rounded = {1'b0, tad_mac_fp_mant_s5} ^ tad_mac_fp_flip;
   wire tad_mac_fp_carry = tad_mac_fp_rounded[TAD_MAC_FP_MANT_BITS];
   wire [22:0] tad_mac_fp_frac = tad_mac_fp_carry ? 23'd0 : tad_mac_fp_rounded[22:0];
 

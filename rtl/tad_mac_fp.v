@@ -378,6 +378,31 @@ module tad_mac_fp (
   // s4 signed sum
   // Five terms below 2^46 each cannot reach 2^49, so one sign bit above the
   // window is enough and the carry out of the top is dropped.
+  // The add is split at the middle and the upper half is formed for both
+  // carries, because the whole-width adder missed the cycle at the slow corner.
+  // The negative count is first folded in by one more 3:2 layer, so the
+  // lower half carries at most one.
+  localparam TAD_MAC_FP_LOW_BITS = TAD_MAC_FP_SUM_BITS / 2;
+
+  wire [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_layer3 = tad_mac_fp_compress(
+      tad_mac_fp_part_sum_s3,
+      tad_mac_fp_part_carry_s3,
+      {{(TAD_MAC_FP_SUM_BITS - 3) {1'b0}}, tad_mac_fp_negatives_s3}
+  );
+  wire [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_final_sum =
+      tad_mac_fp_layer3[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS];
+  wire [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_final_carry = tad_mac_fp_layer3[TAD_MAC_FP_SUM_BITS-1:0];
+
+  wire [TAD_MAC_FP_LOW_BITS:0] tad_mac_fp_sum_low =
+      {1'b0, tad_mac_fp_final_sum[TAD_MAC_FP_LOW_BITS-1:0]} +
+      {1'b0, tad_mac_fp_final_carry[TAD_MAC_FP_LOW_BITS-1:0]};
+  wire [TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_LOW_BITS] tad_mac_fp_sum_high =
+      tad_mac_fp_final_sum[TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_LOW_BITS] +
+      tad_mac_fp_final_carry[TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_LOW_BITS];
+  wire [TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_LOW_BITS] tad_mac_fp_sum_high_inc =
+      tad_mac_fp_final_sum[TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_LOW_BITS] +
+      tad_mac_fp_final_carry[TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_LOW_BITS] + 1'b1;
+
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum_s4;
   reg signed [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
   reg tad_mac_fp_nan_s4;
@@ -387,8 +412,10 @@ module tad_mac_fp (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s3) begin
-      tad_mac_fp_sum_s4 <= tad_mac_fp_part_sum_s3 + tad_mac_fp_part_carry_s3 +
-          {{(TAD_MAC_FP_SUM_BITS - 3) {1'b0}}, tad_mac_fp_negatives_s3};
+      tad_mac_fp_sum_s4 <= {
+        tad_mac_fp_sum_low[TAD_MAC_FP_LOW_BITS] ? tad_mac_fp_sum_high_inc : tad_mac_fp_sum_high,
+        tad_mac_fp_sum_low[TAD_MAC_FP_LOW_BITS-1:0]
+      };
       tad_mac_fp_max_s4 <= tad_mac_fp_max_s3;
       tad_mac_fp_nan_s4 <= tad_mac_fp_nan_s3;
       tad_mac_fp_pos_inf_s4 <= tad_mac_fp_pos_inf_s3;

@@ -153,6 +153,18 @@ module tad_cmd_walk (
   assign tad_cmd_walk_last_chunk = (tad_cmd_walk_chunk0 + 12'd1 == tad_cmd_chk_chunks);
   assign tad_cmd_walk_last_kc = (tad_cmd_walk_kc0 + 4'd1 == tad_cmd_chk_kw);
 
+  // Next tile address, split at bit 24 with the upper half formed for both
+  // carries, to keep the 48-bit add inside the cycle
+  wire [24:0] tad_cmd_walk_vaddr_low =
+      {1'b0, tad_cmd_walk_vaddr[23:0]} + {1'b0, tad_cmd_chk_va_step[23:0]};
+  wire [23:0] tad_cmd_walk_vaddr_high = tad_cmd_walk_vaddr[47:24] + tad_cmd_chk_va_step[47:24];
+  wire [23:0] tad_cmd_walk_vaddr_high_inc =
+      tad_cmd_walk_vaddr[47:24] + tad_cmd_chk_va_step[47:24] + 24'd1;
+  wire [47:0] tad_cmd_walk_vaddr_next = {
+    tad_cmd_walk_vaddr_low[24] ? tad_cmd_walk_vaddr_high_inc : tad_cmd_walk_vaddr_high,
+    tad_cmd_walk_vaddr_low[23:0]
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_cmd_walk_state       <= WALK_IDLE;
@@ -274,7 +286,7 @@ module tad_cmd_walk (
                   tad_cmd_walk_oh0 <= tad_cmd_walk_oh0 + {7'd0, tad_cmd_chk_tile_rows};
                   tad_cmd_walk_rows_left <= tad_cmd_walk_rows_left - {7'd0, tad_cmd_chk_tile_rows};
                   tad_cmd_walk_vrow <= tad_cmd_walk_vrow + $signed({5'd0, tad_cmd_chk_vr_step});
-                  tad_cmd_walk_vaddr <= tad_cmd_walk_vaddr + $signed(tad_cmd_chk_va_step);
+                  tad_cmd_walk_vaddr <= $signed(tad_cmd_walk_vaddr_next);
                   tad_cmd_walk_coff <= tad_cmd_walk_coff + tad_cmd_chk_coff_step;
                   tad_cmd_walk_first_tile <= 1'b0;
                   tad_cmd_walk_state <= WALK_TILE1;

@@ -321,7 +321,7 @@ s1     B word and incoming sum          same registers; the A word comes registe
 s2     5x5 sub-products                 element decode, significand products, exponent
                                         sums, largest exponent E, the shift of each
                                         term, NaN and infinity
-s3     sum of the slot products         alignment into the window with the sticky bit,
+s3     weighted sum of sub-products     alignment into the window with the sticky bit,
                                         then the five terms in carry-save form
 s4     untruncated sum                  carry-propagate sum
 s5     padding                          magnitude, leading-one shift, exponent

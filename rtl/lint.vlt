@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_spm_b_rerr*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_acc.v" -match "*tad_csr_inj_addr*"
 // A tile ends on the row that carries the end flag; the checker compares the pixel count
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*tad_opf_tinfo_pixels*"
+// The write-back lockstep copy runs with zero data, and its data outputs are not compared
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_wb.v" -match "*tad_safe_copy_ppu_wb_data*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_wb.v" -match "*tad_safe_copy_ppu_wb_res*"

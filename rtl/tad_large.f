@@ -54,6 +54,7 @@ rtl/tad_safe_burst.v
 rtl/tad_safe_delay.v
 rtl/tad_safe_fold.v
 rtl/tad_safe_lock_agen.v
+rtl/tad_safe_lock_wb.v
 rtl/tad_safe_lock_cmd.v
 rtl/tad_safe_lock_dma.v
 rtl/tad_secded39_dec.v

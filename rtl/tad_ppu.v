@@ -44,6 +44,12 @@ module tad_ppu (
     tad_ppu_wb_mask,
     tad_spm_wb_gnt,
     tad_ppu_c_done,
+    tad_ppu_wr_valid_s7,
+    tad_ppu_wr_count_s7,
+    tad_ppu_wr_mask_s7,
+    tad_ppu_wr_addr_s7,
+    tad_ppu_wr_cdone_s7,
+    tad_ppu_wb_empty,
     tad_cmd_flush,
     tad_ppu_idle,
     tad_ppu_alm_residue,
@@ -53,6 +59,9 @@ module tad_ppu (
 );
 
   `include "tad_defs.vh"
+
+  localparam BANKS = TAD_CHANNELS / 8;
+  localparam BANK_BITS = $clog2(BANKS);
 
   input wire clk;
   input wire rst_n;
@@ -99,6 +108,13 @@ module tad_ppu (
   output wire [3:0] tad_ppu_wb_mask;
   input wire tad_spm_wb_gnt;
   output wire tad_ppu_c_done;
+  // buffer write and write-back state, seen by the lockstep copy
+  output reg tad_ppu_wr_valid_s7;
+  output wire [BANK_BITS:0] tad_ppu_wr_count_s7;
+  output reg [3:0] tad_ppu_wr_mask_s7;
+  output reg [TAD_SPM_ROW_AW-1:0] tad_ppu_wr_addr_s7;
+  output reg tad_ppu_wr_cdone_s7;
+  output wire tad_ppu_wb_empty;
   // abort
   input wire tad_cmd_flush;
   output wire tad_ppu_idle;
@@ -109,8 +125,6 @@ module tad_ppu (
   input wire tad_res_st_invert;
   output wire tad_ppu_st_all;
 
-  localparam BANKS = TAD_CHANNELS / 8;
-  localparam BANK_BITS = $clog2(BANKS);
   localparam NARROW_WORDS = TAD_CHANNELS / 8;
   localparam INT4_WORDS = TAD_CHANNELS / 16;
   localparam HALF_WORDS = (TAD_CHANNELS / 4 > 4) ? 4 : TAD_CHANNELS / 4;
@@ -521,12 +535,8 @@ module tad_ppu (
   endgenerate
 
   // buffer write stage
-  reg tad_ppu_wr_valid_s7;
   reg [TAD_CHANNELS*32-1:0] tad_ppu_wr_data_s7;
   reg [TAD_CHANNELS*2-1:0] tad_ppu_wr_res_s7;
-  reg [3:0] tad_ppu_wr_mask_s7;
-  reg [TAD_SPM_ROW_AW-1:0] tad_ppu_wr_addr_s7;
-  reg tad_ppu_wr_cdone_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,14 +558,14 @@ module tad_ppu (
   end
 
   // output buffer and write-back
-  wire tad_ppu_wb_empty;
+  assign tad_ppu_wr_count_s7 = tad_ppu_cfg_entries;
 
   tad_ppu_wb u_wb (
       .clk                (clk),
       .rst_n              (rst_n),
       .tad_cmd_flush      (tad_cmd_flush),
       .tad_ppu_wr_valid_s7(tad_ppu_wr_valid_s7),
-      .tad_ppu_wr_count_s7(tad_ppu_cfg_entries),
+      .tad_ppu_wr_count_s7(tad_ppu_wr_count_s7),
       .tad_ppu_wr_data_s7 (tad_ppu_wr_data_s7),
       .tad_ppu_wr_res_s7  (tad_ppu_wr_res_s7),
       .tad_ppu_wr_mask_s7 (tad_ppu_wr_mask_s7),

@@ -474,6 +474,15 @@ module tad_top (
   wire tad_opf_aret_space;
   wire tad_safe_lock_agen_mismatch;
 
+  // Buffer write and write-back of tad_ppu, seen by its lockstep copy
+  wire tad_ppu_wr_valid_s7;
+  wire [TAD_CH_BITS-3:0] tad_ppu_wr_count_s7;
+  wire [3:0] tad_ppu_wr_mask_s7;
+  wire [TAD_SPM_ROW_AW-1:0] tad_ppu_wr_addr_s7;
+  wire tad_ppu_wr_cdone_s7;
+  wire tad_ppu_wb_empty;
+  wire tad_safe_lock_wb_mismatch;
+
   // Lockstep comparators and burst tracker
   wire [2:0] tad_cmd_job_state;
   wire tad_safe_lock_cmd_mismatch;
@@ -484,8 +493,8 @@ module tad_top (
 
   // Comparator self-test flips, driven by the self-test once it is built:
   // bit 0 for the tad_cmd comparator, bit 1 for tad_dma_ctrl, bit 2 for the
-  // A address generator
-  wire [2:0] tad_res_st_lock_flip = 3'b000;
+  // A address generator, bit 3 for the PPU write-back
+  wire [3:0] tad_res_st_lock_flip = 4'b0000;
 
   // tad_res_alarm
   wire tad_res_alm_residue;
@@ -1109,6 +1118,12 @@ module tad_top (
       .tad_ppu_wb_mask(tad_ppu_wb_mask),
       .tad_spm_wb_gnt(tad_spm_wb_gnt),
       .tad_ppu_c_done(tad_ppu_c_done),
+      .tad_ppu_wr_valid_s7(tad_ppu_wr_valid_s7),
+      .tad_ppu_wr_count_s7(tad_ppu_wr_count_s7),
+      .tad_ppu_wr_mask_s7(tad_ppu_wr_mask_s7),
+      .tad_ppu_wr_addr_s7(tad_ppu_wr_addr_s7),
+      .tad_ppu_wr_cdone_s7(tad_ppu_wr_cdone_s7),
+      .tad_ppu_wb_empty(tad_ppu_wb_empty),
       .tad_cmd_flush(tad_cmd_flush),
       .tad_ppu_idle(tad_ppu_idle),
       .tad_ppu_alm_residue(tad_ppu_alm_residue),
@@ -1133,6 +1148,7 @@ module tad_top (
       .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),
       .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
       .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch),
+      .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch),
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_aborting(tad_cmd_aborting),
       .tad_res_st_fail(tad_res_st_fail),
@@ -1402,6 +1418,26 @@ module tad_top (
       .tad_opf_agen_busy(tad_opf_agen_busy),
       .tad_res_st_lock_flip(tad_res_st_lock_flip[2]),
       .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch)
+  );
+
+  tad_safe_lock_wb u_safe_lock_wb (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_cmd_flush(tad_cmd_flush),
+      .tad_ppu_wr_valid_s7(tad_ppu_wr_valid_s7),
+      .tad_ppu_wr_count_s7(tad_ppu_wr_count_s7),
+      .tad_ppu_wr_mask_s7(tad_ppu_wr_mask_s7),
+      .tad_ppu_wr_addr_s7(tad_ppu_wr_addr_s7),
+      .tad_ppu_wr_cdone_s7(tad_ppu_wr_cdone_s7),
+      .tad_spm_wb_gnt(tad_spm_wb_gnt),
+      .tad_ppu_wb_req(tad_ppu_wb_req),
+      .tad_ppu_wb_addr(tad_ppu_wb_addr),
+      .tad_ppu_wb_mask(tad_ppu_wb_mask),
+      .tad_ppu_credit(tad_ppu_credit),
+      .tad_ppu_c_done(tad_ppu_c_done),
+      .tad_ppu_wb_empty(tad_ppu_wb_empty),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip[3]),
+      .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch)
   );
 
   // Fatal-state burst tracker

@@ -659,8 +659,11 @@ accumulator read-modify-write residue  the path from the accumulator read throug
                                        array to the accumulator write and the PPU input
 PPU multiplier residue                 the requantization product
 delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their outputs and the
-                                       job state of ``tad_cmd``), and the A address
-                                       generator of ``tad_opf`` (``tad_opf_agen``)
+                                       job state of ``tad_cmd``), the A address
+                                       generator of ``tad_opf`` (``tad_opf_agen``), and
+                                       the output buffer pointers, write-back queue and
+                                       write-back row address of ``tad_ppu``
+                                       (``tad_ppu_wb``)
 burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
@@ -677,10 +680,13 @@ No mechanism covers, in this release:
   the scratchpad addresses it generates;
 - the issue control of ``tad_opf`` (``tad_opf_issue``: row index, pass and
   command ends, output tile info), its B and parameter address generation
-  (``tad_opf_bload``), its command queue, the write-back address control of
-  ``tad_ppu`` (``tad_ppu_wb``) and the address control of ``tad_acc``: a wrong
-  requested address there reads or writes a valid code word. Of the planned
-  lockstep of this logic only ``tad_opf_agen`` is built;
+  (``tad_opf_bload``), its command queue, the pixel address counters of
+  ``tad_ppu`` that compute the write-back row address ahead of the output
+  buffer, and the address control of ``tad_acc``: a wrong requested address
+  there reads or writes a valid code word. Of the planned lockstep of this
+  logic only ``tad_opf_agen`` and ``tad_ppu_wb`` are built;
+- the data and residue fields of the output buffer, which the write-back
+  copy does not hold (the write-back residue check covers them);
 - the PPU shift, rounding, zero point, saturation and activation after the
   checked multiply;
 - the float activation and conversion of ``tad_ppu`` (``tad_ppu_fp``),
@@ -697,9 +703,11 @@ No mechanism covers, in this release:
 Delayed lockstep
 ~~~~~~~~~~~~~~~~
 
-``tad_safe_lock_cmd``, ``tad_safe_lock_dma`` and ``tad_safe_lock_agen`` each
-hold a second copy of their unit (``tad_cmd``, ``tad_dma_ctrl`` and the A
-address generator ``tad_opf_agen``) that runs two cycles behind the primary. The copy gets every input of the primary through two registers and
+``tad_safe_lock_cmd``, ``tad_safe_lock_dma``, ``tad_safe_lock_agen`` and
+``tad_safe_lock_wb`` each hold a second copy of their unit (``tad_cmd``,
+``tad_dma_ctrl``, the A address generator ``tad_opf_agen`` and the output
+buffer and write-back queue ``tad_ppu_wb``) that runs two cycles behind the
+primary. The copy gets every input of the primary through two registers and
 its reset through its own two-flop release, so in every cycle it holds the
 state the primary held two cycles before and sees the inputs the primary saw
 then. Nothing of the copy is used except by its comparator, and nothing of
@@ -709,6 +717,16 @@ same data path inputs as the primary, and ``tad_opf`` brings out the inputs
 and outputs of ``tad_opf_agen`` in the same way. The copy of ``tad_opf_agen``
 takes the command at the A pointer of the ``tad_opf`` queue, so an upset of
 the queue storage itself reaches both copies and is not caught.
+
+``tad_ppu`` brings out the buffer write of its last stage (valid, entry
+count, mask, row address and tile end) and the buffer's empty flag for the
+copy of ``tad_ppu_wb``. We build the copy with one-bit data and residue
+fields tied to zero (parameters ``ROW_DATA_BITS`` and ``ROW_RES_BITS``),
+because the write-back data carries its own residue and a full copy would
+double the buffer's register-file macros. The copy's buffer then holds the
+row address, mask and tile end of each entry in flops. The row address is computed
+by the pixel counters of ``tad_ppu`` before the buffer, so both copies get
+the same address and a fault in those counters is not caught here.
 
 The comparator takes every output of the primary, plus the job state of
 ``tad_cmd`` (``tad_cmd_job_state``), which we compare so that an upset of the
@@ -727,7 +745,8 @@ the same cycle cancel. The primary fold is registered three times and the
 copy fold once, and the two registers are compared. The flip input
 ``tad_res_st_lock_flip`` inverts fold bit 0 on the copy side while it is high,
 so the self-test can see each comparator fire (bit 0 of the top-level wire
-for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``, bit 2 for ``tad_opf_agen``).
+for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``, bit 2 for ``tad_opf_agen``, bit 3
+for ``tad_ppu_wb``).
 
 The copy is released from reset two cycles after the primary, and the two
 compared registers are held at zero by the copy's reset, so the comparator is
@@ -758,6 +777,16 @@ register                                                use
 ``u_opf.u_agen.tad_opf_spma_addr``                      A row address requested from
                                                         the scratchpad
 ======================================================  ==================================
+
+A fault on the write-back row address is best placed on the net
+``tad_ppu_wb_addr`` under ``tad_top``, which carries the address from
+``tad_ppu`` to the scratchpad and to the comparator. A wrong address there
+during a write-back request is a mismatch with the copy. The net is not
+a register, so a force held across the abort is not cleared by it, but the
+comparator ignores the address while no request is up and the abort empties
+the write-back queue. A force held on a buffer pointer register such as
+``u_ppu.u_wb.tad_ppu_wb_rd_ptr``, by contrast, outlasts the abort and leaves
+the pair out of step until a reset.
 
 Note that the outcome of an upset depends on whether the abort clears it.
 Setting ``tad_dma_ctrl_rd_failed`` for one cycle, for example, stops the

@@ -27,6 +27,11 @@ module tad_ppu_wb (
 
   `include "tad_defs.vh"
 
+  // The lockstep copy sets both widths to 1 and ties the fields to zero, so
+  // its buffer holds only the control fields and fits in flops.
+  parameter ROW_DATA_BITS = 256;
+  parameter ROW_RES_BITS = 16;
+
   localparam BANKS = TAD_CHANNELS / 8;
   localparam BANK_BITS = $clog2(BANKS);
   localparam BANK_DEPTH = TAD_OBUF_DEPTH / BANKS;
@@ -34,8 +39,8 @@ module tad_ppu_wb (
 
   // entry fields
   localparam DATA_LSB = 0;
-  localparam RES_LSB = DATA_LSB + 256;
-  localparam MASK_LSB = RES_LSB + 16;
+  localparam RES_LSB = DATA_LSB + ROW_DATA_BITS;
+  localparam MASK_LSB = RES_LSB + ROW_RES_BITS;
   localparam ADDR_LSB = MASK_LSB + 4;
   localparam CDONE_LSB = ADDR_LSB + TAD_SPM_ROW_AW;
   localparam ENTRY_BITS = CDONE_LSB + 1;
@@ -47,15 +52,15 @@ module tad_ppu_wb (
   input wire tad_cmd_flush;
   input wire tad_ppu_wr_valid_s7;
   input wire [BANK_BITS:0] tad_ppu_wr_count_s7;
-  input wire [TAD_CHANNELS*32-1:0] tad_ppu_wr_data_s7;
-  input wire [TAD_CHANNELS*2-1:0] tad_ppu_wr_res_s7;
+  input wire [BANKS*ROW_DATA_BITS-1:0] tad_ppu_wr_data_s7;
+  input wire [BANKS*ROW_RES_BITS-1:0] tad_ppu_wr_res_s7;
   input wire [3:0] tad_ppu_wr_mask_s7;
   input wire [TAD_SPM_ROW_AW-1:0] tad_ppu_wr_addr_s7;
   input wire tad_ppu_wr_cdone_s7;
   output wire tad_ppu_wb_req;
   output wire [TAD_SPM_ROW_AW-1:0] tad_ppu_wb_addr;
-  output wire [255:0] tad_ppu_wb_data;
-  output wire [15:0] tad_ppu_wb_res;
+  output wire [ROW_DATA_BITS-1:0] tad_ppu_wb_data;
+  output wire [ROW_RES_BITS-1:0] tad_ppu_wb_res;
   output wire [3:0] tad_ppu_wb_mask;
   input wire tad_spm_wb_gnt;
   output wire tad_ppu_credit;
@@ -130,8 +135,8 @@ module tad_ppu_wb (
         tad_ppu_wr_cdone_s7 && ({1'b0, tad_ppu_wb_slot} == tad_ppu_wr_count_s7 - 1'b1),
         tad_ppu_wr_addr_s7 + {{(TAD_SPM_ROW_AW - BANK_BITS) {1'b0}}, tad_ppu_wb_slot},
         tad_ppu_wr_mask_s7,
-        tad_ppu_wr_res_s7[tad_ppu_wb_slot*16+:16],
-        tad_ppu_wr_data_s7[tad_ppu_wb_slot*256+:256]
+        tad_ppu_wr_res_s7[tad_ppu_wb_slot*ROW_RES_BITS+:ROW_RES_BITS],
+        tad_ppu_wr_data_s7[tad_ppu_wb_slot*ROW_DATA_BITS+:ROW_DATA_BITS]
       };
 
       tad_ram_1r1w #(
@@ -194,8 +199,8 @@ module tad_ppu_wb (
   end
 
   assign tad_ppu_wb_req  = tad_ppu_wb_queue_count != 2'd0;
-  assign tad_ppu_wb_data = tad_ppu_wb_head[DATA_LSB+:256];
-  assign tad_ppu_wb_res  = tad_ppu_wb_head[RES_LSB+:16];
+  assign tad_ppu_wb_data = tad_ppu_wb_head[DATA_LSB+:ROW_DATA_BITS];
+  assign tad_ppu_wb_res  = tad_ppu_wb_head[RES_LSB+:ROW_RES_BITS];
   assign tad_ppu_wb_mask = tad_ppu_wb_head[MASK_LSB+:4];
   assign tad_ppu_wb_addr = tad_ppu_wb_head[ADDR_LSB+:TAD_SPM_ROW_AW];
 

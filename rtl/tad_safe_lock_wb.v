@@ -1,9 +1,9 @@
 // Delayed lockstep of the write-back address control of tad_ppu. A second
 // tad_ppu_wb runs two cycles behind the primary on the buffer write inputs
-// delayed by two cycles and is released from reset two cycles later. Its
-// data and residue inputs are tied to zero, because the write-back data is
-// covered by its residue and only the address, mask and flow control are
-// compared.
+// delayed by two cycles and is released from reset two cycles later. The
+// copy is built with one-bit data and residue fields tied to zero, because
+// the write-back data is covered by its residue and only the address, mask
+// and flow control are compared.
 module tad_safe_lock_wb (
     clk,
     rst_n,
@@ -64,8 +64,8 @@ module tad_safe_lock_wb (
   wire tad_safe_lag_spm_wb_gnt;
   wire tad_safe_copy_ppu_wb_req;
   wire [TAD_SPM_ROW_AW-1:0] tad_safe_copy_ppu_wb_addr;
-  wire [255:0] tad_safe_copy_ppu_wb_data;
-  wire [15:0] tad_safe_copy_ppu_wb_res;
+  wire tad_safe_copy_ppu_wb_data;
+  wire tad_safe_copy_ppu_wb_res;
   wire [3:0] tad_safe_copy_ppu_wb_mask;
   wire tad_safe_copy_ppu_credit;
   wire tad_safe_copy_ppu_c_done;
@@ -120,14 +120,17 @@ module tad_safe_lock_wb (
   } = tad_safe_lock_wb_in_d2;
 
   // Copy
-  tad_ppu_wb u_copy (
+  tad_ppu_wb #(
+      .ROW_DATA_BITS(1),
+      .ROW_RES_BITS (1)
+  ) u_copy (
       .clk(clk),
       .rst_n(tad_safe_lock_wb_rst_n),
       .tad_cmd_flush(tad_safe_lag_cmd_flush),
       .tad_ppu_wr_valid_s7(tad_safe_lag_ppu_wr_valid_s7),
       .tad_ppu_wr_count_s7(tad_safe_lag_ppu_wr_count_s7),
-      .tad_ppu_wr_data_s7({(TAD_CHANNELS * 32) {1'b0}}),
-      .tad_ppu_wr_res_s7({(TAD_CHANNELS * 2) {1'b0}}),
+      .tad_ppu_wr_data_s7({BANKS{1'b0}}),
+      .tad_ppu_wr_res_s7({BANKS{1'b0}}),
       .tad_ppu_wr_mask_s7(tad_safe_lag_ppu_wr_mask_s7),
       .tad_ppu_wr_addr_s7(tad_safe_lag_ppu_wr_addr_s7),
       .tad_ppu_wr_cdone_s7(tad_safe_lag_ppu_wr_cdone_s7),

@@ -59,8 +59,9 @@ of mutant row m02 and `make synth` the synthesis of both builds.
   integer stage, the accumulator read-modify-write and the requantization
   multiply; alarms, error log, abort, halt, resume and skip, the abort
   watchdog and fatal state; performance and safety counters.
-- Delayed lockstep copies of the command processor, the DMA control and the
-  A address generator of the operand stager with a folded output compare,
+- Delayed lockstep copies of the command processor, the DMA control, the
+  A address generator of the operand stager and the write-back control of
+  the post-processor with a folded output compare,
   and a burst tracker at `m_axi` that checks the DMA's write framing and
   completes accepted bursts in the fatal state.
 
@@ -70,7 +71,7 @@ of mutant row m02 and `make synth` the synthesis of both builds.
 |---|---|---|---|
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.8% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.9% | at least 75% | `make test` (conv_util) |
-| safety logic share of standard-cell area | 13.2% large (with the lockstep copies and the burst tracker); small not measured since | under 15% | `make synth` |
+| safety logic share of standard-cell area | 13.2% large (with the burst tracker and the lockstep copies, before the write-back copy); small not measured since | under 15% | `make synth` |
 | worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
 
 Mutants: 25 of the 28 rows in `dv/mutants/mutants.tsv` are killed by their
@@ -112,9 +113,10 @@ stated in `formal/mac/tad_mac_residue.sby`).
   finished; they are listed in `dv/mutants/waivers.tsv` as known, beside the
   two waived equivalent rows.
 - Of the operand, accumulator and write-back address control only the A
-  address generator of `tad_opf` is under lockstep. The issue control and B
-  loader of `tad_opf`, the write-back address control of `tad_ppu` and the
-  address control of `tad_acc` are not covered yet. The address folded into the check bits covers the RAM address
+  address generator of `tad_opf` and the output buffer and write-back queue
+  of `tad_ppu` are under lockstep. The issue control and B loader of
+  `tad_opf`, the pixel address counters of `tad_ppu` and the address control
+  of `tad_acc` are not covered yet. The address folded into the check bits covers the RAM address
   decoders and selects, but the accumulator fold has no wrong-row test yet.
 - No top-level test places a safety event inside the 16-cycle window
   between a job's last write response and its completion; the nearest an

@@ -781,12 +781,13 @@ register                                                use
 A fault on the write-back row address is best placed on the net
 ``tad_ppu_wb_addr`` under ``tad_top``, which carries the address from
 ``tad_ppu`` to the scratchpad and to the comparator. A wrong address there
-during a write-back request is a mismatch with the copy. The net is not
-a register, so a force held across the abort is not cleared by it, but the
-comparator ignores the address while no request is up and the abort empties
-the write-back queue. A force held on a buffer pointer register such as
-``u_ppu.u_wb.tad_ppu_wb_rd_ptr``, by contrast, outlasts the abort and leaves
-the pair out of step until a reset.
+during a write-back request is a mismatch with the copy. A force that is
+still held while the abort drains, with write-back requests still up, is a
+mismatch during the abort, so the engine becomes fatal as for any other
+pair. With the site on this net, ``addr_fault_wb`` (a 64-cycle force) ends
+the job with LOCKSTEP and then finds the engine fatal, so its retry fails.
+A force held on the buffer read pointer
+(``u_ppu.u_wb.tad_ppu_wb_rd_ptr``) gave the same result in that test.
 
 Note that the outcome of an upset depends on whether the abort clears it.
 Setting ``tad_dma_ctrl_rd_failed`` for one cycle, for example, stops the

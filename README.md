@@ -116,7 +116,8 @@ stated in `formal/mac/tad_mac_residue.sby`).
   address generator of `tad_opf` and the output buffer and write-back queue
   of `tad_ppu` are under lockstep. The issue control and B loader of
   `tad_opf`, the pixel address counters of `tad_ppu` and the address control
-  of `tad_acc` are not covered yet. The address folded into the check bits covers the RAM address
+  of `tad_acc` are not covered yet. A write-back address fault held into the
+  abort makes the engine fatal, so `addr_fault_wb` fails at its retry. The address folded into the check bits covers the RAM address
   decoders and selects, but the accumulator fold has no wrong-row test yet.
 - No top-level test places a safety event inside the 16-cycle window
   between a job's last write response and its completion; the nearest an

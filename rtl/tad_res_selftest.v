@@ -25,6 +25,7 @@ module tad_res_selftest (
     tad_safe_lock_cmd_mismatch,
     tad_safe_lock_dma_mismatch,
     tad_safe_lock_agen_mismatch,
+    tad_safe_lock_wb_mismatch,
     tad_res_st_filled,
     tad_res_st_busy,
     tad_res_st_tile_valid,
@@ -80,6 +81,7 @@ module tad_res_selftest (
   input wire tad_safe_lock_cmd_mismatch;
   input wire tad_safe_lock_dma_mismatch;
   input wire tad_safe_lock_agen_mismatch;
+  input wire tad_safe_lock_wb_mismatch;
   output wire tad_res_st_filled;
   output wire tad_res_st_busy;
   output wire tad_res_st_tile_valid;
@@ -88,7 +90,7 @@ module tad_res_selftest (
   output wire [3:0] tad_res_st_fmt;
   output wire tad_res_st_dma_go;
   output wire tad_res_st_dma_step;
-  output wire [2:0] tad_res_st_lock_flip;
+  output wire [3:0] tad_res_st_lock_flip;
   output wire tad_res_st_lock_step;
   output wire tad_res_st_done;
   output wire tad_res_st_pass;
@@ -108,6 +110,7 @@ module tad_res_selftest (
   reg [1:0] tad_res_st_acc_seen;
   reg tad_res_st_cmd_seen;
   reg tad_res_st_agen_seen;
+  reg tad_res_st_wb_seen;
   reg [TAD_ST_BITS-1:0] tad_res_st_fired_q;
   reg tad_res_st_done_q;
   reg tad_res_st_pass_q;
@@ -139,7 +142,8 @@ module tad_res_selftest (
   assign tad_res_st_fired_next[TAD_ST_ARRAY_FP] = (tad_res_st_fp_columns == COLUMN_PULSES);
   assign tad_res_st_fired_next[TAD_ST_DMA_RD] = tad_res_st_fired_q[TAD_ST_DMA_RD] | tad_spm_st_dma_all;
   assign tad_res_st_fired_next[TAD_ST_DMA_WR] = tad_res_st_fired_q[TAD_ST_DMA_WR] | tad_dma_st_w_all;
-  assign tad_res_st_fired_next[TAD_ST_LOCK_CMD] = tad_res_st_cmd_seen && tad_res_st_agen_seen;
+  assign tad_res_st_fired_next[TAD_ST_LOCK_CMD] = tad_res_st_cmd_seen && tad_res_st_agen_seen &&
+      tad_res_st_wb_seen;
   assign tad_res_st_fired_next[TAD_ST_LOCK_DMA] = tad_res_st_fired_q[TAD_ST_LOCK_DMA] |
       (tad_res_st_lock_step && tad_safe_lock_dma_mismatch);
 
@@ -250,6 +254,7 @@ module tad_res_selftest (
       tad_res_st_acc_seen <= 2'd0;
       tad_res_st_cmd_seen <= 1'b0;
       tad_res_st_agen_seen <= 1'b0;
+      tad_res_st_wb_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_start) begin
       tad_res_st_columns <= {COLUMN_BITS{1'b0}};
@@ -257,6 +262,7 @@ module tad_res_selftest (
       tad_res_st_acc_seen <= 2'd0;
       tad_res_st_cmd_seen <= 1'b0;
       tad_res_st_agen_seen <= 1'b0;
+      tad_res_st_wb_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_state != STATE_IDLE) begin
       if (tad_array_st_column && !tad_res_st_float && tad_res_st_columns != COLUMN_PULSES) begin
@@ -273,6 +279,9 @@ module tad_res_selftest (
       end
       if (tad_res_st_lock_step && tad_safe_lock_agen_mismatch) begin
         tad_res_st_agen_seen <= 1'b1;
+      end
+      if (tad_res_st_lock_step && tad_safe_lock_wb_mismatch) begin
+        tad_res_st_wb_seen <= 1'b1;
       end
       tad_res_st_fired_q <= tad_res_st_fired_next;
     end
@@ -314,7 +323,7 @@ module tad_res_selftest (
 
   // The flipped bit reaches the comparator output one cycle later, and
   // tad_safe ignores lockstep mismatches for the whole step
-  assign tad_res_st_lock_flip = {3{tad_res_st_state == STATE_LOCK_FLIP}};
+  assign tad_res_st_lock_flip = {4{tad_res_st_state == STATE_LOCK_FLIP}};
   assign tad_res_st_lock_step = (tad_res_st_state == STATE_LOCK_FLIP) ||
       (tad_res_st_state == STATE_LOCK_SETTLE);
   assign tad_res_st_done = tad_res_st_done_q;

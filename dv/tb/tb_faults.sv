@@ -13,7 +13,7 @@
 // Address control: A row address, accumulator address, write-back address
 `define TAD_SITE_OPF_A_ADDR tb_top.dut.u_opf.u_agen.tad_opf_spma_addr
 // `define TAD_SITE_ACC_ADDR
-// `define TAD_SITE_WB_ADDR
+`define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
 // One copy of a checker that the self-test must see fire: stage 3 of channel 5

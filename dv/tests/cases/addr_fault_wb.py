@@ -12,4 +12,5 @@ WB_BIT = 0
 
 
 def build(t):
-    address_common.run(t, "wb_addr", WB_BIT, rows_before=200, cycles=64, tag=0x3103)
+    address_common.run(t, "wb_addr", WB_BIT, rows_before=200, cycles=64, tag=0x3103,
+                       reset_before_retry=True, fatal=True)

@@ -6,11 +6,13 @@ ADDRESS_CAUSES = ["ECC_UE", "RESIDUE", "TRANSPORT", "LOCKSTEP"]
 ADDRESS_ALARMS = tm.ALM_ECC_UE | tm.ALM_RESIDUE | tm.ALM_TRANSPORT | tm.ALM_LOCKSTEP
 
 
-def run(t, site, bit, rows_before, cycles, tag, mode="flip", reset_before_retry=False):
+def run(t, site, bit, rows_before, cycles, tag, mode="flip", reset_before_retry=False,
+        fatal=False):
     """Flips one address bit for a window of cycles (or upsets a register
     once) when ROWS reaches rows_before, then runs the job again and checks
     it in full, after a reset where the fault can leave a lockstep pair out
-    of step."""
+    of step. A fault still held when the abort starts is a mismatch during
+    the abort, which makes the engine fatal, so such a test says so."""
     t.setup()
     t.memcfg(latency=40, bp_w=32, seed=tag & 0xFF)
     ch = t.channels
@@ -39,7 +41,7 @@ def run(t, site, bit, rows_before, cycles, tag, mode="flip", reset_before_retry=
     t.rd("IRQ_STATUS", tm.IRQ_ERROR | tm.IRQ_ALARM_UE, tm.IRQ_ERROR | tm.IRQ_ALARM_UE | tm.IRQ_DONE)
     t.wr("IRQ_STATUS", tm.IRQ_ERROR | tm.IRQ_ALARM_UE, note="clear IRQ_STATUS")
     t.irq_status = 0
-    t.rd("STATUS", 0, tm.ST_FATAL)
+    t.rd("STATUS", tm.ST_FATAL if fatal else 0, tm.ST_FATAL)
     t.wr("ALARM", 0x7F03, note="clear alarms")
     t.alarm = 0
     t.act("ALARMS", 0, 0)

@@ -59,7 +59,7 @@ First review
      - high
      - A sequence that reaches every checker, a sticky fired bit per checker,
        pass when all are set.
-     - ``selftest`` (planned; the lockstep step is not built)
+     - ``selftest``, ``selftest_fail``
    * - 6
      - STORE reads a word with a single-bit error, the corrected write-back is
        queued, a newer tile writes the word, and the queued write-back puts
@@ -168,9 +168,13 @@ Second review
      - The delayed lockstep is extended to the ``tad_opf`` address and issue
        control and to the accumulator and write-back address control, and the
        word address is folded into the check bits of both RAMs. The fold is
-       built (RAM decoders and selects); the lockstep is not, and until then
-       the specification lists that logic as uncovered.
-     - ``lockstep_opf_addr`` (planned)
+       built, and the lockstep covers the A address generator of ``tad_opf``
+       and the write-back control of ``tad_ppu``. The issue control and B
+       loader of ``tad_opf``, the accumulator address control and the PPU
+       pixel address counters are not under lockstep yet, and the
+       specification lists them as uncovered.
+     - ``tb_spm`` (wrong line and wrong bank pair), ``addr_fault_a``,
+       ``addr_fault_wb``; ``addr_fault_acc`` is a listed known failure
    * - S2
      - A 3x3 INT8 convolution of 512 channels on the small build needs 72 KiB
        per B group, 144 KiB for two slots in a 128 KiB scratchpad; K cannot
@@ -188,7 +192,7 @@ Second review
      - An independent burst tracker at ``m_axi`` checks the DMA's ``wlast``
        against the burst length, completes accepted bursts in the fatal state
        and then reports that the engine alone can be reset (STATUS.DRAINED).
-     - ``fatal_burst_drain`` (planned)
+     - ``fatal_burst_drain``
    * - S4
      - An upset clears the outstanding-write count as job N stores its last
        tile; job N reports success and the lockstep mismatch two cycles later
@@ -196,11 +200,11 @@ Second review
      - high
      - Completion, interrupt and head update wait a fixed 16 cycles after the
        last response; any safety event in that window fails the job.
-     - ``end_hold_alarm`` sweeps double-bit errors over the last words a job
-       reads and checks that no job reports success after its alarm. No
-       event it can place lands inside the window itself (the closest is four
-       cycles before the last write response), so no test yet puts an event
-       inside the window; this is a known issue.
+     - ``end_hold_alarm`` (residue events 1, 8 and 15 cycles after the last
+       write response, and the double-bit error sweep), ``end_hold_lockstep``;
+       ``end_hold_lockstep_after_abort`` is a listed known failure (after a
+       job aborted late in its hold, the next job can still end as a
+       success)
    * - S5
      - After an error, resume could mean repeat or skip the failed
        descriptor, and each reading breaks a driver written for the other.

@@ -3,9 +3,9 @@
 Tadcaster-NPU is the matrix engine of an automotive vision SoC: a
 weight-stationary systolic array of eight dot-product-accumulate stages per
 channel (32 channels, or 16 in the small build), with its own SECDED
-scratchpad, DMA and command processor, and residue-checked arithmetic. It is
-written in Verilog-2005 and tested with a SystemVerilog testbench and a
-Python reference model.
+scratchpad, DMA and command processor, residue-checked arithmetic and a
+delayed lockstep of its control. It is written in Verilog-2005 and tested
+with a SystemVerilog testbench and a Python reference model.
 
 ```
             s_axil                                     m_axi
@@ -18,8 +18,8 @@ Python reference model.
           +--------+    abort          +-------+    |   +-------+
           |tad_safe|<----------------->|tad_opf|<-------|tad_spm|<--+
           +--------+                   +-------+  A, B  +-------+   |
-              ^                     A words |  B words              |
-              |                             v                       |
+           lockstep,                A words |  B words              |
+           self-test                        v                       |
               |   +---------+        +-------+      +-------+  write-back
               +---|tad_array|------->|tad_acc|----->|tad_ppu|------+
                   +---------+        +-------+      +-------+
@@ -30,101 +30,125 @@ Python reference model.
 | folder | contents |
 |---|---|
 | `rtl/` | the design; `tad_large.f` and `tad_small.f` select the two builds, `include/` holds the shared localparams, `macros/` the behavioural models of the RAM macros |
-| `dv/` | reference model, top-level testbench and tests, unit testbenches of `tad_spm`, `tad_dma`, `tad_mac` and `tad_opf`, assertion checkers, mutants |
+| `dv/` | reference model (`model/tad_model.py`, with the float stage and conversions in `model/tad_fp.py`), top-level testbench and tests, unit testbenches of `tad_spm`, `tad_dma`, `tad_mac` and `tad_opf`, assertion checkers, mutants |
 | `doc/` | `interface.rst` (ports, registers, descriptors: what software and the SoC see), `architecture.rst` (the units), `design_review.rst` |
 | `sw/` | `tad_regs.h`, the register and descriptor header, and its check against the RTL |
 | `model/` | Murphi models of the slot semaphores and the pass pipeline |
-| `formal/` | the proof that a fault-free integer stage never raises its residue alarm |
+| `formal/` | proofs that a fault-free stage never raises its residue alarm (integer and float rows), and the harness of a mutant equivalence proof |
 | `syn/` | timing constraints |
 | `tools/` | the commands of the simulation, synthesis, layout and equivalence tools, with their versions (`tools/README.rst`) |
 
 ## Running
 
-`make lint elab test mutants` is the test command; `.ci/run` installs what it needs
-and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal`
-the stage proof (needs SymbiYosys), `make mutants-equiv` the equivalence proof
-of mutant row m02 and `make synth` the synthesis of both builds.
+`make lint elab test mutants` is the test command; `.ci/run` installs what it
+needs (Python packages numpy, ml-dtypes and softfloatpy in a venv) and runs it.
+`make model` runs the Murphi models (needs `rumur`), `make formal` the stage
+proofs (needs SymbiYosys), `make mutants-equiv` the equivalence proof of
+mutant row m02 and `make synth` the synthesis of both builds.
 
 ## Features that work
 
 - GEMM, 2-D convolution (stride, padding with a pad value, dilation) and
-  COPY jobs from a descriptor ring, with INT8 and INT4 operands of
-  either signedness, INT8, INT4 or INT32 outputs, requantization with a
-  per-channel bias, scale and shift, ReLU and clamp.
+  COPY jobs from a descriptor ring.
+- INT8 and INT4 operands of either signedness into INT32, with
+  requantization (per-channel bias, scale and shift) to INT8 or INT4, or
+  INT32 output, ReLU and clamp.
+- E4M3, E5M2, BF16 and FP16 operands into FP32 at one row per cycle (1,024
+  FP8 or 512 16-bit MACs per cycle on the large build): exact products,
+  alignment in a 49-bit window with a sticky bit, one rounding to nearest
+  even per stage, zero, infinity and NaN bypass, denormal inputs flushed.
+  FP32 bias, FP32 sums held across K passes, and conversion to BF16, FP16,
+  E4M3, E5M2 or FP32 with round to nearest even, output subnormals and a
+  saturate choice, after ReLU or clamp. Elements beyond the channel count
+  and K read as zero, so stale NaN bytes in padding never reach a sum.
 - Every operand resident in the scratchpad or in DRAM through staging slots,
   with loads, compute and stores overlapped by counting semaphores; B loaded
   once per job when it fits; K split into runs for long reductions.
-- SECDED scratchpad with correction, write-back and error injection; SECDED
-  accumulator buffer; mod-3 transport and arithmetic residue checks on the
-  integer stage, the accumulator read-modify-write and the requantization
-  multiply; alarms, error log, abort, halt, resume and skip, the abort
-  watchdog and fatal state; performance and safety counters.
-- Delayed lockstep copies of the command processor, the DMA control, the
-  A address generator of the operand stager and the write-back control of
-  the post-processor with a folded output compare,
-  and a burst tracker at `m_axi` that checks the DMA's write framing and
-  completes accepted bursts in the fatal state.
+- Safety: SECDED scratchpad and accumulator with the word address folded into
+  the check bits; mod-3 residue checks of the integer stage sum, every float
+  significand product, the accumulator read-modify-write and the
+  requantization multiply; transport residues on every word in flight and a
+  parity check of each stage's A input; delayed lockstep copies of
+  `tad_cmd`, `tad_dma_ctrl`, the A address generator of `tad_opf` and the
+  write-back control of `tad_ppu`; a burst tracker at `m_axi` that completes
+  accepted bursts in the fatal state and reports when the engine can be
+  reset alone; a start-up self-test that makes every residue checker and
+  lockstep comparator fire; alarms, error log, abort, halt, resume and skip,
+  the abort watchdog and fatal state; performance and safety counters.
 
 ## Measured results
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| INT8 GEMM M=256, N=K=128, resident, large build | 91.8% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
-| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 77.9% | at least 75% | `make test` (conv_util) |
-| safety logic share of standard-cell area | 13.2% large (with the burst tracker and the lockstep copies, before the write-back copy); small not measured since | under 15% | `make synth` |
-| worst setup slack at the slow corner, 2.5 ns | met by the synthesis tool's layout estimate; raw netlist -27 ps large, -67 ps small, in `tad_cmd` descriptor checks | no negative slack | `make synth` |
+| INT8 GEMM M=256, N=K=128, resident, large build | 91.4% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
+| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.1% | at least 75% | `make test` (conv_util) |
+| BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.5% | none stated | `make test` (gemm_bf16_util) |
+| self-test length, from a CTRL.SELFTEST write to its interrupt | 396 cycles large, 354 small | none stated | `make test` (selftest) |
+| safety logic share of standard-cell area | 13.7% large, 14.5% small (earlier run of the same RTL with fewer timing fixes) | under 15% | `make synth` |
+| worst raw setup slack at the slow corner, 2.5 ns | -324 ps large, -137 ps small, in the float stage | no negative slack | `make synth` |
 
-Mutants: 25 of the 28 rows in `dv/mutants/mutants.tsv` are killed by their
-tests and two are waived as equivalent (`make mutants`). Row m02 survives its
-test and is proved equivalent (`make mutants-equiv`). Rows m03 and m04 left
-the table when their lines were removed. The Murphi models pass (`make model`), and so do the stage residue
-proofs (`make formal`, k-induction at depth 10 over restricted operand sets,
-stated in `formal/mac/tad_mac_residue.sby`).
+Mutants: the table `dv/mutants/mutants.tsv` holds 30 rows, and the rows
+are deliberate test bugs applied to a copy of the RTL (`make mutants`). Rows
+m17 and m23 are waived as equivalent, and m02 survives its test and is
+proved equivalent by `make mutants-equiv` (outside CI). Rows m03 and m04
+left the table when their lines were removed, and m31 and m32 were drawn to
+replace them. The other 27 rows are killed by their tests.
+
+The Murphi models passed when last run (`make model`) and were not re-run in
+this release. The stage residue proofs (`make formal`, k-induction at depth 10
+over restricted operand sets, with tasks for integer, FP8 and 16-bit rows,
+stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
 
 ## Known issues
 
-- Floating-point formats are not built; descriptors that use them end with
-  UNSUPPORTED. The stage rules and the error bound are specified.
-- Depthwise convolution and element-wise jobs are not built.
-- The start-up self-test reaches the integer stage, accumulator and PPU
-  residue checkers only. Its steps for the float stage, the DMA data FIFOs
-  and the lockstep comparators are not built, and their fired bits are left
-  out of the pass.
-- Raw netlist timing at the slow corner is still negative on a few paths in
-  the descriptor checks of `tad_cmd` and in the DMA (-27 ps large, -67 ps
-  small), although the synthesis tool's layout estimate meets the clock. The
-  raw slack moves by up to about 250 ps between synthesis runs. `make pnr`
+- Depthwise convolution and element-wise jobs are not built; their
+  descriptors end with UNSUPPORTED.
+- Timing at 400 MHz is not met. After two attempts in this release the raw
+  netlist slack at the slow corner is still negative (see the table), almost all of it in the float stage: the
+  normalize and sticky logic after the sum, the s4 sum and the fan-out of the
+  registered format into the s2 decode and product residue check. `make pnr`
   has not been run.
-- A fault on the A broadcast wires after a stage column's register escapes
-  the residue check when the paired B element is a nonzero multiple of 3
-  (about 30% of such faults in the `tad_mac` testbench); a per-stage parity
-  check that would close it is not built.
 - The requirement that every normal floating-point result be within one ulp
   cannot hold when terms inside the alignment window cancel exactly; the
-  specification states the condition and the example. The known test
+  specification states the condition and an example. The known test
   `mac_fp_cancel` (`make test`, targets `known-mac-fp_cancel-*`) checks the
   bound on that example and on the random stage vectors that meet the
   condition, and fails on each of them.
-- Not yet run: line and branch coverage, the stuck-at fault grading of the
-  residue checkers (target 90%), formal proofs of the control properties, `make pnr`, equivalence checking of netlists and gate-level
-  simulation.
-- Mutants: two of the 30 rows (m02 in `tad_cmd_store`, m04 in `tad_dma_agen`)
-  survive their tests and are equivalent by reasoning, but no proof has
-  finished; they are listed in `dv/mutants/waivers.tsv` as known, beside the
-  two waived equivalent rows.
-- Of the operand, accumulator and write-back address control only the A
-  address generator of `tad_opf` and the output buffer and write-back queue
-  of `tad_ppu` are under lockstep. The issue control and B loader of
-  `tad_opf`, the pixel address counters of `tad_ppu` and the address control
-  of `tad_acc` are not covered yet. A write-back address fault held into the
-  abort makes the engine fatal, so `addr_fault_wb` fails at its retry. The address folded into the check bits covers the RAM address
-  decoders and selects, but the accumulator fold has no wrong-row test yet.
-- No top-level test places a safety event inside the 16-cycle window
-  between a job's last write response and its completion; the nearest an
-  injected error lands is four cycles before the response.
-- The safety logic share of the small build was measured before the lockstep
-  copies and the burst tracker were added.
-- After a lockstep mismatch that leaves the command processor and its copy
-  out of step (for example an upset that ends a job early), the comparator
-  keeps firing until a reset, so the next job is aborted and the engine
-  becomes fatal.
+- The float path has checks on its significand products and on every FP32
+  word in flight, but not on the element decode, exponent logic, alignment,
+  addition, normalization and rounding of the stage, nor on the float
+  activation and conversion in `tad_ppu`. A fault there gives a wrong result
+  with no alarm.
+- The parity check at each stage's A input catches an odd number of wrong
+  bits; in `tb_mac` two even-weight multi-bit faults changed a sum with no
+  alarm. A fault on an integer multiplier's own input pin inside a stage is
+  left to the residue check, which misses it when the paired B element is a
+  nonzero multiple of 3.
+- Address control not under lockstep: the issue control and B loader of
+  `tad_opf`, the accumulator address control and the PPU pixel address
+  counters. `addr_fault_acc` is a listed known failure for that reason. The
+  address folded into the check bits misses about 1 in 128 random wrong
+  scratchpad addresses and about 1 in 32 accumulator address differences of
+  four bits or more.
+- A lockstep pair cannot get back in step without a reset: after an upset
+  that survives the abort, the comparator keeps firing and the engine
+  becomes fatal. `lockstep_state_sweep` is a listed known failure: an upset
+  of one `tad_cmd` job state bit makes the engine fatal, and another starts
+  a descriptor fetch inside the open job, where the specification says a job
+  state upset only aborts the job.
+- `end_hold_lockstep_after_abort` is a listed known failure: after a job
+  aborted late in its 16-cycle hold, a job state upset at the next job's last
+  write response lets that job end as a success, and the alarm is logged
+  against the next ring index.
+- The self-test drops a real lockstep mismatch that falls in its 10-cycle
+  comparator step, overwrites 32 bytes of the scratchpad when software starts
+  it, and after a time-out leaves the datapath state unknown until reset.
+- BF16 GEMM reaches 86.5% (no target is stated): a 16-bit output row needs
+  two write-back grants, and most of the loss is waiting for output-buffer
+  credit.
+- Not run: line and branch coverage, the stuck-at fault grading of the
+  residue checkers with kyupy (target 90%), formal proofs of the control
+  properties, `make pnr`, equivalence checking of netlists against the RTL
+  and gate-level simulation. `make formal` and `make model` were not re-run
+  as make targets in this release; the stage proof tasks, float tasks
+  included, were run directly with SymbiYosys.

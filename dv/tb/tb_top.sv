@@ -222,7 +222,7 @@ module tb_top;
   int unsigned checks = 0;
   int unsigned mismatches = 0;
   longint unsigned cycle = 0;
-  longint unsigned max_cycles = 2_000_000;
+  longint unsigned max_cycles = 1_000_000;
   longint unsigned doorbell_cycle = 0;
   longint unsigned irq_cycle = 0;
   bit race_active = 0;

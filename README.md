@@ -84,8 +84,8 @@ mutant row m02 and `make synth` the synthesis of both builds.
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.1% | at least 75% | `make test` (conv_util) |
 | BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.5% | none stated | `make test` (gemm_bf16_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 396 cycles large, 354 small | none stated | `make test` (selftest) |
-| safety logic share of standard-cell area | 13.7% large, 14.5% small (earlier run of the same RTL with fewer timing fixes) | under 15% | `make synth` |
-| worst raw setup slack at the slow corner, 2.5 ns | -324 ps large, -137 ps small, in the float stage | no negative slack | `make synth` |
+| safety logic share of standard-cell area | 13.5% large, 15.2% small (missed) | under 15% | `make synth` |
+| worst raw setup slack at the slow corner, 2.5 ns | -503 ps large, -159 ps small, in the float stage (the layout estimate misses by 111 ps large and meets by 10 ps small) | no negative slack | `make synth` |
 
 Mutants: the table `dv/mutants/mutants.tsv` holds 30 rows, and the rows
 are deliberate test bugs applied to a copy of the RTL (`make mutants`). Rows
@@ -104,7 +104,9 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
 - Depthwise convolution and element-wise jobs are not built; their
   descriptors end with UNSUPPORTED.
 - Timing at 400 MHz is not met. After two attempts in this release the raw
-  netlist slack at the slow corner is still negative (see the table), almost all of it in the float stage: the
+  netlist slack at the slow corner is still negative (see the table; the best
+  large figure seen was -324 ps, on the tree before the second attempt's
+  float changes), almost all of it in the float stage: the
   normalize and sticky logic after the sum, the s4 sum and the fan-out of the
   registered format into the s2 decode and product residue check. `make pnr`
   has not been run.
@@ -124,6 +126,12 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   alarm. A fault on an integer multiplier's own input pin inside a stage is
   left to the residue check, which misses it when the paired B element is a
   nonzero multiple of 3.
+- The safety logic is 15.2% of the small build's standard-cell area, over
+  the 15% target (`make synth-small`); the lockstep copies are the same size
+  in both builds, so they weigh more in the small one. The large build is at
+  13.5%. The share counts the residue, ECC, lockstep, burst tracker and
+  self-test modules; residue bits carried in the registers of other units
+  (the transport residues beside the A FIFO, for example) are not counted.
 - Address control not under lockstep: the issue control and B loader of
   `tad_opf`, the accumulator address control and the PPU pixel address
   counters. `addr_fault_acc` is a listed known failure for that reason. The

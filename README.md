@@ -108,8 +108,10 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   large figure seen was -324 ps, on the tree before the second attempt's
   float changes), almost all of it in the float stage: the
   normalize and sticky logic after the sum, the s4 sum and the fan-out of the
-  registered format into the s2 decode and product residue check. `make pnr`
-  has not been run.
+  registered format into the s2 decode and product residue check. The stage
+  latency was kept at six cycles; a longer stage, which would give the float
+  steps more room and move every row-timeline figure, was not tried. `make
+  pnr` has not been run.
 - The requirement that every normal floating-point result be within one ulp
   cannot hold when terms inside the alignment window cancel exactly; the
   specification states the condition and an example. The known test
@@ -157,6 +159,7 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
 - Not run: line and branch coverage, the stuck-at fault grading of the
   residue checkers with kyupy (target 90%), formal proofs of the control
   properties, `make pnr`, equivalence checking of netlists against the RTL
-  and gate-level simulation. `make formal` and `make model` were not re-run
-  as make targets in this release; the stage proof tasks, float tasks
-  included, were run directly with SymbiYosys.
+  and gate-level simulation. `make model` was not re-run in this release.
+  `make formal` was run once on this release's RTL: five of its six tasks
+  (slot_a, slot_b, corners, fp8, fp16) pass, and acc_word had not finished
+  when the run was stopped after 30 minutes, so it counts as not passed.

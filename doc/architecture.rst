@@ -571,6 +571,118 @@ the residue of its requantization product against ``r(x) r(S)`` from the
 carried residue of ``x``. On a float job that check sees only the multiply
 by one, and nothing checks the activation or the conversion.
 
+Depthwise and element-wise lanes
+--------------------------------
+
+DWCONV and ELTWISE rows do not go through the array. ``tad_opf`` issues them
+on the same timeline and with the same sideband as array rows, but marks
+them with ``tad_opf_row_lane``, keeps ``tad_opf_stage_valid`` low and hands
+the row to ``tad_ppu`` instead. There, ``TAD_CHANNELS`` element lanes
+(``tad_ppu_elem``) each take one byte of the row, combine it with the seed
+that ``tad_acc`` reads for the row as usual (the bias on a first pass), and
+either write the result back to the accumulator or, on a last pass, hand it
+to the requantizer of the same channel. The lanes therefore reuse the pass
+loop, the accumulator and the output path, and only the place where a sum is
+formed changes.
+
+Lane ``n`` reads byte ``lane_base + n`` of the row, where ``lane_base`` comes
+with the tile command and is 16 for the odd groups on the small build and 0
+otherwise. ``tad_cmd`` points the command's A base at the group's own chunk
+and gives it one chunk per pass, so the address generator, padding rows and
+the element mask work exactly as for CONV.
+
+=====  ==========================================  ==========================================
+pass   depthwise (``cfg_mode`` 1)                  element-wise (``cfg_mode`` 2)
+=====  ==========================================  ==========================================
+first  ``bias + w x a``, to the accumulator        ``sa x (a - za)``, to the accumulator
+                                                   (the seed is ignored)
+other  ``seed + w x a``, to the accumulator        none
+last   ``seed + w x a``, to the requantizer        ``op(seed, sb x (b - zb))``, to the
+                                                   requantizer with scale 1 and shift ``h``
+=====  ==========================================  ==========================================
+
+A depthwise pass is one kernel tap. For pass ``p`` of a command, ``tad_opf``
+reads channel ``n``'s 32-byte weight row at ``b_base + n x b_ch_stride``
+(the stride is 32) and sends the word holding byte ``p``, with its residue,
+on the lane weight bus into the idle half of a two-half register of one
+byte per channel. The half select travels with the row as for B words, and
+a half is reloaded under the same rule as a B half, which is later than the
+lanes need. An element-wise group is two commands of one pass each: the first
+run reads A and the second reads B through the A port, and neither loads B
+words or parameters. ``tad_opf`` waits for neither, and the second command's
+``a_release`` frees both the A and the B slot.
+
+Each lane computes ``m = c x d`` in a 17 x 10-bit signed multiplier, with
+``c = w, d = a`` for depthwise and ``c = s, d = x - z`` for element-wise, and
+then combines ``m`` with the seed: an add, a subtract, a maximum, a minimum, a
+pass of ``m`` alone, or the 27 x 26-bit product for the element-wise
+multiply. Results wrap to 32 bits.
+
+=====  ========================================================================
+cycle  lane step, after the lane bus and the seed arrive together at ``t + TAD_SEED_LAT``
+=====  ========================================================================
+1      input registers, byte select, weight read, transport checks of the row and weight words
+2      ``d`` and ``c`` formed, operand residues
+3      product ``m`` (``tad_ppu_elem_prod_s3``, 27 bits), product residue check
+4      add, subtract, maximum, minimum or pass, or the first half of the product
+5      the rest of the product, result residue check
+6      result at the lane output (``TAD_ELEM_LAT`` = 6)
+=====  ========================================================================
+
+A lane result goes to the accumulator at ``t + TAD_SEED_LAT + TAD_ELEM_LAT``
+on ``tad_ppu_lane_wr_*``, or into the requantizer pipeline in the same cycle.
+Because that is far earlier than ``t + TAD_ACC_WR_LAT``, the pass-spacing
+interlock, the output-buffer credits and the parameter and weight reload
+rules all hold unchanged for lane rows.
+
+Every lane predicts its residues. The product must match ``r(c) r(d)``; a
+sum must match the carried residue of the seed (``tad_acc_seed_res``) plus
+or minus ``r(m)``, corrected by one for each wrap of 2^32 because
+``2^32 mod 3 = 1``; the element-wise product is checked whole, before its low
+32 bits are kept; a maximum or minimum must match the residue of the operand
+it chose. Each stored weight byte keeps its own residue, checked at every
+read. The row and weight words are checked against their transport residues
+on arrival. A mismatch raises ``tad_ppu_alm_residue`` or
+``tad_ppu_alm_transport``. The requantizer then checks its own multiply
+against the lane's predicted residue, so a fault between the lane and the
+requantizer is caught too.
+
+=================================  ======  ===========================================================
+signal                             width   meaning (valid at ``t + TAD_SEED_LAT`` unless noted)
+=================================  ======  ===========================================================
+``tad_cmd_cfg_mode``               2       0 array job, 1 depthwise, 2 element-wise (job constant)
+``tad_cmd_cfg_ew_op``              3       element-wise operation (job constant)
+``tad_cmd_cfg_ew_sa``, ``_sb``     16      element-wise scales (job constants)
+``tad_cmd_cfg_ew_za``, ``_zb``     8       element-wise zero points (job constants)
+``tad_cmd_cfg_ew_shift``           6       element-wise shift, 47 at most (job constant)
+``tad_cmd_tile_lane_base``         5       byte of the row taken by lane 0 (tile command field)
+``tad_opf_row_lane``               1       at ``t``, with ``tad_opf_row_valid``: a lane row
+``tad_opf_lane_valid``             1       a lane row
+``tad_opf_lane_first``, ``_last``  1       first pass of a first run, last pass of a last run
+``tad_opf_lane_idx``               8       accumulator row (pixel of the tile)
+``tad_opf_lane_psel``              1       parameter half
+``tad_opf_lane_end``               1       last row of a last-run command (as ``tad_opf_row_end``)
+``tad_opf_lane_wsel``              1       weight half
+``tad_opf_lane_base``              5       ``lane_base`` of the row's command
+``tad_opf_lane_row``               256     the row, after the element mask and padding
+``tad_opf_lane_row_res``           16      its word residues
+``tad_opf_lane_w_valid``           1       weight word, any cycle
+``tad_opf_lane_w_half``            1       half written
+``tad_opf_lane_w_ch``              CH      channel written
+``tad_opf_lane_w_byte``            2       byte of the word that is the tap weight
+``tad_opf_lane_w_word``            32      weight word
+``tad_opf_lane_w_res``             2       its residue
+``tad_ppu_lane_wr_valid``          1       at ``t + TAD_SEED_LAT + TAD_ELEM_LAT``: accumulator write
+``tad_ppu_lane_wr_idx``            8       accumulator row
+``tad_ppu_lane_wr_data``           32 TC   one word per channel
+``tad_ppu_lane_wr_res``            2 TC    their residues
+=================================  ======  ===========================================================
+
+For a lane row ``tad_acc`` reads and seeds as for an array row, but it does
+not write the array result or forward it to ``tad_ppu``; it writes
+``tad_ppu_lane_wr_data`` instead. ``tad_ppu`` also takes ``tad_acc_seed``
+and ``tad_acc_seed_res`` and the signedness of A and B.
+
 Command processor
 -----------------
 

@@ -177,7 +177,7 @@ word   bits         field
 24     31:16        element-wise scale of B
 25     7:0          element-wise zero point of A
 25     15:8         element-wise zero point of B
-25     23:16        element-wise shift
+25     23:16        element-wise shift (values above 47 act as 47)
 26     23:0         COPY bytes per line
 27     15:0         COPY lines
 27     31:16        COPY planes
@@ -274,14 +274,47 @@ padding only bound it (``(out_h - 1) x sh + (kh - 1) x dh + 1`` must not exceed
 ``in_h + pt + pb``, and likewise for the width).
 
 DWCONV is a depthwise convolution: output channel ``n`` uses only input
-channel ``n``, with the same geometry as CONV, INT8 inputs and INT32
-accumulation. Its weights are ``kh x kw`` bytes per channel padded to 32
-bytes, and each group's parameter block follows the group as for CONV.
+channel ``n``, with the same geometry as CONV (stride, padding with the pad
+value, dilation). A and B are INT8 (each signed or unsigned), the sum is
+INT32 and wraps on overflow, and the output is INT4, INT8 or INT32 through
+the integer post-processing below. The output channel count N must equal
+the input channel count C, and the kernel has at most 32 taps
+(``kh x kw <= 32``). A channel's weights are ``kh x kw`` bytes in
+kernel-row, kernel-column order, padded to 32 bytes, so tap ``kr x kw + kc``
+is byte ``kr x kw + kc`` of the channel's 32-byte weight row. Group ``g``
+holds the weight rows of its ``TAD_CHANNELS`` channels in order, followed by
+its parameter block, as for CONV with ``Kb = 32``. The bias seeds the sum,
+and the scale and shift requantize it. A 3x3 depthwise layer of 40 channels
+on the large build, for example, has two groups of 32 x 40 bytes each, and
+channels 40 to 63 of the second group must be present in memory but are
+written as zero.
 
 ELTWISE combines two INT8 tensors A and B of the same shape, element by
-element: ``r = op(sa x (a - za), sb x (b - zb))`` in INT32, then
-``y = sat((r + 2^(h-1)) >> h + zp)`` with ``h`` the element-wise shift (no
-rounding term when ``h`` is 0), and the activation.
+element. The input height, width and channel count are words 8 and 9, the
+output has the same shape (words 10 and 11 are ignored, and N is taken as
+C), and B is read with the pixel and line strides of A. Each element is
+computed as
+
+.. code-block:: text
+
+   x_a = sa * (a - za)
+   x_b = sb * (b - zb)
+   r   = x_a + x_b, x_a - x_b, x_a * x_b, max(x_a, x_b) or min(x_a, x_b)
+   y   = sat((r + 2^(h-1)) >> h + zp)        (h > 0, arithmetic shift)
+   y   = sat(r + zp)                          (h = 0)
+
+where ``a`` and ``b`` are read with the signedness of their format and
+``za`` and ``zb`` as signed 8-bit values for signed inputs and unsigned
+ones otherwise. ``sa`` and ``sb`` are the unsigned 16-bit scales. ``r``
+keeps the low 32 bits of the exact result, as two's complement, which
+matters only for the product. ``h`` is the element-wise shift, ``zp`` the
+output zero point and ``sat`` the saturation to the output format, as in
+the integer post-processing below, and the activation follows. INT32
+output passes ``r`` (ReLU gives ``max(r, 0)``). For example, with signed
+inputs, ``sa = sb = 1``, ``za = zb = 0``, h = 0 and the add operation, a = 100
+and b = 60 give 127 in signed INT8 output and 160 in unsigned. The output
+may be written over input A (the same address and strides, resident or in
+DRAM), provided its element is no wider than INT8.
 
 COPY moves ``planes x lines x bytes-per-line`` between DRAM and the
 scratchpad with the four strides of words 13 to 16. The source is the A
@@ -307,6 +340,21 @@ channels on the small build, for example) run with slots far smaller than a
 group. The C slot must hold one tile at the padded output pixel size. A C
 tile in DRAM is written as lines of whole output rows, so its DRAM pixel
 stride must equal the padded output pixel size.
+
+A DWCONV tile runs, for each channel group, one pass per kernel tap over
+the group's own 32-byte chunk of every input pixel (on the small build, two
+groups share a chunk). Its B slot holds the group's weight rows and
+parameter block, and it is never split into K runs. An ELTWISE tile runs two
+passes for each group, the first over the group's chunk of A and the second
+over the same chunk of B. B in DRAM moves through its staging region like
+A, one band per tile.
+
+Rows are issued at one per cycle when the operands are resident. An
+element-wise output row needs two rows, one of A and one of B, so an
+element-wise job writes at most one output row every two cycles. A
+depthwise pass loads its tap weights as a CONV pass loads its B words, so
+passes shorter than about 90 rows stall (see the microarchitecture
+document).
 
 Post-processing
 ---------------
@@ -363,12 +411,16 @@ cause  name          condition
 3      ALIGN         a scratchpad address, stride or size is not a multiple of 32 bytes, or a DRAM address, stride or COPY line length is not a multiple of 16 bytes
 4      RANGE         a resident tensor or staging region reaches past the scratchpad
 5      SHAPE         a size is zero, a kernel, stride or dilation is zero, the tile is over 256 pixels or over the accumulator, the output does not fit the input and padding, a slot is too small, or a DRAM output pixel stride differs from the padded pixel size
-6      UNSUPPORTED   a DWCONV or ELTWISE job (not built in this release), or a COPY with both sides resident or both in DRAM
+6      UNSUPPORTED   a COPY with both sides resident or both in DRAM
 =====  ============  =====================================================
 
-The checks look only at the fields the job type uses. DWCONV and ELTWISE
-report UNSUPPORTED straight after the opcode check, and COPY has no format
-check. A staging region always counts as two slots, and a region may end
+The checks look only at the fields the job type uses, and COPY has no format
+check. DWCONV and ELTWISE fail FORMAT unless A and B are INT8 and the output
+is INT4, INT8 or INT32; an element-wise operation above 4 fails OPCODE.
+DWCONV fails SHAPE when N differs from C or the kernel has more than 32 taps;
+its B slot needs ``TAD_CHANNELS x 40`` bytes. ELTWISE checks B as it checks
+A (alignment, range and, in DRAM, a B slot that holds the input band of one
+tile). A staging region always counts as two slots, and a region may end
 exactly at the end of the scratchpad. The tile is the smaller of the tile
 field and the output height (GEMM: M); a tile field over 256 fails SHAPE. A
 streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R

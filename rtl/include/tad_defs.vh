@@ -23,6 +23,8 @@ localparam TAD_ACC_WR_LAT  = TAD_ARRAY_OUT + 2;
 localparam TAD_PASS_SPACING = TAD_ARRAY_OUT + 4;
 localparam TAD_PPU_LAT     = 6;
 localparam TAD_PPU_OUT     = TAD_ARRAY_OUT + TAD_PPU_LAT;
+localparam TAD_ELEM_LAT    = 6;
+localparam TAD_ELEM_WR_LAT = TAD_SEED_LAT + TAD_ELEM_LAT;
 
 // Accumulator buffer and output buffer
 localparam TAD_ACC_ROWS    = 256;
@@ -92,6 +94,11 @@ localparam [7:0] TAD_OP_CONV    = 8'h02;
 localparam [7:0] TAD_OP_DWCONV  = 8'h03;
 localparam [7:0] TAD_OP_ELTWISE = 8'h04;
 localparam [7:0] TAD_OP_COPY    = 8'h05;
+
+// Job modes
+localparam [1:0] TAD_MODE_ARRAY = 2'd0;
+localparam [1:0] TAD_MODE_DW    = 2'd1;
+localparam [1:0] TAD_MODE_EW    = 2'd2;
 
 // Activation
 localparam [1:0] TAD_ACT_NONE  = 2'd0;

@@ -12,6 +12,11 @@ module tad_acc (
     tad_opf_row_idx,
     tad_opf_row_psel,
     tad_opf_row_end,
+    tad_opf_row_lane,
+    tad_ppu_lane_wr_valid,
+    tad_ppu_lane_wr_idx,
+    tad_ppu_lane_wr_data,
+    tad_ppu_lane_wr_res,
     tad_ppu_bias0,
     tad_ppu_bias0_res,
     tad_ppu_bias1,
@@ -54,6 +59,11 @@ module tad_acc (
   input wire [TAD_ACC_AW-1:0] tad_opf_row_idx;
   input wire tad_opf_row_psel;
   input wire tad_opf_row_end;
+  input wire tad_opf_row_lane;
+  input wire tad_ppu_lane_wr_valid;
+  input wire [7:0] tad_ppu_lane_wr_idx;
+  input wire [TAD_CHANNELS*32-1:0] tad_ppu_lane_wr_data;
+  input wire [TAD_CHANNELS*2-1:0] tad_ppu_lane_wr_res;
   // bias of both parameter halves
   input wire [TAD_CHANNELS*32-1:0] tad_ppu_bias0;
   input wire [TAD_CHANNELS*2-1:0] tad_ppu_bias0_res;

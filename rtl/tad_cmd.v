@@ -42,6 +42,14 @@ module tad_cmd (
     tad_cmd_cfg_cmax,
     tad_cmd_cfg_fsat,
     tad_cmd_cfg_padv,
+    tad_cmd_cfg_mode,
+    tad_cmd_cfg_ew_op,
+    tad_cmd_cfg_ew_sa,
+    tad_cmd_cfg_ew_sb,
+    tad_cmd_cfg_ew_za,
+    tad_cmd_cfg_ew_zb,
+    tad_cmd_cfg_ew_shift,
+    tad_cmd_tile_lane_base,
     tad_cmd_tile_valid,
     tad_opf_tile_ready,
     tad_cmd_tile_a_base,
@@ -176,6 +184,14 @@ module tad_cmd (
   output wire [7:0] tad_cmd_cfg_cmax;
   output wire tad_cmd_cfg_fsat;
   output wire [7:0] tad_cmd_cfg_padv;
+  output wire [1:0] tad_cmd_cfg_mode;
+  output wire [2:0] tad_cmd_cfg_ew_op;
+  output wire [15:0] tad_cmd_cfg_ew_sa;
+  output wire [15:0] tad_cmd_cfg_ew_sb;
+  output wire [7:0] tad_cmd_cfg_ew_za;
+  output wire [7:0] tad_cmd_cfg_ew_zb;
+  output wire [5:0] tad_cmd_cfg_ew_shift;
+  output wire [4:0] tad_cmd_tile_lane_base;
   // tile commands to tad_opf
   output wire tad_cmd_tile_valid;
   input wire tad_opf_tile_ready;
@@ -932,5 +948,15 @@ module tad_cmd (
       .tad_cmd_sem_free(tad_cmd_sem_c_free),
       .tad_cmd_sem_full(tad_cmd_sem_c_full)
   );
+
+  // Lane ports: no logic yet
+  assign tad_cmd_cfg_mode = {1+1{1'b0}};
+  assign tad_cmd_cfg_ew_op = {2+1{1'b0}};
+  assign tad_cmd_cfg_ew_sa = {15+1{1'b0}};
+  assign tad_cmd_cfg_ew_sb = {15+1{1'b0}};
+  assign tad_cmd_cfg_ew_za = {7+1{1'b0}};
+  assign tad_cmd_cfg_ew_zb = {7+1{1'b0}};
+  assign tad_cmd_cfg_ew_shift = {5+1{1'b0}};
+  assign tad_cmd_tile_lane_base = {4+1{1'b0}};
 
 endmodule

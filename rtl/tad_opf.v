@@ -46,6 +46,8 @@ module tad_opf (
     tad_cmd_tile_a_release,
     tad_cmd_tile_b_release,
     tad_cmd_tile_c_done,
+    tad_cmd_cfg_mode,
+    tad_cmd_tile_lane_base,
     tad_opf_a_release,
     tad_opf_b_release,
     tad_cmd_flush,
@@ -75,6 +77,23 @@ module tad_opf (
     tad_opf_row_idx,
     tad_opf_row_psel,
     tad_opf_row_end,
+    tad_opf_row_lane,
+    tad_opf_lane_valid,
+    tad_opf_lane_first,
+    tad_opf_lane_last,
+    tad_opf_lane_idx,
+    tad_opf_lane_psel,
+    tad_opf_lane_end,
+    tad_opf_lane_wsel,
+    tad_opf_lane_base,
+    tad_opf_lane_row,
+    tad_opf_lane_row_res,
+    tad_opf_lane_w_valid,
+    tad_opf_lane_w_half,
+    tad_opf_lane_w_ch,
+    tad_opf_lane_w_byte,
+    tad_opf_lane_w_word,
+    tad_opf_lane_w_res,
     tad_opf_param_valid,
     tad_opf_param_half,
     tad_opf_param_index,
@@ -183,6 +202,8 @@ module tad_opf (
   input wire tad_cmd_tile_a_release;
   input wire tad_cmd_tile_b_release;
   input wire tad_cmd_tile_c_done;
+  input wire [1:0] tad_cmd_cfg_mode;
+  input wire [4:0] tad_cmd_tile_lane_base;
   // slot hand-back to tad_cmd
   output wire tad_opf_a_release;
   output wire tad_opf_b_release;
@@ -217,6 +238,23 @@ module tad_opf (
   output wire [TAD_ACC_AW-1:0] tad_opf_row_idx;
   output wire tad_opf_row_psel;
   output wire tad_opf_row_end;
+  output wire tad_opf_row_lane;
+  output wire tad_opf_lane_valid;
+  output wire tad_opf_lane_first;
+  output wire tad_opf_lane_last;
+  output wire [7:0] tad_opf_lane_idx;
+  output wire tad_opf_lane_psel;
+  output wire tad_opf_lane_end;
+  output wire tad_opf_lane_wsel;
+  output wire [4:0] tad_opf_lane_base;
+  output wire [TAD_ROW_BITS-1:0] tad_opf_lane_row;
+  output wire [TAD_ROW_WORDS*2-1:0] tad_opf_lane_row_res;
+  output wire tad_opf_lane_w_valid;
+  output wire tad_opf_lane_w_half;
+  output wire [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
+  output wire [1:0] tad_opf_lane_w_byte;
+  output wire [31:0] tad_opf_lane_w_word;
+  output wire [1:0] tad_opf_lane_w_res;
   // parameter table load and tile information to tad_ppu
   output wire tad_opf_param_valid;
   output wire tad_opf_param_half;
@@ -654,5 +692,24 @@ module tad_opf (
   assign tad_opf_ev_active = |tad_opf_stage_valid;
   assign tad_opf_idle = (tad_opf_cmdq_used == {(QUEUE_BITS + 1) {1'b0}}) && !tad_opf_agen_busy
       && !tad_opf_aret_busy && !tad_opf_bload_busy && !tad_opf_issue_busy;
+
+  // Lane ports: no logic yet
+  assign tad_opf_row_lane = 1'b0;
+  assign tad_opf_lane_valid = 1'b0;
+  assign tad_opf_lane_first = 1'b0;
+  assign tad_opf_lane_last = 1'b0;
+  assign tad_opf_lane_idx = {(7+1){1'b0}};
+  assign tad_opf_lane_psel = 1'b0;
+  assign tad_opf_lane_end = 1'b0;
+  assign tad_opf_lane_wsel = 1'b0;
+  assign tad_opf_lane_base = {(4+1){1'b0}};
+  assign tad_opf_lane_row = {(TAD_ROW_BITS-1+1){1'b0}};
+  assign tad_opf_lane_row_res = {(TAD_ROW_WORDS*2-1+1){1'b0}};
+  assign tad_opf_lane_w_valid = 1'b0;
+  assign tad_opf_lane_w_half = 1'b0;
+  assign tad_opf_lane_w_ch = {(TAD_CH_BITS-1+1){1'b0}};
+  assign tad_opf_lane_w_byte = {(1+1){1'b0}};
+  assign tad_opf_lane_w_word = {(31+1){1'b0}};
+  assign tad_opf_lane_w_res = {(1+1){1'b0}};
 
 endmodule

@@ -13,6 +13,15 @@ module tad_ppu (
     tad_cmd_cfg_cmin,
     tad_cmd_cfg_cmax,
     tad_cmd_cfg_fsat,
+    tad_cmd_cfg_mode,
+    tad_cmd_cfg_ew_op,
+    tad_cmd_cfg_ew_sa,
+    tad_cmd_cfg_ew_sb,
+    tad_cmd_cfg_ew_za,
+    tad_cmd_cfg_ew_zb,
+    tad_cmd_cfg_ew_shift,
+    tad_cmd_cfg_asigned,
+    tad_cmd_cfg_bsigned,
     tad_opf_param_valid,
     tad_opf_param_half,
     tad_opf_param_index,
@@ -36,6 +45,24 @@ module tad_ppu (
     tad_acc_ppu_res,
     tad_acc_ppu_psel,
     tad_acc_ppu_end,
+    tad_opf_lane_valid,
+    tad_opf_lane_first,
+    tad_opf_lane_last,
+    tad_opf_lane_idx,
+    tad_opf_lane_psel,
+    tad_opf_lane_end,
+    tad_opf_lane_wsel,
+    tad_opf_lane_base,
+    tad_opf_lane_row,
+    tad_opf_lane_row_res,
+    tad_opf_lane_w_valid,
+    tad_opf_lane_w_half,
+    tad_opf_lane_w_ch,
+    tad_opf_lane_w_byte,
+    tad_opf_lane_w_word,
+    tad_opf_lane_w_res,
+    tad_acc_seed,
+    tad_acc_seed_res,
     tad_ppu_credit,
     tad_ppu_wb_req,
     tad_ppu_wb_addr,
@@ -52,6 +79,10 @@ module tad_ppu (
     tad_ppu_wb_empty,
     tad_cmd_flush,
     tad_ppu_idle,
+    tad_ppu_lane_wr_valid,
+    tad_ppu_lane_wr_idx,
+    tad_ppu_lane_wr_data,
+    tad_ppu_lane_wr_res,
     tad_ppu_alm_residue,
     tad_ppu_alm_transport,
     tad_res_st_invert,
@@ -73,6 +104,15 @@ module tad_ppu (
   input wire [7:0] tad_cmd_cfg_cmin;
   input wire [7:0] tad_cmd_cfg_cmax;
   input wire tad_cmd_cfg_fsat;
+  input wire [1:0] tad_cmd_cfg_mode;
+  input wire [2:0] tad_cmd_cfg_ew_op;
+  input wire [15:0] tad_cmd_cfg_ew_sa;
+  input wire [15:0] tad_cmd_cfg_ew_sb;
+  input wire [7:0] tad_cmd_cfg_ew_za;
+  input wire [7:0] tad_cmd_cfg_ew_zb;
+  input wire [5:0] tad_cmd_cfg_ew_shift;
+  input wire tad_cmd_cfg_asigned;
+  input wire tad_cmd_cfg_bsigned;
   // parameter table load
   input wire tad_opf_param_valid;
   input wire tad_opf_param_half;
@@ -99,6 +139,24 @@ module tad_ppu (
   input wire [TAD_CHANNELS*2-1:0] tad_acc_ppu_res;
   input wire tad_acc_ppu_psel;
   input wire tad_acc_ppu_end;
+  input wire tad_opf_lane_valid;
+  input wire tad_opf_lane_first;
+  input wire tad_opf_lane_last;
+  input wire [7:0] tad_opf_lane_idx;
+  input wire tad_opf_lane_psel;
+  input wire tad_opf_lane_end;
+  input wire tad_opf_lane_wsel;
+  input wire [4:0] tad_opf_lane_base;
+  input wire [TAD_ROW_BITS-1:0] tad_opf_lane_row;
+  input wire [TAD_ROW_WORDS*2-1:0] tad_opf_lane_row_res;
+  input wire tad_opf_lane_w_valid;
+  input wire tad_opf_lane_w_half;
+  input wire [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
+  input wire [1:0] tad_opf_lane_w_byte;
+  input wire [31:0] tad_opf_lane_w_word;
+  input wire [1:0] tad_opf_lane_w_res;
+  input wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
+  input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
   // credits and write-back
   output wire tad_ppu_credit;
   output wire tad_ppu_wb_req;
@@ -118,6 +176,10 @@ module tad_ppu (
   // abort
   input wire tad_cmd_flush;
   output wire tad_ppu_idle;
+  output wire tad_ppu_lane_wr_valid;
+  output wire [7:0] tad_ppu_lane_wr_idx;
+  output wire [TAD_CHANNELS*32-1:0] tad_ppu_lane_wr_data;
+  output wire [TAD_CHANNELS*2-1:0] tad_ppu_lane_wr_res;
   // alarms
   output wire tad_ppu_alm_residue;
   output wire tad_ppu_alm_transport;
@@ -586,5 +648,11 @@ module tad_ppu (
       && (tad_ppu_valid_pipe == {LANE_STAGES{1'b0}})
       && (tad_ppu_tinfo_count == {(TINFO_AW + 1) {1'b0}})
       && (tad_ppu_discard_count == {DISCARD_BITS{1'b0}});
+
+  // Lane ports: no logic yet
+  assign tad_ppu_lane_wr_valid = 1'b0;
+  assign tad_ppu_lane_wr_idx = {(7+1){1'b0}};
+  assign tad_ppu_lane_wr_data = {(TAD_CHANNELS*32-1+1){1'b0}};
+  assign tad_ppu_lane_wr_res = {(TAD_CHANNELS*2-1+1){1'b0}};
 
 endmodule

@@ -327,6 +327,14 @@ module tad_safe_lock_cmd (
   wire [7:0] tad_safe_copy_cmd_cfg_cmax;
   wire tad_safe_copy_cmd_cfg_fsat;
   wire [7:0] tad_safe_copy_cmd_cfg_padv;
+  wire [1:0] tad_safe_copy_cmd_cfg_mode;
+  wire [2:0] tad_safe_copy_cmd_cfg_ew_op;
+  wire [15:0] tad_safe_copy_cmd_cfg_ew_sa;
+  wire [15:0] tad_safe_copy_cmd_cfg_ew_sb;
+  wire [7:0] tad_safe_copy_cmd_cfg_ew_za;
+  wire [7:0] tad_safe_copy_cmd_cfg_ew_zb;
+  wire [5:0] tad_safe_copy_cmd_cfg_ew_shift;
+  wire [4:0] tad_safe_copy_cmd_tile_lane_base;
   wire tad_safe_copy_cmd_tile_valid;
   wire [19:0] tad_safe_copy_cmd_tile_a_base;
   wire [19:0] tad_safe_copy_cmd_tile_a_pix_stride;
@@ -557,6 +565,14 @@ module tad_safe_lock_cmd (
       .tad_cmd_cfg_cmax(tad_safe_copy_cmd_cfg_cmax),
       .tad_cmd_cfg_fsat(tad_safe_copy_cmd_cfg_fsat),
       .tad_cmd_cfg_padv(tad_safe_copy_cmd_cfg_padv),
+      .tad_cmd_cfg_mode(tad_safe_copy_cmd_cfg_mode),
+      .tad_cmd_cfg_ew_op(tad_safe_copy_cmd_cfg_ew_op),
+      .tad_cmd_cfg_ew_sa(tad_safe_copy_cmd_cfg_ew_sa),
+      .tad_cmd_cfg_ew_sb(tad_safe_copy_cmd_cfg_ew_sb),
+      .tad_cmd_cfg_ew_za(tad_safe_copy_cmd_cfg_ew_za),
+      .tad_cmd_cfg_ew_zb(tad_safe_copy_cmd_cfg_ew_zb),
+      .tad_cmd_cfg_ew_shift(tad_safe_copy_cmd_cfg_ew_shift),
+      .tad_cmd_tile_lane_base(tad_safe_copy_cmd_tile_lane_base),
       .tad_cmd_tile_valid(tad_safe_copy_cmd_tile_valid),
       .tad_cmd_tile_a_base(tad_safe_copy_cmd_tile_a_base),
       .tad_cmd_tile_a_pix_stride(tad_safe_copy_cmd_tile_a_pix_stride),

@@ -199,6 +199,35 @@ module tad_top (
   wire [7:0] tad_cmd_cfg_cmax;
   wire tad_cmd_cfg_fsat;
   wire [7:0] tad_cmd_cfg_padv;
+  wire [1:0] tad_cmd_cfg_mode;
+  wire [2:0] tad_cmd_cfg_ew_op;
+  wire [15:0] tad_cmd_cfg_ew_sa;
+  wire [15:0] tad_cmd_cfg_ew_sb;
+  wire [7:0] tad_cmd_cfg_ew_za;
+  wire [7:0] tad_cmd_cfg_ew_zb;
+  wire [5:0] tad_cmd_cfg_ew_shift;
+  wire [4:0] tad_cmd_tile_lane_base;
+  wire tad_opf_row_lane;
+  wire tad_opf_lane_valid;
+  wire tad_opf_lane_first;
+  wire tad_opf_lane_last;
+  wire [7:0] tad_opf_lane_idx;
+  wire tad_opf_lane_psel;
+  wire tad_opf_lane_end;
+  wire tad_opf_lane_wsel;
+  wire [4:0] tad_opf_lane_base;
+  wire [TAD_ROW_BITS-1:0] tad_opf_lane_row;
+  wire [TAD_ROW_WORDS*2-1:0] tad_opf_lane_row_res;
+  wire tad_opf_lane_w_valid;
+  wire tad_opf_lane_w_half;
+  wire [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
+  wire [1:0] tad_opf_lane_w_byte;
+  wire [31:0] tad_opf_lane_w_word;
+  wire [1:0] tad_opf_lane_w_res;
+  wire tad_ppu_lane_wr_valid;
+  wire [7:0] tad_ppu_lane_wr_idx;
+  wire [TAD_CHANNELS*32-1:0] tad_ppu_lane_wr_data;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_lane_wr_res;
   wire tad_cmd_tile_valid;
   wire [19:0] tad_cmd_tile_a_base;
   wire [19:0] tad_cmd_tile_a_pix_stride;
@@ -728,7 +757,15 @@ module tad_top (
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
       .tad_dma_idle(tad_safe_dma_idle),
       .tad_cmd_ev_busy(tad_cmd_ev_busy),
-      .tad_cmd_job_state(tad_cmd_job_state)
+      .tad_cmd_job_state(tad_cmd_job_state),
+      .tad_cmd_cfg_mode(tad_cmd_cfg_mode),
+      .tad_cmd_cfg_ew_op(tad_cmd_cfg_ew_op),
+      .tad_cmd_cfg_ew_sa(tad_cmd_cfg_ew_sa),
+      .tad_cmd_cfg_ew_sb(tad_cmd_cfg_ew_sb),
+      .tad_cmd_cfg_ew_za(tad_cmd_cfg_ew_za),
+      .tad_cmd_cfg_ew_zb(tad_cmd_cfg_ew_zb),
+      .tad_cmd_cfg_ew_shift(tad_cmd_cfg_ew_shift),
+      .tad_cmd_tile_lane_base(tad_cmd_tile_lane_base)
   );
 
   tad_dma u_dma (
@@ -1010,7 +1047,26 @@ module tad_top (
       .tad_opf_agen_alloc_nibbles(tad_opf_agen_alloc_nibbles),
       .tad_opf_agen_alloc_release(tad_opf_agen_alloc_release),
       .tad_opf_agen_busy(tad_opf_agen_busy),
-      .tad_opf_aret_space(tad_opf_aret_space)
+      .tad_opf_aret_space(tad_opf_aret_space),
+      .tad_cmd_cfg_mode(tad_res_st_busy ? TAD_MODE_ARRAY : tad_cmd_cfg_mode),
+      .tad_cmd_tile_lane_base(tad_res_st_busy ? 5'd0 : tad_cmd_tile_lane_base),
+      .tad_opf_row_lane(tad_opf_row_lane),
+      .tad_opf_lane_valid(tad_opf_lane_valid),
+      .tad_opf_lane_first(tad_opf_lane_first),
+      .tad_opf_lane_last(tad_opf_lane_last),
+      .tad_opf_lane_idx(tad_opf_lane_idx),
+      .tad_opf_lane_psel(tad_opf_lane_psel),
+      .tad_opf_lane_end(tad_opf_lane_end),
+      .tad_opf_lane_wsel(tad_opf_lane_wsel),
+      .tad_opf_lane_base(tad_opf_lane_base),
+      .tad_opf_lane_row(tad_opf_lane_row),
+      .tad_opf_lane_row_res(tad_opf_lane_row_res),
+      .tad_opf_lane_w_valid(tad_opf_lane_w_valid),
+      .tad_opf_lane_w_half(tad_opf_lane_w_half),
+      .tad_opf_lane_w_ch(tad_opf_lane_w_ch),
+      .tad_opf_lane_w_byte(tad_opf_lane_w_byte),
+      .tad_opf_lane_w_word(tad_opf_lane_w_word),
+      .tad_opf_lane_w_res(tad_opf_lane_w_res)
   );
 
   tad_array u_array (
@@ -1074,7 +1130,12 @@ module tad_top (
       .tad_acc_alm_residue(tad_acc_alm_residue),
       .tad_acc_alm_transport(tad_acc_alm_transport),
       .tad_res_st_invert(tad_res_st_invert),
-      .tad_acc_st_all(tad_acc_st_all)
+      .tad_acc_st_all(tad_acc_st_all),
+      .tad_opf_row_lane(tad_opf_row_lane),
+      .tad_ppu_lane_wr_valid(tad_ppu_lane_wr_valid),
+      .tad_ppu_lane_wr_idx(tad_ppu_lane_wr_idx),
+      .tad_ppu_lane_wr_data(tad_ppu_lane_wr_data),
+      .tad_ppu_lane_wr_res(tad_ppu_lane_wr_res)
   );
 
   tad_ppu u_ppu (
@@ -1129,7 +1190,38 @@ module tad_top (
       .tad_ppu_alm_residue(tad_ppu_alm_residue),
       .tad_ppu_alm_transport(tad_ppu_alm_transport),
       .tad_res_st_invert(tad_res_st_invert),
-      .tad_ppu_st_all(tad_ppu_st_all)
+      .tad_ppu_st_all(tad_ppu_st_all),
+      .tad_cmd_cfg_mode(tad_res_st_busy ? TAD_MODE_ARRAY : tad_cmd_cfg_mode),
+      .tad_cmd_cfg_ew_op(tad_cmd_cfg_ew_op),
+      .tad_cmd_cfg_ew_sa(tad_cmd_cfg_ew_sa),
+      .tad_cmd_cfg_ew_sb(tad_cmd_cfg_ew_sb),
+      .tad_cmd_cfg_ew_za(tad_cmd_cfg_ew_za),
+      .tad_cmd_cfg_ew_zb(tad_cmd_cfg_ew_zb),
+      .tad_cmd_cfg_ew_shift(tad_cmd_cfg_ew_shift),
+      .tad_cmd_cfg_asigned(tad_res_st_busy | tad_cmd_cfg_asigned),
+      .tad_cmd_cfg_bsigned(tad_res_st_busy | tad_cmd_cfg_bsigned),
+      .tad_opf_lane_valid(tad_opf_lane_valid),
+      .tad_opf_lane_first(tad_opf_lane_first),
+      .tad_opf_lane_last(tad_opf_lane_last),
+      .tad_opf_lane_idx(tad_opf_lane_idx),
+      .tad_opf_lane_psel(tad_opf_lane_psel),
+      .tad_opf_lane_end(tad_opf_lane_end),
+      .tad_opf_lane_wsel(tad_opf_lane_wsel),
+      .tad_opf_lane_base(tad_opf_lane_base),
+      .tad_opf_lane_row(tad_opf_lane_row),
+      .tad_opf_lane_row_res(tad_opf_lane_row_res),
+      .tad_opf_lane_w_valid(tad_opf_lane_w_valid),
+      .tad_opf_lane_w_half(tad_opf_lane_w_half),
+      .tad_opf_lane_w_ch(tad_opf_lane_w_ch),
+      .tad_opf_lane_w_byte(tad_opf_lane_w_byte),
+      .tad_opf_lane_w_word(tad_opf_lane_w_word),
+      .tad_opf_lane_w_res(tad_opf_lane_w_res),
+      .tad_acc_seed(tad_acc_seed),
+      .tad_acc_seed_res(tad_acc_seed_res),
+      .tad_ppu_lane_wr_valid(tad_ppu_lane_wr_valid),
+      .tad_ppu_lane_wr_idx(tad_ppu_lane_wr_idx),
+      .tad_ppu_lane_wr_data(tad_ppu_lane_wr_data),
+      .tad_ppu_lane_wr_res(tad_ppu_lane_wr_res)
   );
 
   tad_safe u_safe (

@@ -212,3 +212,173 @@ Second review
      - RESUME repeats the descriptor at the head; SKIP advances the head by
        one while halted.
      - ``resume_repeats``, ``axi_err_read``
+
+Lane review
+-----------
+
+The depthwise and element-wise lanes were reviewed on their own, from the
+requirements and the plan, before their RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - ELTWISE add of a 7x7x32 tensor in tiles of one output row. Each group
+       is an A command and a B command of seven rows, and the pass-spacing
+       interlock only spaces passes inside one command. Row 0 of the B
+       command is issued seven cycles after row 0 of the A command and reads
+       accumulator row 0 at issue, two cycles before the lane writes
+       ``x_a`` there at t + 9. The result combines ``x_b`` with an older
+       word, which is silent when an earlier job left a valid value there
+       and usually an ECC_UE abort on the first job after reset. Every tile
+       of fewer than ten pixels fails, a 1x1 tensor or a short last tile
+       included.
+     - high
+     - The interlock also spaces the first pass of a command without
+       ``first_run`` from the last pass of the command before it. Lane rows
+       only need their write at t + 9 to land before the read, so a lane job
+       can use a spacing of ten cycles. K runs of array jobs take the same
+       rule.
+     - ``eltwise_short_tile`` (planned), one-row tiles of a 7x7 tensor and
+       a 1x1 tensor as the first job after reset
+   * - L2
+     - 3x3 DWCONV with bit 9 of channel 12's word on
+       ``tad_ppu_lane_wr_data`` stuck at 1, after the lane's result check in
+       step 5. Taps 0 to 7 write a wrong sum, the encoder gives it valid check
+       bits, and the next pass generates its residue from the stored word at
+       the read. The last pass and the requantizer agree with that residue,
+       so the output is wrong with no alarm. Nothing in the plan compares
+       ``tad_ppu_lane_wr_res`` with the data on the accumulator write path.
+     - high
+     - ``tad_acc`` checks each lane write word against
+       ``tad_ppu_lane_wr_res`` before the encoder, as it checks array
+       results. The lane sends its predicted residue, not one generated from
+       its output register.
+     - ``dwconv_lane_wr_fault`` (planned), a force on one bit of the lane
+       write data in a middle pass
+   * - L3
+     - ELTWISE max with signed inputs, scales of 1 and zero points of 0, and
+       the compare result of lane 0 stuck at "take the seed". For a = -5 and
+       b = 7 the lane returns -5. The check only asks that the result match
+       the residue of the operand the lane chose, and it chose the seed, so
+       the wrong maximum passes with no alarm. Minimum fails the same way,
+       and so does a fault that flips the compare the other way.
+     - high
+     - The lane forms ``seed - m`` in its residue-checked subtract path for
+       maximum and minimum too, and the sign of that difference must agree
+       with the select. A disagreement raises the residue alarm.
+     - ``eltwise_minmax_select_fault`` (planned), the select of one lane
+       forced either way for max and min
+   * - L4
+     - ELTWISE add with unsigned inputs and ``za`` = 128, and bit 4 of
+       ``d = x - za`` in lane 9 stuck at 0. Step 2 forms ``d`` and the
+       operand residues side by side, and the plan gives no source for
+       ``r(d)`` other than ``d`` itself. The product check and the sum check
+       then agree with the wrong value and the output is wrong with no alarm.
+       The sign extension of ``a``, the byte select by ``lane_base`` on the
+       small build and the byte taken from the weight word before its own
+       residue is stored fail the same way.
+     - high
+     - Operand residues come from checked words only. The lane computes the
+       residues of the four bytes of the checked row register (they must add
+       up to the word residue, because 256 is 1 mod 3), selects one with the
+       select of the byte and compares it with the residue of the selected
+       byte. ``r(d)`` is
+       predicted as ``r(x) - r(z)``, and the scales and zero points come from
+       ``tad_cmd`` with residues of their own. The weight byte is handled in
+       the same way.
+     - ``eltwise_operand_fault`` (planned), forces on ``d``, the sign
+       extension and the small-build byte select
+   * - L5
+     - ELTWISE multiply with ``sb`` = 3, so every ``x_b`` is a multiple of 3,
+       and bit 6 of lane 4's seed stuck at 1 between the accumulator read and
+       the 27 x 26 multiplier. The product check predicts
+       ``r(seed) r(m) = 0``, the wrong product is also 0 mod 3, and channel 4
+       is wrong at every pixel with no alarm. The lane has no transport check
+       on the seed, which only the sum checks of the other operations cover.
+       The ``m`` input of that multiplier escapes in the same way when
+       ``x_a`` is a multiple of 3, and so does the ``a`` input of a depthwise
+       lane whose weight is a nonzero multiple of 3.
+     - high
+     - The lane checks the seed's transport residue at its input register,
+       as a float stage does for its incoming word, and checks the residue
+       of ``m`` again where it enters the 27 x 26 multiplier. The
+       multipliers' own input pins are then left, as for the array, and the
+       specification lists them as uncovered.
+     - ``eltwise_mul_seed_fault`` (planned), ``sb`` = 3 with a force on one
+       seed bit, and a depthwise case with weights of 3
+   * - L6
+     - ELTWISE add written in place over A in DRAM. Tiles 0 and 1 are stored,
+       then an SLVERR on the read of tile 2's band fails the job. The driver
+       writes RESUME, which the specification offers for a failed job, the job
+       runs again from tile 0, and tiles 0 and 1 now hold ``a + 2b``. The
+       retried job ends as a success. A resident A has the same problem after
+       any failure.
+     - high
+     - The specification states that a failed in-place job has overwritten
+       part of A and must not be resumed. The driver skips it and reruns the
+       layer that produced A. ERR_INFO gets a bit that is set when the
+       failed job had already written output.
+     - ``eltwise_inplace_resume`` (planned), DRAM and resident A
+   * - L7
+     - ELTWISE multiply with signed inputs, scales of 1, zero points of 0,
+       a = -1 and b = 1. The first pass stores ``x_a`` = -1 as 0xFFFFFFFF,
+       whose carried residue is 0, because a word's residue is that of its
+       unsigned value. The product -1 has residue 2, so a prediction of the
+       carried seed residue times ``r(m)`` raises RESIDUE on correct data and
+       most signed multiply jobs abort. A minimum that chooses a negative
+       ``m`` is off by one in the same way.
+     - medium
+     - Wherever a word is used as a signed operand, its residue is the
+       carried residue minus one when bit 31 is set (2^32 is 1 mod 3), and a
+       negative ``m`` stored as a 32-bit word gets one added.
+     - ``eltwise_mul_signed`` (planned), all five operations on signed
+       inputs of both signs
+   * - L8
+     - Lane 3's product residue comparator has a stuck-at-0 output. The
+       self-test has no step that reaches the lane checkers and passes, and a
+       later fault in lane 3's multiplier corrupts depthwise outputs with no
+       alarm.
+     - medium
+     - A lane step in the self-test runs one depthwise row and one
+       element-wise pair with each lane prediction advanced by one. A new
+       fired bit needs every lane's product, sum and transport checks, as an
+       AND over the lanes like the PPU bit.
+     - ``selftest_lane_fail`` (planned), one lane check blinded
+   * - L9
+     - Software writes ``CTRL.SELFTEST`` after a DWCONV job. The self-test
+       replaces only the formats of the configuration, so
+       ``tad_cmd_cfg_mode`` is still 1 and its rows go to the lanes. No row
+       reaches the array or the accumulator check, ARRAY_INT, ARRAY_FP and
+       ACC stay clear, and a healthy engine raises ``alarm_ue``.
+     - medium
+     - The self-test also forces ``cfg_mode`` to 0 for its array tiles.
+     - ``selftest_after_lane_job`` (planned), after a DWCONV and after an
+       ELTWISE job
+   * - L10
+     - ELTWISE of an 8x8x32 tensor in two tiles with B in DRAM and 4 KiB B
+       slots. Descriptor checks say B is loaded once when every group fits in
+       one B slot, and all of B (2 KiB) fits, while Tiling says element-wise B
+       moves one band per tile. Under the first rule tile 1 is combined with
+       tile 0's B.
+     - low
+     - The load-once rule is stated for weights only, and ELTWISE loads B
+       per tile like A.
+     - ``eltwise_dram_tiles`` (planned)
+   * - L11
+     - In-place ELTWISE with INT4 output over A in DRAM, 64 channels on the
+       large build. In place needs C to use A's 64-byte pixel stride, but the
+       padded INT4 output pixel is 32 bytes and a DRAM output pixel stride
+       must equal it, so the job fails SHAPE. In-place INT4 output over DRAM
+       works only up to 32 channels on either build.
+     - low
+     - The specification allows in-place INT4 output over DRAM only when A's
+       pixel stride equals the padded output pixel, and says so next to the
+       in-place rule.
+     - ``eltwise_inplace_int4`` (planned), resident and DRAM

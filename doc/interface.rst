@@ -313,8 +313,11 @@ the integer post-processing below, and the activation follows. INT32
 output passes ``r`` (ReLU gives ``max(r, 0)``). For example, with signed
 inputs, ``sa = sb = 1``, ``za = zb = 0``, h = 0 and the add operation, a = 100
 and b = 60 give 127 in signed INT8 output and 160 in unsigned. The output
-may be written over input A (the same address and strides, resident or in
-DRAM), provided its element is no wider than INT8.
+may be written over input A, at the same address and with the same strides,
+when A is resident, or in DRAM with INT8 output (whose padded pixel is the
+same size as A's). A failed in-place job must not be resumed once it has
+written output, because the tiles it wrote no longer hold its input, so
+software restores A and runs the job again.
 
 COPY moves ``planes x lines x bytes-per-line`` between DRAM and the
 scratchpad with the four strides of words 13 to 16. The source is the A
@@ -425,8 +428,8 @@ exactly at the end of the scratchpad. The tile is the smaller of the tile
 field and the output height (GEMM: M); a tile field over 256 fails SHAPE. A
 streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R
 passes; R of zero, or at least the pass count, is a whole group. More than
-65,535 passes or 4,095 channel chunks per pixel fail SHAPE. B is loaded once
-for the job when every group fits in one B slot.
+65,535 passes or 4,095 channel chunks per pixel fail SHAPE. For GEMM, CONV
+and DWCONV, B is loaded once for the job when every group fits in one B slot.
 
 Errors during a job use the remaining causes:
 

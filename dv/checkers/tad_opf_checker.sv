@@ -12,6 +12,7 @@ module tad_opf_checker (
     input logic [31:0] tad_opf_spmb_addr,
     input logic tad_spm_b_gnt,
     input logic tad_opf_row_valid,
+    input logic tad_opf_row_lane,
     input logic [7:0] tad_opf_row_idx,
     input logic tad_opf_row_psel,
     input logic tad_opf_row_last,
@@ -24,6 +25,10 @@ module tad_opf_checker (
     input logic [19:0] tad_opf_tinfo_c_base,
     input logic [7:0] tad_opf_stage_valid,
     input logic [15:0] tad_opf_a_res,
+    input logic tad_opf_lane_valid,
+    input logic [15:0] tad_opf_lane_row_res,
+    input logic tad_opf_lane_w_valid,
+    input logic tad_opf_lane_w_half,
     input logic [5:0] tad_opf_aret_count,
     input logic [5:0] tad_opf_aret_reserved,
     input logic [8:0] tad_opf_issue_credits,
@@ -126,6 +131,9 @@ module tad_opf_checker (
   b_half_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       tad_opf_bload_wr_valid |-> cycle - b_use[tad_opf_bload_wr_half] > TAD_ARRAY_OUT);
+  weight_half_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_opf_lane_w_valid |-> cycle - b_use[tad_opf_lane_w_half] > TAD_ARRAY_OUT);
   param_half_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       tad_opf_param_valid |-> cycle - p_use[tad_opf_param_half] >= TAD_PPU_OUT);
@@ -158,11 +166,29 @@ module tad_opf_checker (
       stage_timing :
       assert property (@(posedge clk) disable iff (!rst_n || cycle < 64)
           tad_opf_stage_valid[s] == $past(
-          tad_opf_row_valid, TAD_SEED_LAT + s * TAD_L
+          tad_opf_row_valid && !tad_opf_row_lane, TAD_SEED_LAT + s * TAD_L
       ));
       residue_code :
       assert property (@(posedge clk) disable iff (!rst_n)
           tad_opf_stage_valid[s] |-> tad_opf_a_res[2*s+:2] != 2'd3);
+    end
+  endgenerate
+
+  // Lane rows reach the lanes at the seed cycle and never the array
+  lane_timing :
+  assert property (@(posedge clk) disable iff (!rst_n || cycle < 64)
+      tad_opf_lane_valid == $past(
+      tad_opf_row_valid && tad_opf_row_lane, TAD_SEED_LAT
+  ));
+  lane_flag_with_row :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_opf_row_lane |-> tad_opf_row_valid);
+
+  genvar w;
+  generate
+    for (w = 0; w < TAD_ROW_WORDS; w = w + 1) begin : g_lane_word
+      lane_residue_code :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tad_opf_lane_valid |-> tad_opf_lane_row_res[2*w+:2] != 2'd3);
     end
   endgenerate
 
@@ -181,6 +207,7 @@ bind tad_opf tad_opf_checker u_checker (
     .tad_opf_spmb_addr     (32'(tad_opf_spmb_addr)),
     .tad_spm_b_gnt         (tad_spm_b_gnt),
     .tad_opf_row_valid     (tad_opf_row_valid),
+    .tad_opf_row_lane      (tad_opf_row_lane),
     .tad_opf_row_idx       (tad_opf_row_idx),
     .tad_opf_row_psel      (tad_opf_row_psel),
     .tad_opf_row_last      (tad_opf_row_last),
@@ -193,6 +220,10 @@ bind tad_opf tad_opf_checker u_checker (
     .tad_opf_tinfo_c_base  (tad_opf_tinfo_c_base),
     .tad_opf_stage_valid   (tad_opf_stage_valid),
     .tad_opf_a_res         (tad_opf_a_res),
+    .tad_opf_lane_valid    (tad_opf_lane_valid),
+    .tad_opf_lane_row_res  (tad_opf_lane_row_res),
+    .tad_opf_lane_w_valid  (tad_opf_lane_w_valid),
+    .tad_opf_lane_w_half   (tad_opf_lane_w_half),
     .tad_opf_aret_count    (6'(u_aret.tad_opf_aret_count)),
     .tad_opf_aret_reserved (6'(u_aret.tad_opf_aret_reserved)),
     .tad_opf_issue_credits (9'(u_issue.tad_opf_issue_credits)),

@@ -1,7 +1,9 @@
 // Operand stager. Tile commands are queued and walked by three engines that
 // run ahead of one another: the A address generator fills the prefetch FIFO,
 // the B loader fills the idle B and parameter halves, and the issue control
-// sends one A row per cycle through the skew lines to the array.
+// sends one A row per cycle through the skew lines to the array. Depthwise
+// and element-wise rows take the same path but go to the tad_ppu lanes
+// instead of the array, and depthwise weights go there as single words.
 module tad_opf (
     clk,
     rst_n,
@@ -352,6 +354,7 @@ module tad_opf (
   reg tad_opf_cmdq_a_release[0:QUEUE_DEPTH-1];
   reg tad_opf_cmdq_b_release[0:QUEUE_DEPTH-1];
   reg tad_opf_cmdq_c_done[0:QUEUE_DEPTH-1];
+  reg [4:0] tad_opf_cmdq_lane_base[0:QUEUE_DEPTH-1];
   reg tad_opf_cmdq_psel[0:QUEUE_DEPTH-1];
   reg [QUEUE_BITS:0] tad_opf_cmdq_wr_ptr;
   reg [QUEUE_BITS:0] tad_opf_cmdq_head_ptr;
@@ -385,12 +388,15 @@ module tad_opf (
   wire tad_opf_bload_alarm;
   wire tad_opf_bload_busy;
   wire tad_opf_issue_fire;
+  wire tad_opf_issue_lane;
   wire tad_opf_issue_bsel;
   wire tad_opf_issue_psel;
   wire tad_opf_issue_pass_end;
   wire tad_opf_issue_cmd_end;
   wire tad_opf_issue_busy;
   wire [TAD_STAGES-1:0] tad_opf_skew_bsel;
+  wire [TAD_ROW_BITS-1:0] tad_opf_skew_lane_row;
+  wire [15:0] tad_opf_skew_lane_res;
   reg tad_opf_alm_transport_r;
 
   assign tad_opf_cmdq_wr_idx = tad_opf_cmdq_wr_ptr[QUEUE_BITS-1:0];
@@ -457,6 +463,7 @@ module tad_opf (
       tad_opf_cmdq_a_release[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_a_release;
       tad_opf_cmdq_b_release[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_b_release;
       tad_opf_cmdq_c_done[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_c_done;
+      tad_opf_cmdq_lane_base[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_lane_base;
     end
     if (tad_opf_bload_psel_valid) tad_opf_cmdq_psel[tad_opf_cmdq_b_idx] <= tad_opf_bload_psel;
   end
@@ -561,6 +568,7 @@ module tad_opf (
       .rst_n                    (rst_n),
       .tad_cmd_flush            (tad_cmd_flush),
       .tad_cmd_cfg_afmt         (tad_cmd_cfg_afmt),
+      .tad_cmd_cfg_mode         (tad_cmd_cfg_mode),
       .tad_opf_bload_cmd_avail  (tad_opf_cmdq_b_ptr != tad_opf_cmdq_wr_ptr),
       .tad_opf_bload_b_base     (tad_opf_cmdq_b_base[tad_opf_cmdq_b_idx]),
       .tad_opf_bload_ch_stride  (tad_opf_cmdq_b_ch_stride[tad_opf_cmdq_b_idx]),
@@ -597,6 +605,12 @@ module tad_opf (
       .tad_opf_param_index      (tad_opf_param_index),
       .tad_opf_param_data       (tad_opf_param_data),
       .tad_opf_param_res        (tad_opf_param_res),
+      .tad_opf_lane_w_valid     (tad_opf_lane_w_valid),
+      .tad_opf_lane_w_half      (tad_opf_lane_w_half),
+      .tad_opf_lane_w_ch        (tad_opf_lane_w_ch),
+      .tad_opf_lane_w_byte      (tad_opf_lane_w_byte),
+      .tad_opf_lane_w_word      (tad_opf_lane_w_word),
+      .tad_opf_lane_w_res       (tad_opf_lane_w_res),
       .tad_opf_bload_b_release  (tad_opf_bload_b_release),
       .tad_opf_bload_alarm      (tad_opf_bload_alarm),
       .tad_opf_bload_busy       (tad_opf_bload_busy)
@@ -621,6 +635,7 @@ module tad_opf (
       .rst_n                      (rst_n),
       .tad_cmd_flush              (tad_cmd_flush),
       .tad_cmd_cfg_ofmt           (tad_cmd_cfg_ofmt),
+      .tad_cmd_cfg_mode           (tad_cmd_cfg_mode),
       .tad_opf_issue_head_avail   (tad_opf_cmdq_head_ptr != tad_opf_cmdq_wr_ptr),
       .tad_opf_issue_pixels       (tad_opf_cmdq_pixels[tad_opf_cmdq_head_idx]),
       .tad_opf_issue_pass_count   (tad_opf_cmdq_pass_count[tad_opf_cmdq_head_idx]),
@@ -639,11 +654,13 @@ module tad_opf (
       .tad_ppu_credit             (tad_ppu_credit),
       .tad_ppu_tinfo_ready        (tad_ppu_tinfo_ready),
       .tad_opf_issue_fire         (tad_opf_issue_fire),
+      .tad_opf_issue_lane         (tad_opf_issue_lane),
       .tad_opf_issue_bsel         (tad_opf_issue_bsel),
       .tad_opf_issue_psel         (tad_opf_issue_psel),
       .tad_opf_issue_pass_end     (tad_opf_issue_pass_end),
       .tad_opf_issue_cmd_end      (tad_opf_issue_cmd_end),
       .tad_opf_row_valid          (tad_opf_row_valid),
+      .tad_opf_row_lane           (tad_opf_row_lane),
       .tad_opf_row_first          (tad_opf_row_first),
       .tad_opf_row_last           (tad_opf_row_last),
       .tad_opf_row_idx            (tad_opf_row_idx),
@@ -671,13 +688,43 @@ module tad_opf (
       .clk                  (clk),
       .rst_n                (rst_n),
       .tad_opf_issue_fire   (tad_opf_issue_fire),
+      .tad_opf_issue_lane   (tad_opf_issue_lane),
       .tad_opf_issue_bsel   (tad_opf_issue_bsel),
       .tad_opf_aret_head    (tad_opf_aret_head),
       .tad_opf_aret_head_res(tad_opf_aret_head_res),
       .tad_opf_stage_valid  (tad_opf_stage_valid),
       .tad_opf_skew_bsel    (tad_opf_skew_bsel),
       .tad_opf_a_word       (tad_opf_a_word),
-      .tad_opf_a_res        (tad_opf_a_res)
+      .tad_opf_a_res        (tad_opf_a_res),
+      .tad_opf_skew_lane_row(tad_opf_skew_lane_row),
+      .tad_opf_skew_lane_res(tad_opf_skew_lane_res)
+  );
+
+  // Lane bus
+  tad_opf_lane u_lane (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tad_opf_issue_fire     (tad_opf_issue_fire),
+      .tad_opf_issue_bsel     (tad_opf_issue_bsel),
+      .tad_opf_issue_lane_base(tad_opf_cmdq_lane_base[tad_opf_cmdq_head_idx]),
+      .tad_opf_row_lane       (tad_opf_row_lane),
+      .tad_opf_row_first      (tad_opf_row_first),
+      .tad_opf_row_last       (tad_opf_row_last),
+      .tad_opf_row_idx        (tad_opf_row_idx),
+      .tad_opf_row_psel       (tad_opf_row_psel),
+      .tad_opf_row_end        (tad_opf_row_end),
+      .tad_opf_skew_lane_row  (tad_opf_skew_lane_row),
+      .tad_opf_skew_lane_res  (tad_opf_skew_lane_res),
+      .tad_opf_lane_valid     (tad_opf_lane_valid),
+      .tad_opf_lane_first     (tad_opf_lane_first),
+      .tad_opf_lane_last      (tad_opf_lane_last),
+      .tad_opf_lane_idx       (tad_opf_lane_idx),
+      .tad_opf_lane_psel      (tad_opf_lane_psel),
+      .tad_opf_lane_end       (tad_opf_lane_end),
+      .tad_opf_lane_wsel      (tad_opf_lane_wsel),
+      .tad_opf_lane_base      (tad_opf_lane_base),
+      .tad_opf_lane_row       (tad_opf_lane_row),
+      .tad_opf_lane_row_res   (tad_opf_lane_row_res)
   );
 
   // Releases, alarm, idle
@@ -692,24 +739,5 @@ module tad_opf (
   assign tad_opf_ev_active = |tad_opf_stage_valid;
   assign tad_opf_idle = (tad_opf_cmdq_used == {(QUEUE_BITS + 1) {1'b0}}) && !tad_opf_agen_busy
       && !tad_opf_aret_busy && !tad_opf_bload_busy && !tad_opf_issue_busy;
-
-  // Lane ports: no logic yet
-  assign tad_opf_row_lane = 1'b0;
-  assign tad_opf_lane_valid = 1'b0;
-  assign tad_opf_lane_first = 1'b0;
-  assign tad_opf_lane_last = 1'b0;
-  assign tad_opf_lane_idx = {(7+1){1'b0}};
-  assign tad_opf_lane_psel = 1'b0;
-  assign tad_opf_lane_end = 1'b0;
-  assign tad_opf_lane_wsel = 1'b0;
-  assign tad_opf_lane_base = {(4+1){1'b0}};
-  assign tad_opf_lane_row = {(TAD_ROW_BITS-1+1){1'b0}};
-  assign tad_opf_lane_row_res = {(TAD_ROW_WORDS*2-1+1){1'b0}};
-  assign tad_opf_lane_w_valid = 1'b0;
-  assign tad_opf_lane_w_half = 1'b0;
-  assign tad_opf_lane_w_ch = {(TAD_CH_BITS-1+1){1'b0}};
-  assign tad_opf_lane_w_byte = {(1+1){1'b0}};
-  assign tad_opf_lane_w_word = {(31+1){1'b0}};
-  assign tad_opf_lane_w_res = {(1+1){1'b0}};
 
 endmodule

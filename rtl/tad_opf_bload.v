@@ -4,12 +4,15 @@
 // A half is claimed only once its last row has left the array (B) or the
 // post-processor (parameters), which the issue side reports. Values that
 // move on a scratchpad grant are worked out a cycle early, so the grant only
-// selects them.
+// selects them. A depthwise pass reads the same weight rows on every pass and
+// sends only the word holding its tap to the lanes, and an element-wise
+// command reads nothing and only steps the half.
 module tad_opf_bload (
     clk,
     rst_n,
     tad_cmd_flush,
     tad_cmd_cfg_afmt,
+    tad_cmd_cfg_mode,
     tad_opf_bload_cmd_avail,
     tad_opf_bload_b_base,
     tad_opf_bload_ch_stride,
@@ -46,6 +49,12 @@ module tad_opf_bload (
     tad_opf_param_index,
     tad_opf_param_data,
     tad_opf_param_res,
+    tad_opf_lane_w_valid,
+    tad_opf_lane_w_half,
+    tad_opf_lane_w_ch,
+    tad_opf_lane_w_byte,
+    tad_opf_lane_w_word,
+    tad_opf_lane_w_res,
     tad_opf_bload_b_release,
     tad_opf_bload_alarm,
     tad_opf_bload_busy
@@ -67,6 +76,7 @@ module tad_opf_bload (
   input wire rst_n;
   input wire tad_cmd_flush;
   input wire [3:0] tad_cmd_cfg_afmt;
+  input wire [1:0] tad_cmd_cfg_mode;
   input wire tad_opf_bload_cmd_avail;
   input wire [19:0] tad_opf_bload_b_base;
   input wire [19:0] tad_opf_bload_ch_stride;
@@ -103,6 +113,12 @@ module tad_opf_bload (
   output reg [2:0] tad_opf_param_index;
   output reg [255:0] tad_opf_param_data;
   output reg [15:0] tad_opf_param_res;
+  output reg tad_opf_lane_w_valid;
+  output reg tad_opf_lane_w_half;
+  output reg [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
+  output reg [1:0] tad_opf_lane_w_byte;
+  output reg [TAD_WORD_BITS-1:0] tad_opf_lane_w_word;
+  output reg [TAD_RES_BITS-1:0] tad_opf_lane_w_res;
   output reg tad_opf_bload_b_release;
   output reg tad_opf_bload_alarm;
   output wire tad_opf_bload_busy;
@@ -138,6 +154,7 @@ module tad_opf_bload (
   reg [6:0] tad_opf_bload_slot_nibbles;
   reg tad_opf_bload_slot_last;
   reg tad_opf_bload_slot_release;
+  reg [4:0] tad_opf_bload_slot_tap;
 
   // Delay line matching the read latency
   reg [TAD_SPM_RD_LAT-1:0] tad_opf_bload_tag_valid;
@@ -147,6 +164,7 @@ module tad_opf_bload (
   reg [TAD_SPM_RD_LAT-1:0] tad_opf_bload_tag_release;
   reg [TAD_CH_BITS*TAD_SPM_RD_LAT-1:0] tad_opf_bload_tag_index;
   reg [7*TAD_SPM_RD_LAT-1:0] tad_opf_bload_tag_nibbles;
+  reg [5*TAD_SPM_RD_LAT-1:0] tad_opf_bload_tag_tap;
 
   // Return register
   reg tad_opf_bload_valid_s1;
@@ -157,6 +175,7 @@ module tad_opf_bload (
   reg tad_opf_bload_release_s1;
   reg [TAD_CH_BITS-1:0] tad_opf_bload_index_s1;
   reg [6:0] tad_opf_bload_nibbles_s1;
+  reg [4:0] tad_opf_bload_tap_s1;
   reg [255:0] tad_opf_bload_data_s1;
   reg [15:0] tad_opf_bload_res_s1;
 
@@ -178,6 +197,8 @@ module tad_opf_bload (
   wire [255:0] tad_opf_bload_masked;
   wire [15:0] tad_opf_bload_raw_res;
   wire [15:0] tad_opf_bload_masked_res;
+  wire tad_opf_bload_dw;
+  wire tad_opf_bload_ew;
 
   assign tad_opf_bload_elem_shift = (tad_cmd_cfg_afmt == TAD_FMT_INT4) ? 5'd6
       : ((tad_cmd_cfg_afmt == TAD_FMT_BF16) || (tad_cmd_cfg_afmt == TAD_FMT_FP16)) ? 5'd4 : 5'd5;
@@ -198,6 +219,8 @@ module tad_opf_bload (
     end
   endgenerate
 
+  assign tad_opf_bload_dw = (tad_cmd_cfg_mode == TAD_MODE_DW);
+  assign tad_opf_bload_ew = (tad_cmd_cfg_mode == TAD_MODE_EW);
   assign tad_opf_bload_target = !tad_opf_bload_psel;
   assign tad_opf_bload_claim_p = (tad_opf_bload_state == BLOAD_PARAM_WAIT) && !tad_cmd_flush
       && tad_opf_bload_p_free[tad_opf_bload_target];
@@ -212,7 +235,8 @@ module tad_opf_bload (
       && (!tad_opf_spmb_req || tad_spm_b_gnt);
   assign tad_opf_bload_alloc = tad_opf_spmb_req && tad_spm_b_gnt && !tad_opf_bload_drop;
   assign tad_opf_bload_busy = (tad_opf_bload_state != BLOAD_IDLE) || tad_opf_spmb_req
-      || (|tad_opf_bload_tag_valid) || tad_opf_bload_valid_s1 || tad_opf_param_valid;
+      || (|tad_opf_bload_tag_valid) || tad_opf_bload_valid_s1 || tad_opf_param_valid
+      || tad_opf_lane_w_valid;
 
   // Command and pass sequence
   always @(posedge clk or negedge rst_n) begin
@@ -237,7 +261,12 @@ module tad_opf_bload (
             if (tad_opf_bload_cmd_avail && !tad_opf_bload_cmd_done) begin
               tad_opf_bload_pass  <= 16'd0;
               tad_opf_bload_chunk <= tad_opf_bload_chunk0;
-              if (tad_opf_bload_load_params) begin
+              if (tad_opf_bload_ew) begin
+                // One half step per pass keeps the halves in line with issue
+                tad_opf_bload_half <= tad_opf_bload_half ^ tad_opf_bload_pass_count[0];
+                tad_opf_bload_psel_valid <= 1'b1;
+                tad_opf_bload_cmd_done <= 1'b1;
+              end else if (tad_opf_bload_load_params) begin
                 tad_opf_bload_state <= BLOAD_PARAM_WAIT;
               end else begin
                 tad_opf_bload_psel_valid <= 1'b1;
@@ -351,7 +380,7 @@ module tad_opf_bload (
 
   always @(posedge clk) begin
     if (tad_opf_bload_state == BLOAD_PASS_WAIT) begin
-      tad_opf_bload_pass_addr_next <= tad_opf_bload_pass_addr + 20'd32;
+      tad_opf_bload_pass_addr_next <= tad_opf_bload_pass_addr + (tad_opf_bload_dw ? 20'd0 : 20'd32);
       tad_opf_bload_left_next <= tad_opf_bload_last_chunk ? $signed(
           {4'd0, tad_opf_bload_in_c}
       ) : tad_opf_bload_left - $signed(
@@ -427,6 +456,7 @@ module tad_opf_bload (
       tad_opf_bload_slot_nibbles <= 7'd0;
       tad_opf_bload_slot_last <= 1'b0;
       tad_opf_bload_slot_release <= 1'b0;
+      tad_opf_bload_slot_tap <= 5'd0;
     end else begin
       if (tad_opf_bload_load) begin
         tad_opf_spmb_req <= 1'b1;
@@ -436,11 +466,12 @@ module tad_opf_bload (
         tad_opf_bload_slot_half <= (tad_opf_bload_state == BLOAD_PARAM_READ) ? tad_opf_bload_psel
             : tad_opf_bload_half;
         tad_opf_bload_slot_index <= tad_opf_bload_index[TAD_CH_BITS-1:0];
-        tad_opf_bload_slot_nibbles <= (tad_opf_bload_state == BLOAD_PARAM_READ) ? 7'd64
-            : tad_opf_bload_nibbles;
+        tad_opf_bload_slot_nibbles <= ((tad_opf_bload_state == BLOAD_PARAM_READ)
+            || tad_opf_bload_dw) ? 7'd64 : tad_opf_bload_nibbles;
         tad_opf_bload_slot_last <= tad_opf_bload_last_read;
         tad_opf_bload_slot_release <= tad_opf_bload_release && tad_opf_bload_last_pass
             && tad_opf_bload_last_read && (tad_opf_bload_state == BLOAD_PASS_READ);
+        tad_opf_bload_slot_tap <= tad_opf_bload_pass[4:0];
       end else begin
         if (tad_spm_b_gnt) tad_opf_spmb_req <= 1'b0;
         // A request must stay up until its grant, so flush only marks it
@@ -494,7 +525,9 @@ module tad_opf_bload (
     tad_opf_bload_last_s1 <= tad_opf_bload_tag_last[TAD_SPM_RD_LAT-1];
     tad_opf_bload_release_s1 <= tad_opf_bload_tag_release[TAD_SPM_RD_LAT-1];
     tad_opf_bload_index_s1 <= tad_opf_bload_tag_index[TAD_CH_BITS*TAD_SPM_RD_LAT-1-:TAD_CH_BITS];
+    tad_opf_bload_tag_tap <= {tad_opf_bload_tag_tap[5*TAD_SPM_RD_LAT-6:0], tad_opf_bload_slot_tap};
     tad_opf_bload_nibbles_s1 <= tad_opf_bload_tag_nibbles[7*TAD_SPM_RD_LAT-1-:7];
+    tad_opf_bload_tap_s1 <= tad_opf_bload_tag_tap[5*TAD_SPM_RD_LAT-1-:5];
     tad_opf_bload_data_s1 <= tad_spm_b_rdata;
     tad_opf_bload_res_s1 <= tad_spm_b_rres;
     tad_opf_param_half <= tad_opf_bload_half_s1;
@@ -526,10 +559,26 @@ module tad_opf_bload (
   endgenerate
 
   assign tad_opf_bload_wr_valid = tad_opf_bload_valid_s1 && !tad_opf_bload_param_s1
-      && !tad_cmd_flush;
+      && !tad_cmd_flush && !tad_opf_bload_dw;
   assign tad_opf_bload_wr_half = tad_opf_bload_half_s1;
   assign tad_opf_bload_wr_chan = tad_opf_bload_index_s1;
   assign tad_opf_bload_wr_data = tad_opf_bload_masked;
   assign tad_opf_bload_wr_res = tad_opf_bload_masked_res;
+
+  // Lane weight word, the word of the row that holds the tap byte
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tad_opf_lane_w_valid <= 1'b0;
+    else
+      tad_opf_lane_w_valid <= tad_opf_bload_valid_s1 && !tad_opf_bload_param_s1
+          && !tad_cmd_flush && tad_opf_bload_dw;
+  end
+
+  always @(posedge clk) begin
+    tad_opf_lane_w_half <= tad_opf_bload_half_s1;
+    tad_opf_lane_w_ch   <= tad_opf_bload_index_s1;
+    tad_opf_lane_w_byte <= tad_opf_bload_tap_s1[1:0];
+    tad_opf_lane_w_word <= tad_opf_bload_masked[32*tad_opf_bload_tap_s1[4:2]+:32];
+    tad_opf_lane_w_res  <= tad_opf_bload_masked_res[2*tad_opf_bload_tap_s1[4:2]+:2];
+  end
 
 endmodule

@@ -4,11 +4,13 @@
 // The interlock counts the previous pass's rows issued in the last
 // TAD_PASS_SPACING - 1 cycles; because rows of a pass issue in order, row q
 // may go once fewer than pixels - q of them remain in that window.
+// Element-wise rows wait for no B or parameter half.
 module tad_opf_issue (
     clk,
     rst_n,
     tad_cmd_flush,
     tad_cmd_cfg_ofmt,
+    tad_cmd_cfg_mode,
     tad_opf_issue_head_avail,
     tad_opf_issue_pixels,
     tad_opf_issue_pass_count,
@@ -27,11 +29,13 @@ module tad_opf_issue (
     tad_ppu_credit,
     tad_ppu_tinfo_ready,
     tad_opf_issue_fire,
+    tad_opf_issue_lane,
     tad_opf_issue_bsel,
     tad_opf_issue_psel,
     tad_opf_issue_pass_end,
     tad_opf_issue_cmd_end,
     tad_opf_row_valid,
+    tad_opf_row_lane,
     tad_opf_row_first,
     tad_opf_row_last,
     tad_opf_row_idx,
@@ -70,6 +74,7 @@ module tad_opf_issue (
   input wire rst_n;
   input wire tad_cmd_flush;
   input wire [3:0] tad_cmd_cfg_ofmt;
+  input wire [1:0] tad_cmd_cfg_mode;
   input wire tad_opf_issue_head_avail;
   input wire [8:0] tad_opf_issue_pixels;
   input wire [15:0] tad_opf_issue_pass_count;
@@ -88,11 +93,13 @@ module tad_opf_issue (
   input wire tad_ppu_credit;
   input wire tad_ppu_tinfo_ready;
   output wire tad_opf_issue_fire;
+  output wire tad_opf_issue_lane;
   output reg tad_opf_issue_bsel;
   output wire tad_opf_issue_psel;
   output wire tad_opf_issue_pass_end;
   output wire tad_opf_issue_cmd_end;
   output reg tad_opf_row_valid;
+  output reg tad_opf_row_lane;
   output reg tad_opf_row_first;
   output reg tad_opf_row_last;
   output reg [TAD_ACC_AW-1:0] tad_opf_row_idx;
@@ -130,6 +137,7 @@ module tad_opf_issue (
   wire tad_opf_issue_last_pass;
   wire tad_opf_issue_first_cmd_pass;
   wire tad_opf_issue_to_ppu;
+  wire tad_opf_issue_ew;
   wire tad_opf_issue_a_ok;
   wire tad_opf_issue_b_ok;
   wire tad_opf_issue_p_ok;
@@ -152,13 +160,16 @@ module tad_opf_issue (
   assign tad_opf_issue_last_pass = (tad_opf_issue_pass == tad_opf_issue_pass_count - 16'd1);
   assign tad_opf_issue_first_cmd_pass = tad_opf_issue_first_run && (tad_opf_issue_pass == 16'd0);
   assign tad_opf_issue_to_ppu = tad_opf_issue_last_run && tad_opf_issue_last_pass;
+  assign tad_opf_issue_lane = (tad_cmd_cfg_mode != TAD_MODE_ARRAY);
+  assign tad_opf_issue_ew = (tad_cmd_cfg_mode == TAD_MODE_EW);
 
   // Issue conditions
   assign tad_opf_issue_lead = {1'b0, tad_opf_issue_q}
       + {{(10 - COUNT_BITS) {1'b0}}, tad_opf_issue_window_count[!tad_opf_issue_bsel]};
   assign tad_opf_issue_a_ok = tad_opf_aret_ready;
-  assign tad_opf_issue_b_ok = tad_opf_bload_b_loaded[tad_opf_issue_bsel];
-  assign tad_opf_issue_p_ok = !(tad_opf_issue_first_cmd_pass || tad_opf_issue_to_ppu)
+  assign tad_opf_issue_b_ok = tad_opf_issue_ew || tad_opf_bload_b_loaded[tad_opf_issue_bsel];
+  assign tad_opf_issue_p_ok = tad_opf_issue_ew
+      || !(tad_opf_issue_first_cmd_pass || tad_opf_issue_to_ppu)
       || tad_opf_bload_p_loaded[tad_opf_issue_head_psel];
   assign tad_opf_issue_s_ok = ({1'b0, tad_opf_issue_q} >= tad_opf_issue_prev_pixels)
       || (tad_opf_issue_lead < tad_opf_issue_prev_pixels);
@@ -272,6 +283,7 @@ module tad_opf_issue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_opf_row_valid <= 1'b0;
+      tad_opf_row_lane <= 1'b0;
       tad_opf_row_first <= 1'b0;
       tad_opf_row_last <= 1'b0;
       tad_opf_row_idx <= {TAD_ACC_AW{1'b0}};
@@ -285,6 +297,7 @@ module tad_opf_issue (
       tad_opf_ev_stall_credit <= 1'b0;
     end else begin
       tad_opf_row_valid <= tad_opf_issue_fire;
+      tad_opf_row_lane <= tad_opf_issue_fire && tad_opf_issue_lane;
       tad_opf_row_first <= tad_opf_issue_fire && tad_opf_issue_first_cmd_pass;
       tad_opf_row_last <= tad_opf_issue_fire && tad_opf_issue_to_ppu;
       tad_opf_row_idx <= tad_opf_issue_q[TAD_ACC_AW-1:0];

@@ -1,17 +1,22 @@
 // Issue register, skew lines and the registered broadcast to the array. A
 // word s leaves the issue register and reaches its stage TAD_SEED_LAT + s*L
 // cycles after the issue cycle, with its valid and B half select beside it.
+// A lane row moves down the same lines with its stage valids low, and the
+// lanes take the whole row from the lines at TAD_SEED_LAT.
 module tad_opf_skew (
     clk,
     rst_n,
     tad_opf_issue_fire,
+    tad_opf_issue_lane,
     tad_opf_issue_bsel,
     tad_opf_aret_head,
     tad_opf_aret_head_res,
     tad_opf_stage_valid,
     tad_opf_skew_bsel,
     tad_opf_a_word,
-    tad_opf_a_res
+    tad_opf_a_res,
+    tad_opf_skew_lane_row,
+    tad_opf_skew_lane_res
 );
 
   `include "tad_defs.vh"
@@ -21,6 +26,7 @@ module tad_opf_skew (
   input wire clk;
   input wire rst_n;
   input wire tad_opf_issue_fire;
+  input wire tad_opf_issue_lane;
   input wire tad_opf_issue_bsel;
   input wire [TAD_ROW_BITS-1:0] tad_opf_aret_head;
   input wire [15:0] tad_opf_aret_head_res;
@@ -28,6 +34,8 @@ module tad_opf_skew (
   output wire [TAD_STAGES-1:0] tad_opf_skew_bsel;
   output wire [TAD_ROW_BITS-1:0] tad_opf_a_word;
   output wire [TAD_STAGES*2-1:0] tad_opf_a_res;
+  output wire [TAD_ROW_BITS-1:0] tad_opf_skew_lane_row;
+  output wire [15:0] tad_opf_skew_lane_res;
 
   // Issue register
   reg tad_opf_skew_valid_s0;
@@ -40,7 +48,7 @@ module tad_opf_skew (
       tad_opf_skew_valid_s0 <= 1'b0;
       tad_opf_skew_bsel_s0  <= 1'b0;
     end else begin
-      tad_opf_skew_valid_s0 <= tad_opf_issue_fire;
+      tad_opf_skew_valid_s0 <= tad_opf_issue_fire && !tad_opf_issue_lane;
       if (tad_opf_issue_fire) tad_opf_skew_bsel_s0 <= tad_opf_issue_bsel;
     end
   end
@@ -84,6 +92,11 @@ module tad_opf_skew (
       assign tad_opf_skew_bsel[s] = tad_opf_skew_bsel_line[DEPTH-1];
       assign tad_opf_a_word[32*s+:32] = tad_opf_skew_data_line[DEPTH*WORD_BITS-1-TAD_RES_BITS-:32];
       assign tad_opf_a_res[2*s+:2] = tad_opf_skew_data_line[DEPTH*WORD_BITS-1-:2];
+
+      // Lane tap
+      assign tad_opf_skew_lane_row[32*s+:32] =
+          tad_opf_skew_data_line[TAD_SEED_LAT*WORD_BITS-1-TAD_RES_BITS-:32];
+      assign tad_opf_skew_lane_res[2*s+:2] = tad_opf_skew_data_line[TAD_SEED_LAT*WORD_BITS-1-:2];
     end
   endgenerate
 

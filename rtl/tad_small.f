@@ -33,6 +33,7 @@ rtl/tad_opf_aret.v
 rtl/tad_opf_bbuf.v
 rtl/tad_opf_bload.v
 rtl/tad_opf_issue.v
+rtl/tad_opf_lane.v
 rtl/tad_opf_nibbles.v
 rtl/tad_opf_rowmask.v
 rtl/tad_opf_skew.v

@@ -45,6 +45,7 @@ module tb_opf;
     bit a_rel;
     bit b_rel;
     bit c_done;
+    int lane_base;
   } cmd_t;
 
   typedef struct {
@@ -56,6 +57,10 @@ module tb_opf;
     bit first;
     bit last;
     bit row_end;
+    bit lane;
+    bit ew;
+    int tap;
+    bit psel;
   } row_t;
 
   typedef struct {
@@ -107,6 +112,25 @@ module tb_opf;
   logic tad_cmd_tile_a_release;
   logic tad_cmd_tile_b_release;
   logic tad_cmd_tile_c_done;
+  logic [1:0] tad_cmd_cfg_mode;
+  logic [4:0] tad_cmd_tile_lane_base;
+  wire tad_opf_row_lane;
+  wire tad_opf_lane_valid;
+  wire tad_opf_lane_first;
+  wire tad_opf_lane_last;
+  wire [TAD_ACC_AW-1:0] tad_opf_lane_idx;
+  wire tad_opf_lane_psel;
+  wire tad_opf_lane_end;
+  wire tad_opf_lane_wsel;
+  wire [4:0] tad_opf_lane_base;
+  wire [TAD_ROW_BITS-1:0] tad_opf_lane_row;
+  wire [15:0] tad_opf_lane_row_res;
+  wire tad_opf_lane_w_valid;
+  wire tad_opf_lane_w_half;
+  wire [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
+  wire [1:0] tad_opf_lane_w_byte;
+  wire [31:0] tad_opf_lane_w_word;
+  wire [1:0] tad_opf_lane_w_res;
   wire tad_opf_a_release;
   wire tad_opf_b_release;
   logic tad_cmd_flush;
@@ -241,6 +265,25 @@ module tb_opf;
   int flush_cycle;
   bit stale_nan;
 
+  // Lane rows and depthwise weights
+  typedef struct {
+    int pass_id;
+    int chan;
+    logic [31:0] word;
+    int byte_index;
+  } weight_t;
+  weight_t exp_w[$];
+  stage_t lane_q[$];
+  logic [7:0] exp_tap[int];
+  int w_half[int];
+  int lane_wsel[int];
+  int half_use[2];
+  logic [7:0] wreg[2][TAD_CHANNELS];
+  int last_w_pass;
+  int last_w_half;
+  int lane_rows_seen;
+  int weights_seen;
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -305,9 +348,26 @@ module tb_opf;
     int kc = c.kc0;
     int chunk = c.chunk0;
     int reads = 0;
+    bit lane = tad_cmd_cfg_mode != TAD_MODE_ARRAY;
+    bit dw = tad_cmd_cfg_mode == TAD_MODE_DW;
+    bit ew = tad_cmd_cfg_mode == TAD_MODE_EW;
     for (int p = 0; p < c.pass_count; p++) begin
       int pid = pass_total++;
-      for (int n = 0; n < TAD_CHANNELS; n++)
+      // Depthwise pass p takes byte p of each channel's own weight row
+      if (dw) begin
+        for (int n = 0; n < TAD_CHANNELS; n++) begin
+          weight_t w;
+          logic [255:0] row = spm_row((c.b_base + n * c.b_ch_stride) >> 5);
+          w.pass_id = pid;
+          w.chan = n;
+          w.word = row[32*(p/4)+:32];
+          w.byte_index = p % 4;
+          exp_w.push_back(w);
+          exp_tap[pid*TAD_CHANNELS+n] = row[8*p+:8];
+        end
+      end
+      if (!lane)
+        for (int n = 0; n < TAD_CHANNELS; n++)
       exp_b[pid*TAD_CHANNELS+n] =
           mask_row(spm_row((c.b_base + n * c.b_ch_stride + 32 * p) >> 5), chunk, c.in_c);
       for (int q = 0; q < c.pixels; q++) begin
@@ -330,6 +390,9 @@ module tb_opf;
         r.first = c.first_run && p == 0;
         r.last = c.last_run && p == c.pass_count - 1;
         r.row_end = r.last && q == c.pixels - 1;
+        r.lane = lane;
+        r.ew = ew;
+        r.tap = p;
         exp_rows.push_back(r);
       end
       chunk++;
@@ -343,10 +406,10 @@ module tb_opf;
       end
     end
     a_reads_exp += reads;
-    b_reads_exp += c.pass_count * TAD_CHANNELS + (c.load_params ? PARAM_ROWS : 0);
+    if (!ew) b_reads_exp += c.pass_count * TAD_CHANNELS + (c.load_params ? PARAM_ROWS : 0);
     if (c.a_rel) a_rel_end.push_back(a_reads_exp);
     if (c.b_rel) b_rel_end.push_back(b_reads_exp);
-    if (c.load_params) exp_param_cmd.push_back(id);
+    if (c.load_params && !ew) exp_param_cmd.push_back(id);
     if (c.last_run) exp_tinfo_cmd.push_back(id);
   endtask
 
@@ -394,6 +457,7 @@ module tb_opf;
     tad_cmd_tile_a_release = c.a_rel;
     tad_cmd_tile_b_release = c.b_rel;
     tad_cmd_tile_c_done = c.c_done;
+    tad_cmd_tile_lane_base = 5'(c.lane_base);
     // Ready is sampled mid-cycle, away from the clock edge
     while (!tad_opf_tile_ready) @(negedge clk);
     @(negedge clk);
@@ -583,7 +647,9 @@ module tb_opf;
         check(tad_opf_row_first == r.first, "row first flag");
         check(tad_opf_row_last == r.last, "row last flag");
         check(tad_opf_row_end == r.row_end, "row end flag");
-        if (r.first || r.last) begin
+        check(tad_opf_row_lane == r.lane, "row lane flag");
+        r.psel = tad_opf_row_psel;
+        if ((r.first || r.last) && !r.ew) begin
           automatic int k = r.cmd_id;
           while (k > 0 && !cmds[k].load_params) k--;
           check(cmd_psel.exists(k) && tad_opf_row_psel == cmd_psel[k][0], "row parameter half");
@@ -607,11 +673,24 @@ module tb_opf;
           if (gap < min_gap) min_gap = gap;
         end
 
-        for (int s = 0; s < TAD_STAGES; s++) begin
+        if (r.lane) begin
           stage_t e;
-          e.due = cyc + TAD_SEED_LAT + s * TAD_L;
+          e.due = cyc + TAD_SEED_LAT;
           e.row = r;
-          stage_q[s].push_back(e);
+          lane_q.push_back(e);
+          if (!r.ew) begin
+            // The weight half of a depthwise pass is loaded before its first row
+            check(w_half.exists(r.pass_id), $sformatf(
+                  "depthwise row %0d of pass %0d before its weights", r.idx, r.pass_id));
+            if (w_half.exists(r.pass_id)) half_use[w_half[r.pass_id]] = cyc;
+          end
+        end else begin
+          for (int s = 0; s < TAD_STAGES; s++) begin
+            stage_t e;
+            e.due = cyc + TAD_SEED_LAT + s * TAD_L;
+            e.row = r;
+            stage_q[s].push_back(e);
+          end
         end
       end
     end
@@ -643,6 +722,86 @@ module tb_opf;
                 ));
         end else begin
           check(!tad_opf_stage_valid[s], $sformatf("stage %0d valid with no row due", s));
+        end
+      end
+    end
+  end
+
+  // Lane bus: the row and its sideband exactly at t + SEED_LAT
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (lane_q.size() > 0 && lane_q[0].due == cyc) begin
+        automatic stage_t e = lane_q.pop_front();
+        automatic row_t r = e.row;
+        automatic bit w_ok = 1'b1;
+        lane_rows_seen++;
+        check(tad_opf_lane_valid, $sformatf("lane valid missing (pass %0d row %0d)", r.pass_id,
+                                            r.idx));
+        check(tad_opf_lane_row == r.a, $sformatf(
+              "lane row %h, expected %h (pass %0d row %0d)",
+              tad_opf_lane_row,
+              r.a,
+              r.pass_id,
+              r.idx
+              ));
+        check(tad_opf_lane_row_res == r.ares, "lane row residues");
+        check(tad_opf_lane_first == r.first && tad_opf_lane_last == r.last
+                && tad_opf_lane_end == r.row_end, "lane first, last and end flags");
+        check(tad_opf_lane_idx == TAD_ACC_AW'(r.idx), $sformatf(
+              "lane idx %0d, expected %0d", tad_opf_lane_idx, r.idx));
+        check(tad_opf_lane_psel == r.psel, "lane parameter half differs from the issue cycle");
+        check(tad_opf_lane_base == 5'(cmds[r.cmd_id].lane_base), "lane base of the command");
+        if (lane_wsel.exists(r.pass_id)) begin
+          check(tad_opf_lane_wsel == lane_wsel[r.pass_id][0], "weight half within a pass");
+        end else begin
+          lane_wsel[r.pass_id] = tad_opf_lane_wsel;
+          if (lane_wsel.exists(r.pass_id - 1))
+            check(tad_opf_lane_wsel != lane_wsel[r.pass_id-1][0], "weight halves alternate by pass");
+        end
+        if (!r.ew) begin
+          check(w_half.exists(r.pass_id) && tad_opf_lane_wsel == w_half[r.pass_id][0],
+                "lane weight half differs from the half its weights went to");
+          for (int n = 0; n < TAD_CHANNELS; n++)
+          if (wreg[tad_opf_lane_wsel][n] !== exp_tap[r.pass_id*TAD_CHANNELS+n]) w_ok = 1'b0;
+          check(w_ok, $sformatf("tap weights of pass %0d row %0d", r.pass_id, r.idx));
+        end
+      end else begin
+        check(!tad_opf_lane_valid, "lane valid with no row due");
+      end
+    end
+  end
+
+  // Depthwise weight words, in channel order for each pass
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(!dut.u_bload.tad_opf_bload_wr_valid || tad_cmd_cfg_mode == TAD_MODE_ARRAY,
+            "B buffer written in a lane job");
+      if (tad_opf_lane_w_valid) begin
+        weights_seen++;
+        if (exp_w.size() == 0) begin
+          check(0, "weight word with none expected");
+        end else begin
+          automatic weight_t w = exp_w.pop_front();
+          check(tad_opf_lane_w_ch == TAD_CH_BITS'(w.chan), $sformatf(
+                "weight channel %0d, expected %0d", tad_opf_lane_w_ch, w.chan));
+          check(tad_opf_lane_w_word == w.word && tad_opf_lane_w_byte == 2'(w.byte_index),
+                $sformatf("weight word %h byte %0d, expected %h byte %0d (pass %0d)",
+                          tad_opf_lane_w_word, tad_opf_lane_w_byte, w.word, w.byte_index,
+                          w.pass_id));
+          check(tad_opf_lane_w_res == 2'(w.word % 3), "weight word residue");
+          check(cyc - half_use[tad_opf_lane_w_half] > TAD_ARRAY_OUT, $sformatf(
+                "weight half %0d reloaded %0d cycles after a row used it", tad_opf_lane_w_half,
+                cyc - half_use[tad_opf_lane_w_half]));
+          if (w.chan == 0) begin
+            if (w.pass_id == last_w_pass + 1)
+              check(tad_opf_lane_w_half != last_w_half[0], "weight halves alternate by pass");
+            last_w_pass = w.pass_id;
+            last_w_half = tad_opf_lane_w_half;
+            w_half[w.pass_id] = tad_opf_lane_w_half;
+          end else begin
+            check(tad_opf_lane_w_half == last_w_half[0], "weight half within a pass");
+          end
+          wreg[tad_opf_lane_w_half][tad_opf_lane_w_ch] = tad_opf_lane_w_word[8*tad_opf_lane_w_byte+:8];
         end
       end
     end
@@ -715,6 +874,8 @@ module tb_opf;
     repeat (4) @(posedge clk);
     for (int s = 0; s < TAD_STAGES; s++)
       check(stage_q[s].size() == 0, {phase, ": rows left in the skew"});
+    check(lane_q.size() == 0, {phase, ": lane rows missing"});
+    check(exp_w.size() == 0, {phase, ": weight words missing"});
     check(a_rel_end.size() == 0 && b_rel_end.size() == 0, {phase, ": releases missing"});
     check(exp_param_cmd.size() == 0, {phase, ": parameter rows missing"});
     check(exp_tinfo_cmd.size() == 0, {phase, ": tile information missing"});
@@ -744,6 +905,14 @@ module tb_opf;
     flushing = 1'b0;
     flush_cycle = 0;
     stale_nan = 1'b0;
+    tad_cmd_cfg_mode = TAD_MODE_ARRAY;
+    tad_cmd_tile_lane_base = 5'd0;
+    half_use[0] = -1000;
+    half_use[1] = -1000;
+    last_w_pass = -10;
+    last_w_half = 0;
+    lane_rows_seen = 0;
+    weights_seen = 0;
     rst_n = 1'b0;
     tad_cmd_flush = 1'b0;
     tad_cmd_tile_valid = 1'b0;
@@ -983,6 +1152,126 @@ module tb_opf;
     push_cmd(c);
     wait_idle("one-pixel passes");
 
+    // Depthwise 3x3 over the second chunk of a 40-channel image, so only 8
+    // bytes of each row are valid, then a 4x8 kernel whose 32 taps reach
+    // every word of the weight rows
+    tad_cmd_cfg_mode = TAD_MODE_DW;
+    c = conv;
+    c.a_base = 20'h04000 + 32;
+    c.in_h = 6;
+    c.in_w = 7;
+    c.in_c = 8;
+    c.ps = 64;
+    c.ls = 7 * 64;
+    c.band_row0 = 0;
+    c.oh0 = 0;
+    c.rows = 6;
+    c.out_w = 7;
+    c.pixels = 42;
+    c.kh = 3;
+    c.kw = 3;
+    c.sh = 1;
+    c.sw = 1;
+    c.dh = 1;
+    c.dw = 1;
+    c.pt = 1;
+    c.pl = 1;
+    c.chunks = 1;
+    c.pass_count = 9;
+    c.kr0 = 0;
+    c.kc0 = 0;
+    c.chunk0 = 0;
+    c.b_base = 20'h13000;
+    c.b_ch_stride = 32;
+    c.param_addr = 20'h13000 + 32 * TAD_CHANNELS;
+    c.load_params = 1;
+    c.first_run = 1;
+    c.last_run = 1;
+    c.nvalid = 8;
+    c.c_base = 20'h74000;
+    c.c_ps = 32;
+    c.c_ls = 7 * 32;
+    c.a_rel = 1;
+    c.b_rel = 1;
+    c.c_done = 1;
+    c.lane_base = 5;
+    push_cmd(c);
+    c.a_base = 20'h07000;
+    c.in_h = 4;
+    c.in_w = 9;
+    c.in_c = 32;
+    c.ps = 32;
+    c.ls = 9 * 32;
+    c.rows = 1;
+    c.out_w = 2;
+    c.pixels = 2;
+    c.kh = 4;
+    c.kw = 8;
+    c.pt = 0;
+    c.pl = 0;
+    c.pass_count = 32;
+    c.b_base = 20'h16000;
+    c.param_addr = 20'h16000 + 32 * TAD_CHANNELS;
+    c.nvalid = TAD_CHANNELS;
+    c.c_ls = 2 * 32;
+    c.lane_base = 16;
+    push_cmd(c);
+    wait_idle("depthwise lanes");
+    check(lane_rows_seen == 9 * 42 + 32 * 2, $sformatf("%0d depthwise lane rows", lane_rows_seen));
+    check(weights_seen == (9 + 32) * TAD_CHANNELS, $sformatf(
+          "%0d depthwise weight words", weights_seen));
+
+    // Element-wise: for each of two groups an A command and a B command of
+    // one pass each, with no B or parameter reads and the spacing kept from
+    // each A row to the same pixel of B. The first command asks for
+    // parameters, which an element-wise command must ignore.
+    tad_cmd_cfg_mode = TAD_MODE_EW;
+    tad_cmd_cfg_ofmt = TAD_FMT_INT32;
+    begin
+      automatic int b_before = b_grants;
+      automatic int spacing_before = stall_seen[3];
+      automatic int rows_before = lane_rows_seen;
+      for (int g = 0; g < 2; g++) begin
+        c = gemm(30, 24, 20'h03000 + 20'h20 * g, 20'h0C000);
+        c.ps = 64;
+        c.ls = 64;
+        c.chunks = 1;
+        c.pass_count = 1;
+        c.load_params = (g == 0);
+        c.last_run = 0;
+        c.a_rel = 0;
+        c.b_rel = 0;
+        c.c_done = 0;
+        c.lane_base = 3 + g;
+        push_cmd(c);
+        c.a_base = 20'h0B000 + 20'h20 * g;
+        c.load_params = 0;
+        c.first_run = 0;
+        c.last_run = 1;
+        c.a_rel = 1;
+        c.c_done = (g == 1);
+        push_cmd(c);
+      end
+      wait_idle("element-wise lanes");
+      check(b_grants == b_before, $sformatf("%0d B reads in an element-wise job", b_grants - b_before));
+      check(stall_seen[3] > spacing_before, "no spacing stall between the A and B commands");
+      check(lane_rows_seen == rows_before + 4 * 30, "element-wise lane rows");
+    end
+
+    // A lone element-wise pass leaves the halves one step on, and the array
+    // job after it must still find its B halves without a flush between
+    c = gemm(12, 24, 20'h03400, 20'h0C000);
+    c.chunks = 1;
+    c.pass_count = 1;
+    c.load_params = 0;
+    c.b_rel = 0;
+    push_cmd(c);
+    wait_idle("lone element-wise pass");
+    tad_cmd_cfg_mode = TAD_MODE_ARRAY;
+    tad_cmd_cfg_ofmt = TAD_FMT_INT8;
+    push_cmd(gemm(70, 64, 20'h04400, 20'h0D000));
+    wait_idle("array job after the lanes");
+
     // Flush in the middle of a command with another queued
     push_cmd(gemm(200, 128, 20'h18000, 20'h0A000));
     push_cmd(gemm(100, 64, 20'h1C000, 20'h0B000));
@@ -1015,6 +1304,28 @@ module tb_opf;
     pass_total++;
     a_reads_exp = a_returns;
     b_reads_exp = b_returns;
+
+    // The flush left no B or parameter half loaded, which an element-wise
+    // pair must not wait for
+    tad_cmd_cfg_mode = TAD_MODE_EW;
+    c = gemm(20, 32, 20'h02000, 20'h0C000);
+    c.chunks = 1;
+    c.pass_count = 1;
+    c.load_params = 0;
+    c.last_run = 0;
+    c.a_rel = 0;
+    c.b_rel = 0;
+    c.c_done = 0;
+    push_cmd(c);
+    c.a_base = 20'h02800;
+    c.first_run = 0;
+    c.last_run = 1;
+    c.a_rel = 1;
+    c.c_done = 1;
+    push_cmd(c);
+    wait_idle("element-wise pair after flush");
+    tad_cmd_cfg_mode = TAD_MODE_ARRAY;
+
     push_cmd(gemm(20, 50, 20'h02000, 20'h0B800));
     wait_idle("after flush");
 

@@ -284,6 +284,8 @@ module tad_cmd (
 
   `include "tad_desc.vh"
 
+  localparam [7:0] EW_SHIFT_MAX = 8'd47;
+
   // Job control to engines
   wire [TAD_DESC_BITS-1:0] tad_cmd_desc;
   wire tad_cmd_chk_start;
@@ -295,6 +297,7 @@ module tad_cmd (
   wire tad_cmd_chk_done;
   wire [4:0] tad_cmd_chk_cause;
   wire tad_cmd_chk_copy;
+  wire [1:0] tad_cmd_chk_mode;
   wire tad_cmd_chk_ares;
   wire tad_cmd_chk_bres;
   wire tad_cmd_chk_cres;
@@ -363,6 +366,7 @@ module tad_cmd (
   wire tad_cmd_load_pos_last_tile;
   wire [TAD_CH_BITS:0] tad_cmd_load_pos_nvalid;
   wire [19:0] tad_cmd_load_pos_goff_c;
+  wire [15:0] tad_cmd_load_pos_ch0;
   wire tad_cmd_load_pos_last_group;
   wire [3:0] tad_cmd_load_pos_kr0;
   wire [3:0] tad_cmd_load_pos_kc0;
@@ -394,6 +398,7 @@ module tad_cmd (
   wire [TAD_CH_BITS:0] tad_cmd_seq_pos_nvalid;
   wire [31:0] tad_cmd_seq_pos_goff_b;
   wire [19:0] tad_cmd_seq_pos_goff_c;
+  wire [15:0] tad_cmd_seq_pos_ch0;
   wire tad_cmd_seq_pos_last_group;
   wire [15:0] tad_cmd_seq_pos_pass0;
   wire [15:0] tad_cmd_seq_pos_run_passes;
@@ -424,6 +429,9 @@ module tad_cmd (
   wire tad_cmd_store_done;
   wire tad_cmd_store_copy_done;
   wire [31:0] tad_cmd_tile_kernel;
+  wire tad_cmd_job_ew = (tad_cmd_chk_mode == TAD_MODE_EW);
+  wire tad_cmd_a_release;
+  wire tad_cmd_b_release;
 
   reg tad_cmd_copy_finished;
   reg [3:0] tad_cmd_cfg_afmt_q;
@@ -437,6 +445,21 @@ module tad_cmd (
   reg [7:0] tad_cmd_cfg_cmax_q;
   reg tad_cmd_cfg_fsat_q;
   reg [7:0] tad_cmd_cfg_padv_q;
+  reg [1:0] tad_cmd_cfg_mode_q;
+  reg [2:0] tad_cmd_cfg_ew_op_q;
+  reg [15:0] tad_cmd_cfg_ew_sa_q;
+  reg [15:0] tad_cmd_cfg_ew_sb_q;
+  reg [7:0] tad_cmd_cfg_ew_za_q;
+  reg [7:0] tad_cmd_cfg_ew_zb_q;
+  reg [5:0] tad_cmd_cfg_ew_shift_q;
+
+  // Element-wise shift, saturated at the largest one the lanes take
+  wire [7:0] tad_cmd_desc_ew_shift = tad_cmd_desc[TAD_D_EWSH_LSB+:8];
+  wire [5:0] tad_cmd_ew_shift_sat = (tad_cmd_desc_ew_shift > EW_SHIFT_MAX) ?
+      EW_SHIFT_MAX[5:0] : tad_cmd_desc_ew_shift[5:0];
+  wire [7:0] tad_cmd_desc_op = tad_cmd_desc[TAD_D_OPCODE_LSB+:8];
+  wire [1:0] tad_cmd_desc_mode = (tad_cmd_desc_op == TAD_OP_DWCONV) ? TAD_MODE_DW :
+      (tad_cmd_desc_op == TAD_OP_ELTWISE) ? TAD_MODE_EW : TAD_MODE_ARRAY;
 
   assign tad_cmd_cur_index = tad_cmd_ring_head;
   assign tad_cmd_flush = tad_cmd_aborting;
@@ -445,6 +468,13 @@ module tad_cmd (
   // tad_opf idle means every slot release of the job has been given
   assign tad_cmd_work_done = tad_cmd_chk_copy ? tad_cmd_copy_finished :
       (tad_cmd_seq_done && tad_cmd_store_done && tad_opf_idle);
+
+  // The last command of an element-wise tile frees the A and B bands with
+  // one release
+  assign tad_cmd_a_release = tad_opf_a_release && tad_cmd_job_run &&
+      !(tad_cmd_job_ew && tad_cmd_chk_ares);
+  assign tad_cmd_b_release = tad_cmd_job_run && (tad_cmd_job_ew ?
+      (tad_opf_a_release && !tad_cmd_chk_bres) : tad_opf_b_release);
 
   assign tad_cmd_tile_kh = tad_cmd_tile_kernel[3:0];
   assign tad_cmd_tile_kw = tad_cmd_tile_kernel[7:4];
@@ -466,6 +496,13 @@ module tad_cmd (
   assign tad_cmd_cfg_cmax = tad_cmd_cfg_cmax_q;
   assign tad_cmd_cfg_fsat = tad_cmd_cfg_fsat_q;
   assign tad_cmd_cfg_padv = tad_cmd_cfg_padv_q;
+  assign tad_cmd_cfg_mode = tad_cmd_cfg_mode_q;
+  assign tad_cmd_cfg_ew_op = tad_cmd_cfg_ew_op_q;
+  assign tad_cmd_cfg_ew_sa = tad_cmd_cfg_ew_sa_q;
+  assign tad_cmd_cfg_ew_sb = tad_cmd_cfg_ew_sb_q;
+  assign tad_cmd_cfg_ew_za = tad_cmd_cfg_ew_za_q;
+  assign tad_cmd_cfg_ew_zb = tad_cmd_cfg_ew_zb_q;
+  assign tad_cmd_cfg_ew_shift = tad_cmd_cfg_ew_shift_q;
 
   // Job configuration, held until the next job starts
   always @(posedge clk or negedge rst_n) begin
@@ -482,6 +519,13 @@ module tad_cmd (
       tad_cmd_cfg_cmax_q <= 8'd0;
       tad_cmd_cfg_fsat_q <= 1'b0;
       tad_cmd_cfg_padv_q <= 8'd0;
+      tad_cmd_cfg_mode_q <= TAD_MODE_ARRAY;
+      tad_cmd_cfg_ew_op_q <= TAD_EW_ADD;
+      tad_cmd_cfg_ew_sa_q <= 16'd0;
+      tad_cmd_cfg_ew_sb_q <= 16'd0;
+      tad_cmd_cfg_ew_za_q <= 8'd0;
+      tad_cmd_cfg_ew_zb_q <= 8'd0;
+      tad_cmd_cfg_ew_shift_q <= 6'd0;
     end else if (tad_cmd_job_start) begin
       tad_cmd_copy_finished <= 1'b0;
       tad_cmd_cfg_afmt_q <= tad_cmd_desc[TAD_D_AFMT_LSB+:4];
@@ -495,6 +539,13 @@ module tad_cmd (
       tad_cmd_cfg_cmax_q <= tad_cmd_desc[TAD_D_CMAX_LSB+:8];
       tad_cmd_cfg_fsat_q <= tad_cmd_desc[TAD_D_FSAT_BIT];
       tad_cmd_cfg_padv_q <= tad_cmd_desc[TAD_D_PADV_LSB+:8];
+      tad_cmd_cfg_mode_q <= tad_cmd_desc_mode;
+      tad_cmd_cfg_ew_op_q <= tad_cmd_desc[TAD_D_EWOP_LSB+:3];
+      tad_cmd_cfg_ew_sa_q <= tad_cmd_desc[TAD_D_EWSA_LSB+:16];
+      tad_cmd_cfg_ew_sb_q <= tad_cmd_desc[TAD_D_EWSB_LSB+:16];
+      tad_cmd_cfg_ew_za_q <= tad_cmd_desc[TAD_D_EWZA_LSB+:8];
+      tad_cmd_cfg_ew_zb_q <= tad_cmd_desc[TAD_D_EWZB_LSB+:8];
+      tad_cmd_cfg_ew_shift_q <= tad_cmd_ew_shift_sat;
     end else if (tad_cmd_load_copy_done || tad_cmd_store_copy_done) begin
       tad_cmd_copy_finished <= 1'b1;
     end
@@ -561,6 +612,7 @@ module tad_cmd (
       .tad_cmd_chk_done(tad_cmd_chk_done),
       .tad_cmd_chk_cause(tad_cmd_chk_cause),
       .tad_cmd_chk_copy(tad_cmd_chk_copy),
+      .tad_cmd_chk_mode(tad_cmd_chk_mode),
       .tad_cmd_chk_ares(tad_cmd_chk_ares),
       .tad_cmd_chk_bres(tad_cmd_chk_bres),
       .tad_cmd_chk_cres(tad_cmd_chk_cres),
@@ -648,6 +700,7 @@ module tad_cmd (
       .tad_cmd_walk_nvalid(tad_cmd_load_pos_nvalid),
       .tad_cmd_walk_goff_b(tad_cmd_load_pos_goff_b),
       .tad_cmd_walk_goff_c(tad_cmd_load_pos_goff_c),
+      .tad_cmd_walk_ch0(tad_cmd_load_pos_ch0),
       .tad_cmd_walk_first_group(tad_cmd_load_pos_first_group),
       .tad_cmd_walk_last_group(tad_cmd_load_pos_last_group),
       .tad_cmd_walk_pass0(tad_cmd_load_pos_pass0),
@@ -696,6 +749,7 @@ module tad_cmd (
       .tad_cmd_walk_nvalid(tad_cmd_seq_pos_nvalid),
       .tad_cmd_walk_goff_b(tad_cmd_seq_pos_goff_b),
       .tad_cmd_walk_goff_c(tad_cmd_seq_pos_goff_c),
+      .tad_cmd_walk_ch0(tad_cmd_seq_pos_ch0),
       .tad_cmd_walk_first_group(tad_cmd_seq_pos_first_group),
       .tad_cmd_walk_last_group(tad_cmd_seq_pos_last_group),
       .tad_cmd_walk_pass0(tad_cmd_seq_pos_pass0),
@@ -713,6 +767,7 @@ module tad_cmd (
       .tad_cmd_job_start(tad_cmd_job_start),
       .tad_cmd_job_run(tad_cmd_job_run),
       .tad_cmd_chk_copy(tad_cmd_chk_copy),
+      .tad_cmd_chk_mode(tad_cmd_chk_mode),
       .tad_cmd_chk_ares(tad_cmd_chk_ares),
       .tad_cmd_chk_bres(tad_cmd_chk_bres),
       .tad_cmd_chk_cres(tad_cmd_chk_cres),
@@ -779,6 +834,7 @@ module tad_cmd (
       .tad_cmd_job_start(tad_cmd_job_start),
       .tad_cmd_job_run(tad_cmd_job_run),
       .tad_cmd_chk_copy(tad_cmd_chk_copy),
+      .tad_cmd_chk_mode(tad_cmd_chk_mode),
       .tad_cmd_chk_ares(tad_cmd_chk_ares),
       .tad_cmd_chk_bres(tad_cmd_chk_bres),
       .tad_cmd_chk_cres(tad_cmd_chk_cres),
@@ -819,6 +875,7 @@ module tad_cmd (
       .tad_cmd_walk_nvalid(tad_cmd_seq_pos_nvalid),
       .tad_cmd_walk_goff_b(tad_cmd_seq_pos_goff_b),
       .tad_cmd_walk_goff_c(tad_cmd_seq_pos_goff_c),
+      .tad_cmd_walk_ch0(tad_cmd_seq_pos_ch0),
       .tad_cmd_walk_last_group(tad_cmd_seq_pos_last_group),
       .tad_cmd_walk_pass0(tad_cmd_seq_pos_pass0),
       .tad_cmd_walk_run_passes(tad_cmd_seq_pos_run_passes),
@@ -868,7 +925,8 @@ module tad_cmd (
       .tad_cmd_tile_c_line_stride(tad_cmd_tile_c_line_stride),
       .tad_cmd_tile_a_release(tad_cmd_tile_a_release),
       .tad_cmd_tile_b_release(tad_cmd_tile_b_release),
-      .tad_cmd_tile_c_done(tad_cmd_tile_c_done)
+      .tad_cmd_tile_c_done(tad_cmd_tile_c_done),
+      .tad_cmd_tile_lane_base(tad_cmd_tile_lane_base)
   );
 
   tad_cmd_store u_store (
@@ -920,7 +978,7 @@ module tad_cmd (
       .tad_cmd_sem_take_free(tad_cmd_load_a_take),
       .tad_cmd_sem_fill(tad_cmd_load_a_fill),
       .tad_cmd_sem_take_full(tad_cmd_seq_a_take),
-      .tad_cmd_sem_release(tad_opf_a_release && tad_cmd_job_run),
+      .tad_cmd_sem_release(tad_cmd_a_release),
       .tad_cmd_sem_free(tad_cmd_sem_a_free),
       .tad_cmd_sem_full(tad_cmd_sem_a_full)
   );
@@ -932,7 +990,7 @@ module tad_cmd (
       .tad_cmd_sem_take_free(tad_cmd_load_b_take),
       .tad_cmd_sem_fill(tad_cmd_load_b_fill),
       .tad_cmd_sem_take_full(tad_cmd_seq_b_take),
-      .tad_cmd_sem_release(tad_opf_b_release && tad_cmd_job_run),
+      .tad_cmd_sem_release(tad_cmd_b_release),
       .tad_cmd_sem_free(tad_cmd_sem_b_free),
       .tad_cmd_sem_full(tad_cmd_sem_b_full)
   );
@@ -948,15 +1006,5 @@ module tad_cmd (
       .tad_cmd_sem_free(tad_cmd_sem_c_free),
       .tad_cmd_sem_full(tad_cmd_sem_c_full)
   );
-
-  // Lane ports: no logic yet
-  assign tad_cmd_cfg_mode = {1+1{1'b0}};
-  assign tad_cmd_cfg_ew_op = {2+1{1'b0}};
-  assign tad_cmd_cfg_ew_sa = {15+1{1'b0}};
-  assign tad_cmd_cfg_ew_sb = {15+1{1'b0}};
-  assign tad_cmd_cfg_ew_za = {7+1{1'b0}};
-  assign tad_cmd_cfg_ew_zb = {7+1{1'b0}};
-  assign tad_cmd_cfg_ew_shift = {5+1{1'b0}};
-  assign tad_cmd_tile_lane_base = {4+1{1'b0}};
 
 endmodule

@@ -12,6 +12,7 @@ module tad_cmd_check (
     tad_cmd_chk_done,
     tad_cmd_chk_cause,
     tad_cmd_chk_copy,
+    tad_cmd_chk_mode,
     tad_cmd_chk_ares,
     tad_cmd_chk_bres,
     tad_cmd_chk_cres,
@@ -81,6 +82,7 @@ module tad_cmd_check (
   localparam HALF_BITS = PROD_BITS / 2;
   localparam CLIP_BITS = 24;
   localparam REGION_BITS = CLIP_BITS + 3;
+  localparam [7:0] DW_TAPS_MAX = 8'd32;
 
   input wire clk;
   input wire rst_n;
@@ -89,6 +91,7 @@ module tad_cmd_check (
   output reg tad_cmd_chk_done;
   output reg [4:0] tad_cmd_chk_cause;
   output reg tad_cmd_chk_copy;
+  output reg [1:0] tad_cmd_chk_mode;
   output reg tad_cmd_chk_ares;
   output reg tad_cmd_chk_bres;
   output reg tad_cmd_chk_cres;
@@ -140,6 +143,7 @@ module tad_cmd_check (
 
   // Raw descriptor fields
   wire [7:0] desc_op = tad_cmd_desc[TAD_D_OPCODE_LSB+:8];
+  wire [2:0] desc_ew_op = tad_cmd_desc[TAD_D_EWOP_LSB+:3];
   wire [3:0] desc_afmt = tad_cmd_desc[TAD_D_AFMT_LSB+:4];
   wire [3:0] desc_bfmt = tad_cmd_desc[TAD_D_BFMT_LSB+:4];
   wire [3:0] desc_ofmt = tad_cmd_desc[TAD_D_OFMT_LSB+:4];
@@ -155,10 +159,15 @@ module tad_cmd_check (
   wire [15:0] desc_brun = tad_cmd_desc[TAD_D_BRUN_LSB+:16];
 
   wire desc_gemm = (desc_op == TAD_OP_GEMM);
+  wire desc_dw = (desc_op == TAD_OP_DWCONV);
+  wire desc_ew = (desc_op == TAD_OP_ELTWISE);
+  wire desc_in_h_shape = desc_gemm || desc_ew;
+  wire desc_lane = desc_dw || desc_ew;
 
   // Decoded job, registered in CHK_DECODE
-  reg job_conv;
-  reg job_other;
+  reg job_spatial;
+  reg job_dw;
+  reg job_ew;
   reg job_bad_op;
   reg fmt_bad;
   reg [3:0] elem_shift;
@@ -226,7 +235,8 @@ module tad_cmd_check (
   wire unused_cb_bytes = |cb_bytes[31:24];
 
   wire [4:0] sel_idx = (chk_state == CHK_LOAD) ? 5'd0 : mul_idx + 5'd1;
-  wire [19:0] passes_full = prod[0][19:0];
+  // An element-wise group is two passes, A then B
+  wire [19:0] passes_full = job_ew ? 20'd2 : prod[0][19:0];
   wire [16:0] span_sum = prod[1][16:0] + {9'd0, tad_cmd_chk_span};
   wire [15:0] span_clip = (span_sum > {1'b0, tad_cmd_chk_in_h}) ? tad_cmd_chk_in_h : span_sum[15:0];
   wire [15:0] tile_pix = prod[2][15:0];
@@ -236,20 +246,21 @@ module tad_cmd_check (
   assign tad_cmd_chk_copy_len = copy_len[19:0];
   assign tad_cmd_chk_copy_lines = copy_lines;
   assign tad_cmd_chk_copy_planes = copy_planes;
-  assign tad_cmd_chk_chunks = chunks_full[11:0];
+  // Lane jobs read one chunk per pass
+  assign tad_cmd_chk_chunks = (job_dw || job_ew) ? 12'd1 : chunks_full[11:0];
   assign tad_cmd_chk_cb = cb_full[19:0];
   assign tad_cmd_chk_tile_rows = t_eff;
   assign tad_cmd_chk_passes = passes_full[15:0];
-  assign tad_cmd_chk_kb = {7'd0, passes_full, 5'd0};
+  assign tad_cmd_chk_kb = (job_dw || job_ew) ? 32'd32 : {7'd0, passes_full, 5'd0};
   assign tad_cmd_chk_gs = (tad_cmd_chk_kb + 32'd8) << TAD_CH_BITS;
-  assign tad_cmd_chk_ab = {3'd0, tad_cmd_chk_chunks, 5'd0};
+  assign tad_cmd_chk_ab = {3'd0, chunks_full[11:0], 5'd0};
   assign tad_cmd_chk_a_stg = a_stg;
   assign tad_cmd_chk_a_slot = a_slot;
   assign tad_cmd_chk_b_stg = b_stg;
   assign tad_cmd_chk_b_slot = b_slot;
   assign tad_cmd_chk_c_stg = c_stg;
   assign tad_cmd_chk_c_slot = c_slot;
-  assign tad_cmd_chk_b_run_bytes = {tad_cmd_chk_run[14:0], 5'd0};
+  assign tad_cmd_chk_b_run_bytes = job_dw ? 20'd32 : {tad_cmd_chk_run[14:0], 5'd0};
   assign tad_cmd_chk_b_param_off = tad_cmd_chk_b_run_bytes << TAD_CH_BITS;
   assign tad_cmd_chk_groups_bytes = prod[7][19:0];
   assign tad_cmd_chk_vr_step = prod[12][12:0];
@@ -362,11 +373,13 @@ module tad_cmd_check (
 
     // Products the job does not use run as a zero multiplier in one cycle
     case (sel_idx)
-      5'd3, 5'd4: sel_use = tad_cmd_chk_ares;
+      5'd3, 5'd4: sel_use = tad_cmd_chk_ares || (job_ew && tad_cmd_chk_bres);
       5'd5, 5'd6: sel_use = tad_cmd_chk_cres;
-      5'd8, 5'd12, 5'd13, 5'd14, 5'd16, 5'd18: sel_use = !tad_cmd_chk_ares && !tad_cmd_chk_copy;
+      5'd8, 5'd12, 5'd13, 5'd14, 5'd16, 5'd18: begin
+        sel_use = (!tad_cmd_chk_ares || (job_ew && !tad_cmd_chk_bres)) && !tad_cmd_chk_copy;
+      end
       5'd9, 5'd17: sel_use = !tad_cmd_chk_cres && !tad_cmd_chk_copy;
-      5'd10, 5'd11: sel_use = job_conv;
+      5'd10, 5'd11: sel_use = job_spatial;
       default: sel_use = !tad_cmd_chk_copy;
     endcase
     if (!sel_use) begin
@@ -378,6 +391,7 @@ module tad_cmd_check (
   reg [REGION_BITS-1:0] a_part;
   reg [REGION_BITS-1:0] c_part;
   reg [REGION_BITS-1:0] a_start;
+  reg [REGION_BITS-1:0] b_start;
   reg [REGION_BITS-1:0] c_start;
   reg [REGION_BITS-1:0] a_end;
   reg [REGION_BITS-1:0] c_end;
@@ -400,17 +414,19 @@ module tad_cmd_check (
 
   // Alignment of the fields the job uses
   wire [4:0] align_a = tad_cmd_chk_ares ? 5'h1f : 5'h0f;
+  wire [4:0] align_b = tad_cmd_chk_bres ? 5'h1f : 5'h0f;
   wire [4:0] align_c = tad_cmd_chk_cres ? 5'h1f : 5'h0f;
   wire align_fail_a = ((tad_cmd_chk_a_addr[4:0] & align_a) != 5'd0) ||
       (((tad_cmd_chk_copy ? copy_src_line[4:0] : tad_cmd_chk_a_pix[4:0]) & align_a) != 5'd0) ||
-      (((tad_cmd_chk_copy || job_conv ? (tad_cmd_chk_copy ? copy_src_plane[4:0] :
+      (((tad_cmd_chk_copy || job_spatial ? (tad_cmd_chk_copy ? copy_src_plane[4:0] :
       tad_cmd_chk_a_line[4:0]) : 5'd0) & align_a) != 5'd0) ||
       (!tad_cmd_chk_ares && !tad_cmd_chk_copy && ((a_stg[4:0] | a_slot[4:0]) != 5'd0));
-  wire align_fail_b = !tad_cmd_chk_copy && (tad_cmd_chk_bres ? (tad_cmd_chk_b_addr[4:0] != 5'd0) :
-      ((tad_cmd_chk_b_addr[3:0] != 4'd0) || ((b_stg[4:0] | b_slot[4:0]) != 5'd0)));
+  wire align_fail_b = !tad_cmd_chk_copy && ((tad_cmd_chk_bres ? (tad_cmd_chk_b_addr[4:0] != 5'd0) :
+      ((tad_cmd_chk_b_addr[3:0] != 4'd0) || ((b_stg[4:0] | b_slot[4:0]) != 5'd0))) ||
+      (job_ew && (((tad_cmd_chk_a_pix[4:0] | tad_cmd_chk_a_line[4:0]) & align_b) != 5'd0)));
   wire align_fail_c = ((tad_cmd_chk_c_addr[4:0] & align_c) != 5'd0) ||
       (((tad_cmd_chk_copy ? copy_dst_line[4:0] : tad_cmd_chk_c_pix[4:0]) & align_c) != 5'd0) ||
-      (((tad_cmd_chk_copy || job_conv ? (tad_cmd_chk_copy ? copy_dst_plane[4:0] :
+      (((tad_cmd_chk_copy || job_spatial ? (tad_cmd_chk_copy ? copy_dst_plane[4:0] :
       tad_cmd_chk_c_line[4:0]) : 5'd0) & align_c) != 5'd0) ||
       (!tad_cmd_chk_cres && !tad_cmd_chk_copy && ((c_stg[4:0] | c_slot[4:0]) != 5'd0));
   wire align_fail_len = tad_cmd_chk_copy && (copy_len[3:0] != 4'd0);
@@ -441,9 +457,11 @@ module tad_cmd_check (
       tad_cmd_chk_b_once       <= 1'b0;
       tad_cmd_chk_b_whole      <= 1'b0;
       tad_cmd_chk_a_lines_form <= 1'b0;
-      job_conv                 <= 1'b0;
-      job_other                <= 1'b0;
+      job_spatial              <= 1'b0;
+      job_dw                   <= 1'b0;
+      job_ew                   <= 1'b0;
       job_bad_op               <= 1'b0;
+      tad_cmd_chk_mode         <= TAD_MODE_ARRAY;
     end else begin
       tad_cmd_chk_done <= 1'b0;
       case (chk_state)
@@ -453,9 +471,12 @@ module tad_cmd_check (
           end
         end
         CHK_DECODE: begin
-          job_conv <= (desc_op == TAD_OP_CONV);
-          job_other <= (desc_op == TAD_OP_DWCONV) || (desc_op == TAD_OP_ELTWISE);
-          job_bad_op <= (desc_op == 8'd0) || (desc_op > TAD_OP_COPY);
+          job_spatial <= (desc_op == TAD_OP_CONV) || desc_lane;
+          job_dw <= desc_dw;
+          job_ew <= desc_ew;
+          job_bad_op <= (desc_op == 8'd0) || (desc_op > TAD_OP_COPY) ||
+              (desc_ew && (desc_ew_op > TAD_EW_MIN));
+          tad_cmd_chk_mode <= desc_dw ? TAD_MODE_DW : desc_ew ? TAD_MODE_EW : TAD_MODE_ARRAY;
           tad_cmd_chk_copy <= (desc_op == TAD_OP_COPY);
           tad_cmd_chk_ares <= tad_cmd_desc[TAD_D_ARES_BIT];
           tad_cmd_chk_bres <= tad_cmd_desc[TAD_D_BRES_BIT];
@@ -497,7 +518,7 @@ module tad_cmd_check (
         CHK_SUM1: chk_state <= CHK_SUM2;
         CHK_SUM2: begin
           tad_cmd_chk_b_whole <= ({4'd0, tad_cmd_chk_run} == passes_full);
-          tad_cmd_chk_b_once <= !tad_cmd_chk_bres && (prod[7] <= {36'd0, b_slot});
+          tad_cmd_chk_b_once <= !tad_cmd_chk_bres && !job_ew && (prod[7] <= {36'd0, b_slot});
           tad_cmd_chk_a_lines_form <= (tad_cmd_chk_in_w == 16'd1) ||
               (tad_cmd_chk_a_pix == {12'd0, tad_cmd_chk_ab});
           chk_state <= CHK_SUM3;
@@ -510,8 +531,6 @@ module tad_cmd_check (
           tad_cmd_chk_done <= 1'b1;
           if (job_bad_op) begin
             tad_cmd_chk_cause <= TAD_ERR_OPCODE;
-          end else if (job_other) begin
-            tad_cmd_chk_cause <= TAD_ERR_UNSUPPORTED;
           end else if (!tad_cmd_chk_copy && fmt_bad) begin
             tad_cmd_chk_cause <= TAD_ERR_FORMAT;
           end else if (bad_align) begin
@@ -536,7 +555,8 @@ module tad_cmd_check (
   // Decoded fields, products and sums; nothing reads them before CHK_DONE
   always @(posedge clk) begin
     case (chk_state)
-      // GEMM takes the geometry of a 1x1 convolution
+      // GEMM takes the geometry of a 1x1 convolution, and ELTWISE that of a
+      // 1x1 convolution whose output is its input shape with N = C
       CHK_DECODE: begin
         tad_cmd_chk_a_addr <= tad_cmd_desc[TAD_D_AADDR_LSB+:40];
         tad_cmd_chk_b_addr <= tad_cmd_desc[TAD_D_BADDR_LSB+:40];
@@ -548,15 +568,16 @@ module tad_cmd_check (
         tad_cmd_chk_in_h <= desc_in_h;
         tad_cmd_chk_in_w <= desc_gemm ? 16'd1 : desc_in_w;
         tad_cmd_chk_in_c <= tad_cmd_desc[TAD_D_INC_LSB+:16];
-        tad_cmd_chk_out_h <= desc_gemm ? desc_in_h : desc_out_h;
-        out_w_full <= desc_gemm ? 16'd1 : desc_out_w;
-        tad_cmd_chk_out_c <= tad_cmd_desc[TAD_D_OUTC_LSB+:16];
-        tad_cmd_chk_kernel <= desc_gemm ? 32'h0011_1111 : tad_cmd_desc[TAD_D_KH_LSB+:32];
-        pb <= desc_gemm ? 4'd0 : tad_cmd_desc[TAD_D_PB_LSB+:4];
-        pr <= desc_gemm ? 4'd0 : tad_cmd_desc[TAD_D_PR_LSB+:4];
+        tad_cmd_chk_out_h <= desc_in_h_shape ? desc_in_h : desc_out_h;
+        out_w_full <= desc_gemm ? 16'd1 : desc_ew ? desc_in_w : desc_out_w;
+        tad_cmd_chk_out_c <= desc_ew ? tad_cmd_desc[TAD_D_INC_LSB+:16] :
+            tad_cmd_desc[TAD_D_OUTC_LSB+:16];
+        tad_cmd_chk_kernel <= desc_in_h_shape ? 32'h0011_1111 : tad_cmd_desc[TAD_D_KH_LSB+:32];
+        pb <= desc_in_h_shape ? 4'd0 : tad_cmd_desc[TAD_D_PB_LSB+:4];
+        pr <= desc_in_h_shape ? 4'd0 : tad_cmd_desc[TAD_D_PR_LSB+:4];
         tile_over <= (desc_tile > TAD_TILE_MAX);
-        t_eff <= ({7'd0, desc_tile} > (desc_gemm ? desc_in_h : desc_out_h)) ?
-            (desc_gemm ? desc_in_h[8:0] : desc_out_h[8:0]) : desc_tile;
+        t_eff <= ({7'd0, desc_tile} > (desc_in_h_shape ? desc_in_h : desc_out_h)) ?
+            (desc_in_h_shape ? desc_in_h[8:0] : desc_out_h[8:0]) : desc_tile;
         brun <= desc_brun;
         copy_len <= tad_cmd_desc[TAD_D_CPYLEN_LSB+:24];
         copy_lines <= tad_cmd_desc[TAD_D_CPYLINES_LSB+:16];
@@ -574,7 +595,11 @@ module tad_cmd_check (
 
         // Formats: pairing, row elements and output size
         fmt_bad <= 1'b1;
-        if (desc_afmt == desc_bfmt) begin
+        if (desc_lane) begin
+          fmt_bad <= (desc_afmt != TAD_FMT_INT8) || (desc_bfmt != TAD_FMT_INT8) ||
+              !((desc_ofmt == TAD_FMT_INT4) || (desc_ofmt == TAD_FMT_INT8) ||
+              (desc_ofmt == TAD_FMT_INT32));
+        end else if (desc_afmt == desc_bfmt) begin
           case (desc_afmt)
             TAD_FMT_INT4, TAD_FMT_INT8: begin
               fmt_bad <= !((desc_ofmt == TAD_FMT_INT4) || (desc_ofmt == TAD_FMT_INT8) ||
@@ -619,8 +644,13 @@ module tad_cmd_check (
       end
 
       CHK_SUM1: begin
-        tad_cmd_chk_run <= ((brun == 16'd0) || ({4'd0, brun} >= passes_full)) ?
-            passes_full[15:0] : brun;
+        if (job_ew) begin
+          tad_cmd_chk_run <= 16'd1;
+        end else if (job_dw || (brun == 16'd0) || ({4'd0, brun} >= passes_full)) begin
+          tad_cmd_chk_run <= passes_full[15:0];
+        end else begin
+          tad_cmd_chk_run <= brun;
+        end
       end
 
       CHK_EVAL: begin
@@ -634,12 +664,15 @@ module tad_cmd_check (
         if (tad_cmd_chk_copy) begin
           bad_shape <= zero_copy;
         end else begin
-          bad_shape <= zero_gemm || (job_conv && zero_conv) ||
+          bad_shape <= zero_gemm || (job_spatial && zero_conv) ||
               tile_over || (tile_pix > TAD_TILE_MAX) || (prod[2][PROD_BITS-1:16] != 0) ||
               (passes_full[19:16] != 4'd0) || (chunks_full[23:12] != 12'd0) ||
-              (job_conv && (fit_h > room_h)) || (job_conv && (fit_w > room_w)) ||
+              (job_spatial && (fit_h > room_h)) || (job_spatial && (fit_w > room_w)) ||
+              (job_dw && ((tad_cmd_chk_out_c != tad_cmd_chk_in_c) || (taps > DW_TAPS_MAX))) ||
               (!tad_cmd_chk_ares && ((band_pix[31:16] != 16'd0) || (prod[13] > {36'd0, a_slot}))) ||
-              (!tad_cmd_chk_bres && (b_slot_need > {12'd0, b_slot})) ||
+              (!tad_cmd_chk_bres && !job_ew && (b_slot_need > {12'd0, b_slot})) ||
+              (!tad_cmd_chk_bres && job_ew && ((band_pix[31:16] != 16'd0) ||
+              (prod[13] > {36'd0, b_slot}))) ||
               (!tad_cmd_chk_cres && ((prod[9] > {36'd0, c_slot}) ||
               (tad_cmd_chk_c_pix != {12'd0, tad_cmd_chk_cb})));
         end
@@ -658,7 +691,7 @@ module tad_cmd_check (
   always @(posedge clk) begin
     a_part <= clip(prod[3]) + clip(prod[4]);
     c_part <= clip(prod[5]) + clip(prod[6]);
-    b_end <= clip(prod[7]) + clip({16'd0, tad_cmd_chk_b_addr});
+    b_start <= (job_ew ? a_part : clip(prod[7])) + clip({16'd0, tad_cmd_chk_b_addr});
     a_stg_end <= {1'b0, a_stg} + {a_slot, 1'b0};
     b_stg_end <= {1'b0, b_stg} + {b_slot, 1'b0};
     c_stg_end <= {1'b0, c_stg} + {c_slot, 1'b0};
@@ -669,9 +702,10 @@ module tad_cmd_check (
 
     a_start <= a_part + clip({16'd0, tad_cmd_chk_a_addr});
     c_start <= c_part + clip({16'd0, tad_cmd_chk_c_addr});
-    b_slot_need <= ({11'd0, tad_cmd_chk_run, 5'd0} + 32'd8) << TAD_CH_BITS;
+    b_slot_need <= ({12'd0, tad_cmd_chk_b_run_bytes} + 32'd8) << TAD_CH_BITS;
 
     a_end <= a_start + {3'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_ab}};
+    b_end <= b_start + (job_ew ? {7'd0, tad_cmd_chk_ab} : {REGION_BITS{1'b0}});
     c_end <= c_start + {3'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_cb}};
   end
 

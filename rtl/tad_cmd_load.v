@@ -9,6 +9,7 @@ module tad_cmd_load (
     tad_cmd_job_start,
     tad_cmd_job_run,
     tad_cmd_chk_copy,
+    tad_cmd_chk_mode,
     tad_cmd_chk_ares,
     tad_cmd_chk_bres,
     tad_cmd_chk_cres,
@@ -88,6 +89,7 @@ module tad_cmd_load (
   input wire tad_cmd_job_start;
   input wire tad_cmd_job_run;
   input wire tad_cmd_chk_copy;
+  input wire [1:0] tad_cmd_chk_mode;
   input wire tad_cmd_chk_ares;
   input wire tad_cmd_chk_bres;
   input wire tad_cmd_chk_cres;
@@ -171,7 +173,19 @@ module tad_cmd_load (
   wire [1:0] queue_head = queue[queue_rd];
   wire [19:0] a_slot_base = a_slot_sel ? tad_cmd_chk_a_stg + tad_cmd_chk_a_slot : tad_cmd_chk_a_stg;
   wire [19:0] b_next_base = b_slot_sel ? tad_cmd_chk_b_stg + tad_cmd_chk_b_slot : tad_cmd_chk_b_stg;
-  wire need_band = stream_a && tad_cmd_walk_first_group && tad_cmd_walk_first_run && !band_done;
+  wire tile_start = tad_cmd_walk_first_group && tad_cmd_walk_first_run;
+  wire need_band = stream_a && tile_start && !band_done;
+
+  // An element-wise job loads a B band after each A band instead of B runs
+  wire job_ew = (tad_cmd_chk_mode == TAD_MODE_EW);
+  wire need_b = stream_b && (!job_ew || tile_start);
+
+  // Band shape, the same for A and for an element-wise B
+  wire [19:0] band_len = tad_cmd_chk_a_lines_form ? tad_cmd_chk_a_rowbytes : tad_cmd_chk_ab;
+  wire [15:0] band_lines = tad_cmd_chk_a_lines_form ? tad_cmd_walk_band_rows : tad_cmd_chk_in_w;
+  wire [15:0] band_planes = tad_cmd_chk_a_lines_form ? 16'd1 : tad_cmd_walk_band_rows;
+  wire [31:0] band_dram_lstride = tad_cmd_chk_a_lines_form ? tad_cmd_chk_a_line : tad_cmd_chk_a_pix;
+  wire [19:0] band_spm_lstride = tad_cmd_chk_a_lines_form ? tad_cmd_chk_a_rowbytes : tad_cmd_chk_ab;
 
   wire go_once = (load_state == LOAD_ONCE) && issue_free && (tad_cmd_sem_b_free != 2'd0);
   wire go_band = (load_state == LOAD_BAND) && tad_cmd_walk_valid && need_band && issue_free &&
@@ -292,24 +306,16 @@ module tad_cmd_load (
             load_state <= LOAD_DONE;
           end else if (tad_cmd_walk_valid && !need_band) begin
             group_dram <= tad_cmd_chk_b_addr + {8'd0, tad_cmd_walk_goff_b};
-            load_state <= stream_b ? LOAD_RUN : LOAD_STEP;
+            load_state <= need_b ? LOAD_RUN : LOAD_STEP;
           end else if (go_band) begin
             tad_cmd_rd_valid <= 1'b1;
             tad_cmd_rd_dram  <= tad_cmd_chk_a_addr + tad_cmd_walk_band_off[39:0];
             tad_cmd_rd_spm   <= a_slot_base;
-            if (tad_cmd_chk_a_lines_form) begin
-              tad_cmd_rd_len <= tad_cmd_chk_a_rowbytes;
-              tad_cmd_rd_lines <= tad_cmd_walk_band_rows;
-              tad_cmd_rd_planes <= 16'd1;
-              tad_cmd_rd_dram_lstride <= tad_cmd_chk_a_line;
-              tad_cmd_rd_spm_lstride <= tad_cmd_chk_a_rowbytes;
-            end else begin
-              tad_cmd_rd_len <= tad_cmd_chk_ab;
-              tad_cmd_rd_lines <= tad_cmd_chk_in_w;
-              tad_cmd_rd_planes <= tad_cmd_walk_band_rows;
-              tad_cmd_rd_dram_lstride <= tad_cmd_chk_a_pix;
-              tad_cmd_rd_spm_lstride <= tad_cmd_chk_ab;
-            end
+            tad_cmd_rd_len <= band_len;
+            tad_cmd_rd_lines <= band_lines;
+            tad_cmd_rd_planes <= band_planes;
+            tad_cmd_rd_dram_lstride <= band_dram_lstride;
+            tad_cmd_rd_spm_lstride <= band_spm_lstride;
             tad_cmd_rd_dram_pstride <= tad_cmd_chk_a_line;
             tad_cmd_rd_spm_pstride <= tad_cmd_chk_a_rowbytes;
             rd_is_b <= 1'b0;
@@ -328,7 +334,18 @@ module tad_cmd_load (
             b_slot_sel <= !b_slot_sel;
             rd_is_b <= 1'b1;
             tad_cmd_rd_planes <= 16'd1;
-            if (tad_cmd_chk_b_whole) begin
+            if (job_ew) begin
+              tad_cmd_rd_dram <= tad_cmd_chk_b_addr + tad_cmd_walk_band_off[39:0];
+              tad_cmd_rd_len <= band_len;
+              tad_cmd_rd_lines <= band_lines;
+              tad_cmd_rd_planes <= band_planes;
+              tad_cmd_rd_dram_lstride <= band_dram_lstride;
+              tad_cmd_rd_dram_pstride <= tad_cmd_chk_a_line;
+              tad_cmd_rd_spm_lstride <= band_spm_lstride;
+              tad_cmd_rd_spm_pstride <= tad_cmd_chk_a_rowbytes;
+              rd_fills <= 1'b1;
+              load_state <= LOAD_STEP;
+            end else if (tad_cmd_chk_b_whole) begin
               tad_cmd_rd_dram <= group_dram;
               tad_cmd_rd_len <= tad_cmd_chk_gs[19:0];
               tad_cmd_rd_lines <= 16'd1;

@@ -10,6 +10,7 @@ module tad_cmd_seq (
     tad_cmd_job_start,
     tad_cmd_job_run,
     tad_cmd_chk_copy,
+    tad_cmd_chk_mode,
     tad_cmd_chk_ares,
     tad_cmd_chk_bres,
     tad_cmd_chk_cres,
@@ -50,6 +51,7 @@ module tad_cmd_seq (
     tad_cmd_walk_nvalid,
     tad_cmd_walk_goff_b,
     tad_cmd_walk_goff_c,
+    tad_cmd_walk_ch0,
     tad_cmd_walk_last_group,
     tad_cmd_walk_pass0,
     tad_cmd_walk_run_passes,
@@ -99,16 +101,20 @@ module tad_cmd_seq (
     tad_cmd_tile_c_line_stride,
     tad_cmd_tile_a_release,
     tad_cmd_tile_b_release,
-    tad_cmd_tile_c_done
+    tad_cmd_tile_c_done,
+    tad_cmd_tile_lane_base
 );
 
   `include "tad_defs.vh"
+
+  localparam [15:0] CHUNK_BYTES = TAD_ROW_BYTES;
 
   input wire clk;
   input wire rst_n;
   input wire tad_cmd_job_start;
   input wire tad_cmd_job_run;
   input wire tad_cmd_chk_copy;
+  input wire [1:0] tad_cmd_chk_mode;
   input wire tad_cmd_chk_ares;
   input wire tad_cmd_chk_bres;
   input wire tad_cmd_chk_cres;
@@ -153,6 +159,7 @@ module tad_cmd_seq (
   input wire [15:0] tad_cmd_walk_band_row0;
   input wire [TAD_CH_BITS:0] tad_cmd_walk_nvalid;
   input wire [19:0] tad_cmd_walk_goff_c;
+  input wire [15:0] tad_cmd_walk_ch0;
   input wire tad_cmd_walk_last_group;
   input wire [15:0] tad_cmd_walk_run_passes;
   input wire [3:0] tad_cmd_walk_kr0;
@@ -202,6 +209,7 @@ module tad_cmd_seq (
   output reg tad_cmd_tile_a_release;
   output reg tad_cmd_tile_b_release;
   output reg tad_cmd_tile_c_done;
+  output reg [4:0] tad_cmd_tile_lane_base;
 
   reg seq_active;
   reg a_held;
@@ -212,10 +220,17 @@ module tad_cmd_seq (
   reg c_slot_sel;
   reg [15:0] c_pending;
 
+  wire job_dw = (tad_cmd_chk_mode == TAD_MODE_DW);
+  wire job_ew = (tad_cmd_chk_mode == TAD_MODE_EW);
+  wire job_lane = job_dw || job_ew;
   wire stream_a = !tad_cmd_chk_ares;
   wire stream_b = !tad_cmd_chk_bres && !tad_cmd_chk_b_once;
   wire stream_c = !tad_cmd_chk_cres;
   wire tile_end = tad_cmd_walk_last_group && tad_cmd_walk_last_run;
+
+  // The second pass of an element-wise group reads B through the A port
+  wire read_b = job_ew && !tad_cmd_walk_first_run;
+  wire read_staged = read_b ? stream_b : stream_a;
 
   // Slots this command still has to take
   wire need_a = stream_a && !a_held;
@@ -231,6 +246,13 @@ module tad_cmd_seq (
   wire [19:0] c_slot_base = c_slot_sel ? tad_cmd_chk_c_stg + tad_cmd_chk_c_slot : tad_cmd_chk_c_stg;
   wire [19:0] b_group_base = (tad_cmd_chk_b_once ? tad_cmd_chk_b_stg : tad_cmd_chk_b_addr[19:0]) +
       tad_cmd_walk_goff_b[19:0];
+  wire [19:0] src_base = read_b ? (stream_b ? b_slot_base : tad_cmd_chk_b_addr[19:0]) :
+      (stream_a ? a_slot_base : tad_cmd_chk_a_addr[19:0]);
+
+  // Lane jobs are INT8, so the group's chunk starts at its first channel
+  // rounded down to 32 bytes
+  wire [15:0] chunk_ch0 = job_lane ? {tad_cmd_walk_ch0[15:5], 5'd0} : 16'd0;
+  wire [15:0] chunk_in_c = tad_cmd_chk_in_c - chunk_ch0;
 
   assign tad_cmd_seq_walk_start = tad_cmd_job_start;
   assign tad_cmd_seq_walk_step = send;
@@ -287,7 +309,13 @@ module tad_cmd_seq (
             a_slot_sel <= !a_slot_sel;
           end
         end
-        if (stream_b) begin
+        // An element-wise B band is held by its tile like an A band
+        if (stream_b && job_ew) begin
+          b_held <= !tile_end;
+          if (tile_end) begin
+            b_slot_sel <= !b_slot_sel;
+          end
+        end else if (stream_b) begin
           b_slot_sel <= !b_slot_sel;
         end else if (tad_cmd_chk_b_once) begin
           b_held <= 1'b1;
@@ -306,13 +334,18 @@ module tad_cmd_seq (
   // Command fields, loaded with the valid
   always @(posedge clk) begin
     if (send) begin
-      tad_cmd_tile_a_base <= stream_a ? a_slot_base : tad_cmd_chk_a_addr[19:0];
-      tad_cmd_tile_a_pix_stride <= stream_a ? tad_cmd_chk_ab : tad_cmd_chk_a_pix[19:0];
-      tad_cmd_tile_a_line_stride <= stream_a ? tad_cmd_chk_a_rowbytes : tad_cmd_chk_a_line[19:0];
-      tad_cmd_tile_band_row0 <= stream_a ? tad_cmd_walk_band_row0 : 16'd0;
+      tad_cmd_tile_a_base <= src_base + {4'd0, chunk_ch0};
+      tad_cmd_tile_a_pix_stride <= read_staged ? tad_cmd_chk_ab : tad_cmd_chk_a_pix[19:0];
+      tad_cmd_tile_a_line_stride <= read_staged ? tad_cmd_chk_a_rowbytes :
+          tad_cmd_chk_a_line[19:0];
+      tad_cmd_tile_band_row0 <= read_staged ? tad_cmd_walk_band_row0 : 16'd0;
       tad_cmd_tile_in_h <= tad_cmd_chk_in_h;
       tad_cmd_tile_in_w <= tad_cmd_chk_in_w;
-      tad_cmd_tile_in_c <= tad_cmd_chk_in_c;
+      if (job_lane && (chunk_in_c > CHUNK_BYTES)) begin
+        tad_cmd_tile_in_c <= CHUNK_BYTES;
+      end else begin
+        tad_cmd_tile_in_c <= chunk_in_c;
+      end
       tad_cmd_tile_oh0 <= tad_cmd_walk_oh0;
       tad_cmd_tile_rows <= tad_cmd_walk_rows;
       tad_cmd_tile_out_w <= tad_cmd_chk_out_w;
@@ -320,10 +353,14 @@ module tad_cmd_seq (
       tad_cmd_tile_kernel <= tad_cmd_chk_kernel;
       tad_cmd_tile_chunks <= tad_cmd_chk_chunks;
       tad_cmd_tile_pass_count <= tad_cmd_walk_run_passes;
-      tad_cmd_tile_kr0 <= tad_cmd_walk_kr0;
-      tad_cmd_tile_kc0 <= tad_cmd_walk_kc0;
-      tad_cmd_tile_chunk0 <= tad_cmd_walk_chunk0;
-      if (stream_b) begin
+      tad_cmd_tile_kr0 <= job_ew ? 4'd0 : tad_cmd_walk_kr0;
+      tad_cmd_tile_kc0 <= job_ew ? 4'd0 : tad_cmd_walk_kc0;
+      tad_cmd_tile_chunk0 <= job_ew ? 12'd0 : tad_cmd_walk_chunk0;
+      if (job_ew) begin
+        tad_cmd_tile_b_base <= 20'd0;
+        tad_cmd_tile_b_ch_stride <= 20'd0;
+        tad_cmd_tile_param_addr <= 20'd0;
+      end else if (stream_b) begin
         tad_cmd_tile_b_base <= b_slot_base;
         tad_cmd_tile_b_ch_stride <= tad_cmd_chk_b_run_bytes;
         tad_cmd_tile_param_addr <= b_slot_base + tad_cmd_chk_b_param_off;
@@ -332,7 +369,7 @@ module tad_cmd_seq (
         tad_cmd_tile_b_ch_stride <= tad_cmd_chk_kb[19:0];
         tad_cmd_tile_param_addr <= b_group_base + (tad_cmd_chk_kb[19:0] << TAD_CH_BITS);
       end
-      tad_cmd_tile_load_params <= tad_cmd_walk_first_run;
+      tad_cmd_tile_load_params <= tad_cmd_walk_first_run && !job_ew;
       tad_cmd_tile_first_run <= tad_cmd_walk_first_run;
       tad_cmd_tile_last_run <= tad_cmd_walk_last_run;
       tad_cmd_tile_nvalid <= tad_cmd_walk_nvalid;
@@ -346,9 +383,11 @@ module tad_cmd_seq (
         tad_cmd_tile_c_pix_stride <= tad_cmd_chk_c_pix[19:0];
         tad_cmd_tile_c_line_stride <= tad_cmd_chk_c_line[19:0];
       end
-      tad_cmd_tile_a_release <= stream_a && tile_end;
-      tad_cmd_tile_b_release <= stream_b;
+      // The last element-wise command frees the tile's A and B bands at once
+      tad_cmd_tile_a_release <= (stream_a || (job_ew && stream_b)) && tile_end;
+      tad_cmd_tile_b_release <= stream_b && !job_ew;
       tad_cmd_tile_c_done <= tile_end;
+      tad_cmd_tile_lane_base <= job_lane ? tad_cmd_walk_ch0[4:0] : 5'd0;
     end
   end
 

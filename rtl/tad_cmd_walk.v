@@ -41,6 +41,7 @@ module tad_cmd_walk (
     tad_cmd_walk_nvalid,
     tad_cmd_walk_goff_b,
     tad_cmd_walk_goff_c,
+    tad_cmd_walk_ch0,
     tad_cmd_walk_first_group,
     tad_cmd_walk_last_group,
     tad_cmd_walk_pass0,
@@ -99,6 +100,7 @@ module tad_cmd_walk (
   output wire [TAD_CH_BITS:0] tad_cmd_walk_nvalid;
   output reg [31:0] tad_cmd_walk_goff_b;
   output reg [19:0] tad_cmd_walk_goff_c;
+  output reg [15:0] tad_cmd_walk_ch0;
   output reg tad_cmd_walk_first_group;
   output wire tad_cmd_walk_last_group;
   output reg [15:0] tad_cmd_walk_pass0;
@@ -187,6 +189,7 @@ module tad_cmd_walk (
       tad_cmd_walk_last_tile   <= 1'b0;
       tad_cmd_walk_goff_b      <= 32'd0;
       tad_cmd_walk_goff_c      <= 20'd0;
+      tad_cmd_walk_ch0         <= 16'd0;
       tad_cmd_walk_first_group <= 1'b0;
       tad_cmd_walk_pass0       <= 16'd0;
       tad_cmd_walk_kr0         <= 4'd0;
@@ -204,6 +207,7 @@ module tad_cmd_walk (
       tad_cmd_walk_ch_left     <= tad_cmd_chk_out_c;
       tad_cmd_walk_goff_b      <= 32'd0;
       tad_cmd_walk_goff_c      <= 20'd0;
+      tad_cmd_walk_ch0         <= 16'd0;
       tad_cmd_walk_first_group <= 1'b1;
       tad_cmd_walk_pass_left   <= tad_cmd_chk_passes;
       tad_cmd_walk_pass0       <= 16'd0;
@@ -276,11 +280,13 @@ module tad_cmd_walk (
                 tad_cmd_walk_ch_left <= tad_cmd_walk_ch_left - TAD_CHANNELS;
                 tad_cmd_walk_goff_b <= tad_cmd_walk_goff_b + tad_cmd_chk_gs;
                 tad_cmd_walk_goff_c <= tad_cmd_walk_goff_c + tad_cmd_chk_gbytes;
+                tad_cmd_walk_ch0 <= tad_cmd_walk_ch0 + TAD_CHANNELS;
                 tad_cmd_walk_first_group <= 1'b0;
               end else begin
                 tad_cmd_walk_ch_left <= tad_cmd_chk_out_c;
                 tad_cmd_walk_goff_b <= 32'd0;
                 tad_cmd_walk_goff_c <= 20'd0;
+                tad_cmd_walk_ch0 <= 16'd0;
                 tad_cmd_walk_first_group <= 1'b1;
                 if (!tad_cmd_walk_last_tile) begin
                   tad_cmd_walk_oh0 <= tad_cmd_walk_oh0 + {7'd0, tad_cmd_chk_tile_rows};

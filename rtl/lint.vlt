@@ -17,9 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*tad_opf_tinfo_pixels*
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_wb.v" -match "*tad_safe_copy_ppu_wb_data*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_wb.v" -match "*tad_safe_copy_ppu_wb_res*"
 // Ports of the depthwise and element-wise lanes, wired ahead of their logic
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_copy_cmd_cfg_ew*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_copy_cmd_cfg_mode*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_copy_cmd_tile_lane_base*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_cfg_mode*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_tile_lane_base*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_acc.v" -match "*lane*"

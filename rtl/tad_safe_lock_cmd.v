@@ -62,6 +62,14 @@ module tad_safe_lock_cmd (
     tad_cmd_cfg_cmax,
     tad_cmd_cfg_fsat,
     tad_cmd_cfg_padv,
+    tad_cmd_cfg_mode,
+    tad_cmd_cfg_ew_op,
+    tad_cmd_cfg_ew_sa,
+    tad_cmd_cfg_ew_sb,
+    tad_cmd_cfg_ew_za,
+    tad_cmd_cfg_ew_zb,
+    tad_cmd_cfg_ew_shift,
+    tad_cmd_tile_lane_base,
     tad_cmd_tile_valid,
     tad_cmd_tile_a_base,
     tad_cmd_tile_a_pix_stride,
@@ -133,9 +141,9 @@ module tad_safe_lock_cmd (
   `include "tad_defs.vh"
 
   localparam IN_BITS = 313;
-  localparam OUT_BITS = 1049 + (TAD_CH_BITS + 1);
+  localparam OUT_BITS = 1113 + (TAD_CH_BITS + 1);
   localparam FOLD_BITS = 32;
-  localparam TILE_BITS = 373 + TAD_CH_BITS + 1;
+  localparam TILE_BITS = 378 + TAD_CH_BITS + 1;
   localparam RD_BITS = 216;
   localparam WR_BITS = 216;
   localparam DF_BITS = 40;
@@ -200,6 +208,14 @@ module tad_safe_lock_cmd (
   input wire [7:0] tad_cmd_cfg_cmax;
   input wire tad_cmd_cfg_fsat;
   input wire [7:0] tad_cmd_cfg_padv;
+  input wire [1:0] tad_cmd_cfg_mode;
+  input wire [2:0] tad_cmd_cfg_ew_op;
+  input wire [15:0] tad_cmd_cfg_ew_sa;
+  input wire [15:0] tad_cmd_cfg_ew_sb;
+  input wire [7:0] tad_cmd_cfg_ew_za;
+  input wire [7:0] tad_cmd_cfg_ew_zb;
+  input wire [5:0] tad_cmd_cfg_ew_shift;
+  input wire [4:0] tad_cmd_tile_lane_base;
   input wire tad_cmd_tile_valid;
   input wire [19:0] tad_cmd_tile_a_base;
   input wire [19:0] tad_cmd_tile_a_pix_stride;
@@ -677,7 +693,8 @@ module tad_safe_lock_cmd (
     tad_cmd_tile_c_line_stride,
     tad_cmd_tile_a_release,
     tad_cmd_tile_b_release,
-    tad_cmd_tile_c_done
+    tad_cmd_tile_c_done,
+    tad_cmd_tile_lane_base
   };
   assign tad_safe_lock_cmd_rd = {
     tad_cmd_rd_dram,
@@ -728,6 +745,13 @@ module tad_safe_lock_cmd (
     tad_cmd_cfg_cmax,
     tad_cmd_cfg_fsat,
     tad_cmd_cfg_padv,
+    tad_cmd_cfg_mode,
+    tad_cmd_cfg_ew_op,
+    tad_cmd_cfg_ew_sa,
+    tad_cmd_cfg_ew_sb,
+    tad_cmd_cfg_ew_za,
+    tad_cmd_cfg_ew_zb,
+    tad_cmd_cfg_ew_shift,
     tad_cmd_tile_valid,
     tad_cmd_flush,
     tad_cmd_rd_valid,
@@ -779,7 +803,8 @@ module tad_safe_lock_cmd (
     tad_safe_copy_cmd_tile_c_line_stride,
     tad_safe_copy_cmd_tile_a_release,
     tad_safe_copy_cmd_tile_b_release,
-    tad_safe_copy_cmd_tile_c_done
+    tad_safe_copy_cmd_tile_c_done,
+    tad_safe_copy_cmd_tile_lane_base
   };
   assign tad_safe_lock_cmd_rd_copy = {
     tad_safe_copy_cmd_rd_dram,
@@ -830,6 +855,13 @@ module tad_safe_lock_cmd (
     tad_safe_copy_cmd_cfg_cmax,
     tad_safe_copy_cmd_cfg_fsat,
     tad_safe_copy_cmd_cfg_padv,
+    tad_safe_copy_cmd_cfg_mode,
+    tad_safe_copy_cmd_cfg_ew_op,
+    tad_safe_copy_cmd_cfg_ew_sa,
+    tad_safe_copy_cmd_cfg_ew_sb,
+    tad_safe_copy_cmd_cfg_ew_za,
+    tad_safe_copy_cmd_cfg_ew_zb,
+    tad_safe_copy_cmd_cfg_ew_shift,
     tad_safe_copy_cmd_tile_valid,
     tad_safe_copy_cmd_flush,
     tad_safe_copy_cmd_rd_valid,

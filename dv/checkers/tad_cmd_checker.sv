@@ -19,6 +19,7 @@ module tad_cmd_checker (
     input logic tad_cmd_chk_bres,
     input logic tad_cmd_chk_cres,
     input logic tad_cmd_chk_b_once,
+    input logic [1:0] tad_cmd_cfg_mode,
     input logic [1:0] tad_cmd_sem_a_free,
     input logic [1:0] tad_cmd_sem_a_full,
     input logic [1:0] tad_cmd_sem_b_free,
@@ -60,6 +61,11 @@ module tad_cmd_checker (
 
   wire tile_fire = tad_cmd_tile_valid && tad_opf_tile_ready;
 
+  // An element-wise tile's last command frees its A and B bands with one release
+  wire job_ew = (tad_cmd_cfg_mode == 2'd2);
+  wire a_freed = tad_opf_a_release && !(job_ew && tad_cmd_chk_ares);
+  wire b_freed = job_ew ? (tad_opf_a_release && !tad_cmd_chk_bres) : tad_opf_b_release;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_hold <= 0;
@@ -74,8 +80,8 @@ module tad_cmd_checker (
         b_hold <= 0;
         c_hold <= 0;
       end else begin
-        a_hold <= a_hold + int'(tad_cmd_seq_a_take) - int'(tad_opf_a_release);
-        b_hold <= b_hold + int'(tad_cmd_seq_b_take) - int'(tad_opf_b_release);
+        a_hold <= a_hold + int'(tad_cmd_seq_a_take) - int'(a_freed);
+        b_hold <= b_hold + int'(tad_cmd_seq_b_take) - int'(b_freed);
         c_hold <= c_hold + int'(tad_cmd_seq_c_take) - int'(tad_ppu_c_done && !tad_cmd_chk_cres);
       end
       jobs_open <= jobs_open + int'(tad_cmd_df_valid && tad_dma_df_ready) - int'(tad_cmd_job_done);
@@ -201,6 +207,7 @@ bind tad_cmd tad_cmd_checker u_tad_cmd_checker (
     .tad_cmd_chk_bres     (tad_cmd_chk_bres),
     .tad_cmd_chk_cres     (tad_cmd_chk_cres),
     .tad_cmd_chk_b_once   (tad_cmd_chk_b_once),
+    .tad_cmd_cfg_mode     (tad_cmd_cfg_mode),
     .tad_cmd_sem_a_free   (tad_cmd_sem_a_free),
     .tad_cmd_sem_a_full   (tad_cmd_sem_a_full),
     .tad_cmd_sem_b_free   (tad_cmd_sem_b_free),

@@ -710,6 +710,21 @@ tensor needs no slot. When the B staging region holds every group of the
 layer, B is loaded once for the job. The loop order is pixel tile outer,
 channel group inside it and K runs innermost.
 
+Lane jobs use the same engines. For a DWCONV group, COMPUTE sends one
+command of ``kh x kw`` passes with one chunk per pass. Its A base points at
+byte ``32 x floor(g x TAD_CHANNELS / 32)`` of the pixel, its ``in_c`` is the
+channel count left from the start of that chunk (32 at most), and its
+``lane_base`` is ``(g x TAD_CHANNELS) mod 32``. B points at the group's
+weight rows with a channel stride of 32 and the parameters 32 x
+``TAD_CHANNELS`` bytes further on, and the K run field of the descriptor is
+ignored. An ELTWISE group is two commands with a 1x1 kernel and one pass
+each, addressed like a DWCONV chunk. The first reads A, and the second reads
+B with A's strides (the B slot's own strides when B is staged), has its
+kernel position at zero and carries no B or parameter address. B in DRAM is
+loaded as a band after each A band, into the B slot, and COMPUTE takes the
+A and B slots together at the tile's first command and holds both until the
+release of its last command.
+
 LOAD and STORE count their own outstanding transfers and issue a new one only
 while that count is below the depth of the record that says what each
 outstanding read fills. The DMA can accept a transfer in the cycle its

@@ -420,8 +420,11 @@ is INT4, INT8 or INT32; an element-wise operation above 4 fails OPCODE.
 DWCONV fails SHAPE when N differs from C or the kernel has more than 32 taps;
 its B slot needs ``TAD_CHANNELS x 40`` bytes. ELTWISE checks B as it checks
 A (alignment, range and, in DRAM, a B slot that holds the input band of one
-tile). A staging region always counts as two slots, and a region may end
-exactly at the end of the scratchpad. The tile is the smaller of the tile
+tile). B is read with A's strides, so they must also meet B's alignment: a
+resident B needs them to be multiples of 32 bytes even when A is in DRAM.
+DWCONV ignores the element-wise operation and the K run field. A staging
+region always counts as two slots, and a region may end exactly at the end
+of the scratchpad. The tile is the smaller of the tile
 field and the output height (GEMM: M); a tile field over 256 fails SHAPE. A
 streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R
 passes; R of zero, or at least the pass count, is a whole group. More than

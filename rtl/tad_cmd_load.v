@@ -309,8 +309,8 @@ module tad_cmd_load (
             load_state <= need_b ? LOAD_RUN : LOAD_STEP;
           end else if (go_band) begin
             tad_cmd_rd_valid <= 1'b1;
-            tad_cmd_rd_dram  <= tad_cmd_chk_a_addr + tad_cmd_walk_band_off[39:0];
-            tad_cmd_rd_spm   <= a_slot_base;
+            tad_cmd_rd_dram <= tad_cmd_chk_a_addr + tad_cmd_walk_band_off[39:0];
+            tad_cmd_rd_spm <= a_slot_base;
             tad_cmd_rd_len <= band_len;
             tad_cmd_rd_lines <= band_lines;
             tad_cmd_rd_planes <= band_planes;

@@ -336,8 +336,7 @@ module tad_cmd_seq (
     if (send) begin
       tad_cmd_tile_a_base <= src_base + {4'd0, chunk_ch0};
       tad_cmd_tile_a_pix_stride <= read_staged ? tad_cmd_chk_ab : tad_cmd_chk_a_pix[19:0];
-      tad_cmd_tile_a_line_stride <= read_staged ? tad_cmd_chk_a_rowbytes :
-          tad_cmd_chk_a_line[19:0];
+      tad_cmd_tile_a_line_stride <= read_staged ? tad_cmd_chk_a_rowbytes : tad_cmd_chk_a_line[19:0];
       tad_cmd_tile_band_row0 <= read_staged ? tad_cmd_walk_band_row0 : 16'd0;
       tad_cmd_tile_in_h <= tad_cmd_chk_in_h;
       tad_cmd_tile_in_w <= tad_cmd_chk_in_w;

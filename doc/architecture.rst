@@ -655,6 +655,7 @@ signal                             width   meaning (valid at ``t + TAD_SEED_LAT`
 ``tad_cmd_cfg_ew_sa``, ``_sb``     16      element-wise scales (job constants)
 ``tad_cmd_cfg_ew_za``, ``_zb``     8       element-wise zero points (job constants)
 ``tad_cmd_cfg_ew_shift``           6       element-wise shift, 47 at most (job constant)
+``tad_cmd_cfg_ew_*_res``           2       residue of ``sa``, ``sb``, ``za`` or ``zb`` read as unsigned (job constants)
 ``tad_cmd_tile_lane_base``         5       byte of the row taken by lane 0 (tile command field)
 ``tad_opf_row_lane``               1       at ``t``, with ``tad_opf_row_valid``: a lane row
 ``tad_opf_lane_valid``             1       a lane row

@@ -49,6 +49,10 @@ module tad_cmd (
     tad_cmd_cfg_ew_za,
     tad_cmd_cfg_ew_zb,
     tad_cmd_cfg_ew_shift,
+    tad_cmd_cfg_ew_sa_res,
+    tad_cmd_cfg_ew_sb_res,
+    tad_cmd_cfg_ew_za_res,
+    tad_cmd_cfg_ew_zb_res,
     tad_cmd_tile_lane_base,
     tad_cmd_tile_valid,
     tad_opf_tile_ready,
@@ -191,6 +195,10 @@ module tad_cmd (
   output wire [7:0] tad_cmd_cfg_ew_za;
   output wire [7:0] tad_cmd_cfg_ew_zb;
   output wire [5:0] tad_cmd_cfg_ew_shift;
+  output wire [1:0] tad_cmd_cfg_ew_sa_res;
+  output wire [1:0] tad_cmd_cfg_ew_sb_res;
+  output wire [1:0] tad_cmd_cfg_ew_za_res;
+  output wire [1:0] tad_cmd_cfg_ew_zb_res;
   output wire [4:0] tad_cmd_tile_lane_base;
   // tile commands to tad_opf
   output wire tad_cmd_tile_valid;
@@ -452,6 +460,14 @@ module tad_cmd (
   reg [7:0] tad_cmd_cfg_ew_za_q;
   reg [7:0] tad_cmd_cfg_ew_zb_q;
   reg [5:0] tad_cmd_cfg_ew_shift_q;
+  reg [1:0] tad_cmd_cfg_ew_sa_res_q;
+  reg [1:0] tad_cmd_cfg_ew_sb_res_q;
+  reg [1:0] tad_cmd_cfg_ew_za_res_q;
+  reg [1:0] tad_cmd_cfg_ew_zb_res_q;
+  wire [1:0] tad_cmd_desc_ew_sa_res;
+  wire [1:0] tad_cmd_desc_ew_sb_res;
+  wire [1:0] tad_cmd_desc_ew_za_res;
+  wire [1:0] tad_cmd_desc_ew_zb_res;
 
   // Element-wise shift, saturated at the largest one the lanes take
   wire [7:0] tad_cmd_desc_ew_shift = tad_cmd_desc[TAD_D_EWSH_LSB+:8];
@@ -503,6 +519,10 @@ module tad_cmd (
   assign tad_cmd_cfg_ew_za = tad_cmd_cfg_ew_za_q;
   assign tad_cmd_cfg_ew_zb = tad_cmd_cfg_ew_zb_q;
   assign tad_cmd_cfg_ew_shift = tad_cmd_cfg_ew_shift_q;
+  assign tad_cmd_cfg_ew_sa_res = tad_cmd_cfg_ew_sa_res_q;
+  assign tad_cmd_cfg_ew_sb_res = tad_cmd_cfg_ew_sb_res_q;
+  assign tad_cmd_cfg_ew_za_res = tad_cmd_cfg_ew_za_res_q;
+  assign tad_cmd_cfg_ew_zb_res = tad_cmd_cfg_ew_zb_res_q;
 
   // Job configuration, held until the next job starts
   always @(posedge clk or negedge rst_n) begin
@@ -526,6 +546,10 @@ module tad_cmd (
       tad_cmd_cfg_ew_za_q <= 8'd0;
       tad_cmd_cfg_ew_zb_q <= 8'd0;
       tad_cmd_cfg_ew_shift_q <= 6'd0;
+      tad_cmd_cfg_ew_sa_res_q <= 2'd0;
+      tad_cmd_cfg_ew_sb_res_q <= 2'd0;
+      tad_cmd_cfg_ew_za_res_q <= 2'd0;
+      tad_cmd_cfg_ew_zb_res_q <= 2'd0;
     end else if (tad_cmd_job_start) begin
       tad_cmd_copy_finished <= 1'b0;
       tad_cmd_cfg_afmt_q <= tad_cmd_desc[TAD_D_AFMT_LSB+:4];
@@ -546,10 +570,36 @@ module tad_cmd (
       tad_cmd_cfg_ew_za_q <= tad_cmd_desc[TAD_D_EWZA_LSB+:8];
       tad_cmd_cfg_ew_zb_q <= tad_cmd_desc[TAD_D_EWZB_LSB+:8];
       tad_cmd_cfg_ew_shift_q <= tad_cmd_ew_shift_sat;
+      tad_cmd_cfg_ew_sa_res_q <= tad_cmd_desc_ew_sa_res;
+      tad_cmd_cfg_ew_sb_res_q <= tad_cmd_desc_ew_sb_res;
+      tad_cmd_cfg_ew_za_res_q <= tad_cmd_desc_ew_za_res;
+      tad_cmd_cfg_ew_zb_res_q <= tad_cmd_desc_ew_zb_res;
     end else if (tad_cmd_load_copy_done || tad_cmd_store_copy_done) begin
       tad_cmd_copy_finished <= 1'b1;
     end
   end
+
+  // Residues of the element-wise scales and zero points, taken with them
+  // from the descriptor so the lanes can check the constants they use
+  tad_res_gen u_ew_sa_res (
+      .tad_res_word({16'd0, tad_cmd_desc[TAD_D_EWSA_LSB+:16]}),
+      .tad_res_gen_res(tad_cmd_desc_ew_sa_res)
+  );
+
+  tad_res_gen u_ew_sb_res (
+      .tad_res_word({16'd0, tad_cmd_desc[TAD_D_EWSB_LSB+:16]}),
+      .tad_res_gen_res(tad_cmd_desc_ew_sb_res)
+  );
+
+  tad_res_gen u_ew_za_res (
+      .tad_res_word({24'd0, tad_cmd_desc[TAD_D_EWZA_LSB+:8]}),
+      .tad_res_gen_res(tad_cmd_desc_ew_za_res)
+  );
+
+  tad_res_gen u_ew_zb_res (
+      .tad_res_word({24'd0, tad_cmd_desc[TAD_D_EWZB_LSB+:8]}),
+      .tad_res_gen_res(tad_cmd_desc_ew_zb_res)
+  );
 
   tad_cmd_fetch u_fetch (
       .clk(clk),

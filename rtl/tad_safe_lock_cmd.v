@@ -69,6 +69,10 @@ module tad_safe_lock_cmd (
     tad_cmd_cfg_ew_za,
     tad_cmd_cfg_ew_zb,
     tad_cmd_cfg_ew_shift,
+    tad_cmd_cfg_ew_sa_res,
+    tad_cmd_cfg_ew_sb_res,
+    tad_cmd_cfg_ew_za_res,
+    tad_cmd_cfg_ew_zb_res,
     tad_cmd_tile_lane_base,
     tad_cmd_tile_valid,
     tad_cmd_tile_a_base,
@@ -141,7 +145,7 @@ module tad_safe_lock_cmd (
   `include "tad_defs.vh"
 
   localparam IN_BITS = 313;
-  localparam OUT_BITS = 1113 + (TAD_CH_BITS + 1);
+  localparam OUT_BITS = 1121 + (TAD_CH_BITS + 1);
   localparam FOLD_BITS = 32;
   localparam TILE_BITS = 378 + TAD_CH_BITS + 1;
   localparam RD_BITS = 216;
@@ -215,6 +219,10 @@ module tad_safe_lock_cmd (
   input wire [7:0] tad_cmd_cfg_ew_za;
   input wire [7:0] tad_cmd_cfg_ew_zb;
   input wire [5:0] tad_cmd_cfg_ew_shift;
+  input wire [1:0] tad_cmd_cfg_ew_sa_res;
+  input wire [1:0] tad_cmd_cfg_ew_sb_res;
+  input wire [1:0] tad_cmd_cfg_ew_za_res;
+  input wire [1:0] tad_cmd_cfg_ew_zb_res;
   input wire [4:0] tad_cmd_tile_lane_base;
   input wire tad_cmd_tile_valid;
   input wire [19:0] tad_cmd_tile_a_base;
@@ -350,6 +358,10 @@ module tad_safe_lock_cmd (
   wire [7:0] tad_safe_copy_cmd_cfg_ew_za;
   wire [7:0] tad_safe_copy_cmd_cfg_ew_zb;
   wire [5:0] tad_safe_copy_cmd_cfg_ew_shift;
+  wire [1:0] tad_safe_copy_cmd_cfg_ew_sa_res;
+  wire [1:0] tad_safe_copy_cmd_cfg_ew_sb_res;
+  wire [1:0] tad_safe_copy_cmd_cfg_ew_za_res;
+  wire [1:0] tad_safe_copy_cmd_cfg_ew_zb_res;
   wire [4:0] tad_safe_copy_cmd_tile_lane_base;
   wire tad_safe_copy_cmd_tile_valid;
   wire [19:0] tad_safe_copy_cmd_tile_a_base;
@@ -588,6 +600,10 @@ module tad_safe_lock_cmd (
       .tad_cmd_cfg_ew_za(tad_safe_copy_cmd_cfg_ew_za),
       .tad_cmd_cfg_ew_zb(tad_safe_copy_cmd_cfg_ew_zb),
       .tad_cmd_cfg_ew_shift(tad_safe_copy_cmd_cfg_ew_shift),
+      .tad_cmd_cfg_ew_sa_res(tad_safe_copy_cmd_cfg_ew_sa_res),
+      .tad_cmd_cfg_ew_sb_res(tad_safe_copy_cmd_cfg_ew_sb_res),
+      .tad_cmd_cfg_ew_za_res(tad_safe_copy_cmd_cfg_ew_za_res),
+      .tad_cmd_cfg_ew_zb_res(tad_safe_copy_cmd_cfg_ew_zb_res),
       .tad_cmd_tile_lane_base(tad_safe_copy_cmd_tile_lane_base),
       .tad_cmd_tile_valid(tad_safe_copy_cmd_tile_valid),
       .tad_cmd_tile_a_base(tad_safe_copy_cmd_tile_a_base),
@@ -752,6 +768,10 @@ module tad_safe_lock_cmd (
     tad_cmd_cfg_ew_za,
     tad_cmd_cfg_ew_zb,
     tad_cmd_cfg_ew_shift,
+    tad_cmd_cfg_ew_sa_res,
+    tad_cmd_cfg_ew_sb_res,
+    tad_cmd_cfg_ew_za_res,
+    tad_cmd_cfg_ew_zb_res,
     tad_cmd_tile_valid,
     tad_cmd_flush,
     tad_cmd_rd_valid,
@@ -862,6 +882,10 @@ module tad_safe_lock_cmd (
     tad_safe_copy_cmd_cfg_ew_za,
     tad_safe_copy_cmd_cfg_ew_zb,
     tad_safe_copy_cmd_cfg_ew_shift,
+    tad_safe_copy_cmd_cfg_ew_sa_res,
+    tad_safe_copy_cmd_cfg_ew_sb_res,
+    tad_safe_copy_cmd_cfg_ew_za_res,
+    tad_safe_copy_cmd_cfg_ew_zb_res,
     tad_safe_copy_cmd_tile_valid,
     tad_safe_copy_cmd_flush,
     tad_safe_copy_cmd_rd_valid,

@@ -206,6 +206,10 @@ module tad_top (
   wire [7:0] tad_cmd_cfg_ew_za;
   wire [7:0] tad_cmd_cfg_ew_zb;
   wire [5:0] tad_cmd_cfg_ew_shift;
+  wire [1:0] tad_cmd_cfg_ew_sa_res;
+  wire [1:0] tad_cmd_cfg_ew_sb_res;
+  wire [1:0] tad_cmd_cfg_ew_za_res;
+  wire [1:0] tad_cmd_cfg_ew_zb_res;
   wire [4:0] tad_cmd_tile_lane_base;
   wire tad_opf_row_lane;
   wire tad_opf_lane_valid;
@@ -765,6 +769,10 @@ module tad_top (
       .tad_cmd_cfg_ew_za(tad_cmd_cfg_ew_za),
       .tad_cmd_cfg_ew_zb(tad_cmd_cfg_ew_zb),
       .tad_cmd_cfg_ew_shift(tad_cmd_cfg_ew_shift),
+      .tad_cmd_cfg_ew_sa_res(tad_cmd_cfg_ew_sa_res),
+      .tad_cmd_cfg_ew_sb_res(tad_cmd_cfg_ew_sb_res),
+      .tad_cmd_cfg_ew_za_res(tad_cmd_cfg_ew_za_res),
+      .tad_cmd_cfg_ew_zb_res(tad_cmd_cfg_ew_zb_res),
       .tad_cmd_tile_lane_base(tad_cmd_tile_lane_base)
   );
 
@@ -1331,6 +1339,10 @@ module tad_top (
       .tad_cmd_cfg_ew_za(tad_cmd_cfg_ew_za),
       .tad_cmd_cfg_ew_zb(tad_cmd_cfg_ew_zb),
       .tad_cmd_cfg_ew_shift(tad_cmd_cfg_ew_shift),
+      .tad_cmd_cfg_ew_sa_res(tad_cmd_cfg_ew_sa_res),
+      .tad_cmd_cfg_ew_sb_res(tad_cmd_cfg_ew_sb_res),
+      .tad_cmd_cfg_ew_za_res(tad_cmd_cfg_ew_za_res),
+      .tad_cmd_cfg_ew_zb_res(tad_cmd_cfg_ew_zb_res),
       .tad_cmd_tile_lane_base(tad_cmd_tile_lane_base),
       .tad_cmd_tile_valid(tad_cmd_tile_valid),
       .tad_cmd_tile_a_base(tad_cmd_tile_a_base),

@@ -670,9 +670,7 @@ module tad_cmd_check (
               (job_spatial && (fit_h > room_h)) || (job_spatial && (fit_w > room_w)) ||
               (job_dw && ((tad_cmd_chk_out_c != tad_cmd_chk_in_c) || (taps > DW_TAPS_MAX))) ||
               (!tad_cmd_chk_ares && ((band_pix[31:16] != 16'd0) || (prod[13] > {36'd0, a_slot}))) ||
-              (!tad_cmd_chk_bres && !job_ew && (b_slot_need > {12'd0, b_slot})) ||
-              (!tad_cmd_chk_bres && job_ew && ((band_pix[31:16] != 16'd0) ||
-              (prod[13] > {36'd0, b_slot}))) ||
+              (!tad_cmd_chk_bres && (b_slot_need > {12'd0, b_slot})) ||
               (!tad_cmd_chk_cres && ((prod[9] > {36'd0, c_slot}) ||
               (tad_cmd_chk_c_pix != {12'd0, tad_cmd_chk_cb})));
         end
@@ -702,7 +700,12 @@ module tad_cmd_check (
 
     a_start <= a_part + clip({16'd0, tad_cmd_chk_a_addr});
     c_start <= c_part + clip({16'd0, tad_cmd_chk_c_addr});
-    b_slot_need <= ({12'd0, tad_cmd_chk_b_run_bytes} + 32'd8) << TAD_CH_BITS;
+    // An element-wise B slot holds a band like an A slot
+    if (job_ew) begin
+      b_slot_need <= (prod[13][PROD_BITS-1:32] != 0) ? 32'hffff_ffff : prod[13][31:0];
+    end else begin
+      b_slot_need <= ({12'd0, tad_cmd_chk_b_run_bytes} + 32'd8) << TAD_CH_BITS;
+    end
 
     a_end <= a_start + {3'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_ab}};
     b_end <= b_start + (job_ew ? {7'd0, tad_cmd_chk_ab} : {REGION_BITS{1'b0}});

@@ -1,7 +1,7 @@
 // LOAD engine of the command processor.
 // It walks the job in the same order as COMPUTE and issues the read transfers
-// that fill A bands and B groups or K runs into their staging slots, each
-// once a free slot is counted. Read transfers complete in issue order, so a
+// that fill A bands and B groups or K runs (element-wise jobs: B bands) into
+// their staging slots, each once a free slot is counted. Read transfers complete in issue order, so a
 // small queue says which slot the oldest outstanding transfer fills.
 module tad_cmd_load (
     clk,

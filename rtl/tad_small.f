@@ -37,6 +37,7 @@ rtl/tad_opf_nibbles.v
 rtl/tad_opf_rowmask.v
 rtl/tad_opf_skew.v
 rtl/tad_ppu.v
+rtl/tad_ppu_elem.v
 rtl/tad_ppu_fp.v
 rtl/tad_ppu_lane.v
 rtl/tad_ppu_param.v

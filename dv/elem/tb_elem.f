@@ -1,0 +1,1 @@
+dv/elem/tb_elem.sv

@@ -22,9 +22,5 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_co
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_copy_cmd_tile_lane_base*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_cfg_mode*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_tile_lane_base*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_acc.v" -match "*lane*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*lane*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*tad_cmd_cfg_ew*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*tad_cmd_cfg_mode*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*signed*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*tad_acc_seed*"
+// The element lanes' self-test record has no reader until the self-test sends lane rows
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_top.v" -match "*tad_ppu_st_elem_all*"

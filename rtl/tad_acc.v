@@ -2,7 +2,9 @@
 // middle-pass row is read at issue and decoded into the stage-0 seed, and a
 // first-pass row takes the bias of its parameter half instead. The array
 // result comes back on a delay line of the row sideband and is encoded and
-// written, or sent to tad_ppu on the last pass.
+// written, or sent to tad_ppu on the last pass. A lane row is read and seeded
+// the same way, but its result comes from the element lanes of tad_ppu and
+// shares the write port.
 module tad_acc (
     clk,
     rst_n,
@@ -110,7 +112,8 @@ module tad_acc (
   localparam TAD_ACC_SIDE_LAST = 2;
   localparam TAD_ACC_SIDE_PSEL = 3;
   localparam TAD_ACC_SIDE_END = 4;
-  localparam TAD_ACC_SIDE_IDX = 5;
+  localparam TAD_ACC_SIDE_LANE = 5;
+  localparam TAD_ACC_SIDE_IDX = 6;
   localparam TAD_ACC_SIDE_BITS = TAD_ACC_SIDE_IDX + TAD_ACC_AW;
 
   // sideband delay line, entry k is the row issued k cycles ago
@@ -119,6 +122,7 @@ module tad_acc (
 
   assign tad_acc_side_in = {
     tad_opf_row_idx,
+    tad_opf_row_lane,
     tad_opf_row_end,
     tad_opf_row_psel,
     tad_opf_row_last,
@@ -297,7 +301,6 @@ module tad_acc (
   assign tad_acc_ue = tad_acc_ue_s4;
   assign tad_acc_err_addr = tad_acc_err_addr_s4;
   assign tad_acc_err_syn = tad_acc_err_syn_s4;
-  assign tad_acc_alm_transport = tad_acc_alm_transport_s4;
 
   // array result capture
   reg tad_acc_cap_valid_s52;
@@ -316,11 +319,12 @@ module tad_acc (
       tad_acc_cap_end_s52   <= 1'b0;
       tad_acc_cap_idx_s52   <= {TAD_ACC_AW{1'b0}};
     end else begin
-      tad_acc_cap_valid_s52 <= tad_acc_side_out[TAD_ACC_SIDE_VALID] && tad_array_valid;
-      tad_acc_cap_last_s52  <= tad_acc_side_out[TAD_ACC_SIDE_LAST];
-      tad_acc_cap_psel_s52  <= tad_acc_side_out[TAD_ACC_SIDE_PSEL];
-      tad_acc_cap_end_s52   <= tad_acc_side_out[TAD_ACC_SIDE_END];
-      tad_acc_cap_idx_s52   <= tad_acc_side_out[TAD_ACC_SIDE_IDX+:TAD_ACC_AW];
+      tad_acc_cap_valid_s52 <= tad_acc_side_out[TAD_ACC_SIDE_VALID]
+          && !tad_acc_side_out[TAD_ACC_SIDE_LANE] && tad_array_valid;
+      tad_acc_cap_last_s52 <= tad_acc_side_out[TAD_ACC_SIDE_LAST];
+      tad_acc_cap_psel_s52 <= tad_acc_side_out[TAD_ACC_SIDE_PSEL];
+      tad_acc_cap_end_s52 <= tad_acc_side_out[TAD_ACC_SIDE_END];
+      tad_acc_cap_idx_s52 <= tad_acc_side_out[TAD_ACC_SIDE_IDX+:TAD_ACC_AW];
     end
   end
 
@@ -336,17 +340,28 @@ module tad_acc (
   assign tad_acc_ppu_end   = tad_acc_cap_end_s52;
 
   // read-modify-write residue check and write encode
+  // A lane result arrives long before any array result of the same job, and
+  // jobs never overlap, so the two never meet at the write port.
   wire tad_acc_wr_next;
+  wire [TAD_ACC_AW-1:0] tad_acc_wr_idx;
+  wire [TAD_CHANNELS*32-1:0] tad_acc_wr_data;
   wire tad_acc_inj_hit;
   wire [TAD_CHANNELS*2-1:0] tad_acc_cap_gen;
   wire [TAD_CHANNELS-1:0] tad_acc_cap_bad;
+  wire [TAD_CHANNELS-1:0] tad_acc_lane_bad;
   wire [TAD_ACC_WIDTH-1:0] tad_acc_wr_code;
   wire [TAD_ACC_CODE-1:0] tad_acc_inj_flip;
   reg tad_acc_inj_done_s53;
   reg tad_acc_alm_residue_s53;
+  reg tad_acc_alm_lane_s53;
   reg tad_acc_st_all_s53;
+  wire tad_acc_array_check;
 
-  assign tad_acc_wr_next = tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52;
+  assign tad_acc_wr_next = tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52);
+  assign tad_acc_wr_idx = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s52;
+  assign tad_acc_wr_data = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_data : tad_acc_cap_sum_s52;
+
+  assign tad_acc_array_check = tad_acc_cap_valid_s52 && !tad_ppu_lane_wr_valid;
 
   // The self-test advances the carried residue by one before the compare
   wire [TAD_CHANNELS*2-1:0] tad_acc_cap_expect;
@@ -367,7 +382,7 @@ module tad_acc (
                           | ({{(TAD_ACC_CODE - 1) {1'b0}}, tad_csr_inj_double} << tad_csr_inj_bit1);
 
   assign tad_acc_inj_hit = tad_csr_inj_arm && tad_csr_inj_target && !tad_acc_inj_done_s53
-                         && tad_acc_wr_next && (tad_csr_inj_addr[7:0] == tad_acc_cap_idx_s52);
+                         && tad_acc_wr_next && (tad_csr_inj_addr[7:0] == tad_acc_wr_idx);
 
   generate
     for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_wr
@@ -375,17 +390,18 @@ module tad_acc (
       wire tad_acc_inj_here;
 
       tad_res_gen u_cap_res (
-          .tad_res_word   (tad_acc_cap_sum_s52[n*32+:32]),
+          .tad_res_word   (tad_acc_wr_data[n*32+:32]),
           .tad_res_gen_res(tad_acc_cap_gen[n*2+:2])
       );
 
-      assign tad_acc_cap_bad[n] = tad_acc_cap_gen[n*2+:2] != tad_acc_cap_expect[n*2+:2];
+      assign tad_acc_cap_bad[n]  = tad_acc_cap_gen[n*2+:2] != tad_acc_cap_expect[n*2+:2];
+      assign tad_acc_lane_bad[n] = tad_acc_cap_gen[n*2+:2] != tad_ppu_lane_wr_res[n*2+:2];
 
       tad_secded39_enc #(
           .ADDR_BITS(TAD_ACC_AW)
       ) u_enc (
-          .tad_secded39_enc_data(tad_acc_cap_sum_s52[n*32+:32]),
-          .tad_secded39_enc_addr(tad_acc_cap_idx_s52),
+          .tad_secded39_enc_data(tad_acc_wr_data[n*32+:32]),
+          .tad_secded39_enc_addr(tad_acc_wr_idx),
           .tad_secded39_enc_code(tad_acc_enc_code)
       );
 
@@ -401,13 +417,15 @@ module tad_acc (
       tad_acc_wr_idx_s53 <= {TAD_ACC_AW{1'b0}};
       tad_acc_inj_done_s53 <= 1'b0;
       tad_acc_alm_residue_s53 <= 1'b0;
+      tad_acc_alm_lane_s53 <= 1'b0;
       tad_acc_st_all_s53 <= 1'b0;
     end else begin
       tad_acc_wr_en_s53 <= tad_acc_wr_next;
-      tad_acc_wr_idx_s53 <= tad_acc_cap_idx_s52;
+      tad_acc_wr_idx_s53 <= tad_acc_wr_idx;
       tad_acc_inj_done_s53 <= tad_acc_inj_hit;
-      tad_acc_alm_residue_s53 <= tad_acc_cap_valid_s52 && (|tad_acc_cap_bad);
-      tad_acc_st_all_s53 <= tad_acc_cap_valid_s52 && (&tad_acc_cap_bad);
+      tad_acc_alm_residue_s53 <= tad_acc_array_check && (|tad_acc_cap_bad);
+      tad_acc_alm_lane_s53 <= tad_ppu_lane_wr_valid && (|tad_acc_lane_bad);
+      tad_acc_st_all_s53 <= tad_acc_array_check && (&tad_acc_cap_bad);
     end
   end
 
@@ -418,5 +436,8 @@ module tad_acc (
   assign tad_acc_inj_done = tad_acc_inj_done_s53;
   assign tad_acc_alm_residue = tad_acc_alm_residue_s53;
   assign tad_acc_st_all = tad_acc_st_all_s53;
+
+  // a lane word is checked against its carried residue as it is written
+  assign tad_acc_alm_transport = tad_acc_alm_transport_s4 || tad_acc_alm_lane_s53;
 
 endmodule

@@ -2,7 +2,9 @@
 // for float jobs converted, in one lane per channel on a fixed six-cycle
 // pipe, packed into 256-bit
 // scratchpad writes at the pixel address kept by counters, and queued in
-// the output buffer until the write-back port grants them.
+// the output buffer until the write-back port grants them. Depthwise and
+// element-wise rows are summed in element lanes beside the requantizer and
+// either written back to the accumulator or handed to the requantizer.
 module tad_ppu (
     clk,
     rst_n,
@@ -86,7 +88,8 @@ module tad_ppu (
     tad_ppu_alm_residue,
     tad_ppu_alm_transport,
     tad_res_st_invert,
-    tad_ppu_st_all
+    tad_ppu_st_all,
+    tad_ppu_st_elem_all
 );
 
   `include "tad_defs.vh"
@@ -186,6 +189,7 @@ module tad_ppu (
   // self-test
   input wire tad_res_st_invert;
   output wire tad_ppu_st_all;
+  output wire tad_ppu_st_elem_all;
 
   localparam NARROW_WORDS = TAD_CHANNELS / 8;
   localparam INT4_WORDS = TAD_CHANNELS / 16;
@@ -204,6 +208,7 @@ module tad_ppu (
   // issuer sees the flush late, and a new job cannot issue that soon.
   localparam DISCARD_CYCLES = TAD_PASS_SPACING;
   localparam DISCARD_BITS = $clog2(DISCARD_CYCLES + 1);
+  localparam [5:0] SHIFT_MAX = 6'd47;
 
   // Exact FP32 value of a signed 8-bit integer
   function [31:0] int8_to_fp32;
@@ -222,6 +227,30 @@ module tad_ppu (
       int8_to_fp32 = (magnitude == 8'd0) ? 32'd0 : {value[7], 8'd127 + {5'd0, top}, fraction};
     end
   endfunction
+
+  // residue arithmetic, a code of 3 counts as 0
+  function [1:0] mod3_add;
+    input [1:0] a;
+    input [1:0] b;
+    reg [2:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      mod3_add = (sum >= 3'd6) ? sum[1:0] - 2'd2 : (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
+    end
+  endfunction
+
+  function [1:0] residue16;
+    input [15:0] value;
+    integer i;
+    begin
+      residue16 = 2'd0;
+      for (i = 0; i < 8; i = i + 1) begin
+        residue16 = mod3_add(residue16, value[2*i+:2]);
+      end
+    end
+  endfunction
+
+  integer k;
 
   // Job configuration, registered because it is static through a job and
   // fans out to every lane
@@ -337,6 +366,229 @@ module tad_ppu (
 
   assign tad_ppu_discard = tad_cmd_flush || (tad_ppu_discard_count != {DISCARD_BITS{1'b0}});
 
+  // element lane configuration
+  reg tad_ppu_cfg_ew;
+  reg [2:0] tad_ppu_cfg_ew_op;
+  reg tad_ppu_cfg_asigned;
+  reg tad_ppu_cfg_bsigned;
+  reg [15:0] tad_ppu_cfg_ew_sa;
+  reg [1:0] tad_ppu_cfg_ew_sa_res;
+  reg [15:0] tad_ppu_cfg_ew_sb;
+  reg [1:0] tad_ppu_cfg_ew_sb_res;
+  reg [7:0] tad_ppu_cfg_ew_za;
+  reg [1:0] tad_ppu_cfg_ew_za_res;
+  reg [7:0] tad_ppu_cfg_ew_zb;
+  reg [1:0] tad_ppu_cfg_ew_zb_res;
+  reg [5:0] tad_ppu_cfg_ew_shift;
+
+  // A zero point is read as signed for a signed input, and a negative byte
+  // is 2^8 below its unsigned reading, one less mod 3.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_cfg_ew <= 1'b0;
+      tad_ppu_cfg_ew_op <= TAD_EW_ADD;
+      tad_ppu_cfg_asigned <= 1'b0;
+      tad_ppu_cfg_bsigned <= 1'b0;
+      tad_ppu_cfg_ew_sa <= 16'd0;
+      tad_ppu_cfg_ew_sa_res <= 2'd0;
+      tad_ppu_cfg_ew_sb <= 16'd0;
+      tad_ppu_cfg_ew_sb_res <= 2'd0;
+      tad_ppu_cfg_ew_za <= 8'd0;
+      tad_ppu_cfg_ew_za_res <= 2'd0;
+      tad_ppu_cfg_ew_zb <= 8'd0;
+      tad_ppu_cfg_ew_zb_res <= 2'd0;
+      tad_ppu_cfg_ew_shift <= 6'd0;
+    end else begin
+      tad_ppu_cfg_ew <= tad_cmd_cfg_mode == TAD_MODE_EW;
+      tad_ppu_cfg_ew_op <= tad_cmd_cfg_ew_op;
+      tad_ppu_cfg_asigned <= tad_cmd_cfg_asigned;
+      tad_ppu_cfg_bsigned <= tad_cmd_cfg_bsigned;
+      tad_ppu_cfg_ew_sa <= tad_cmd_cfg_ew_sa;
+      tad_ppu_cfg_ew_sa_res <= residue16(tad_cmd_cfg_ew_sa);
+      tad_ppu_cfg_ew_sb <= tad_cmd_cfg_ew_sb;
+      tad_ppu_cfg_ew_sb_res <= residue16(tad_cmd_cfg_ew_sb);
+      tad_ppu_cfg_ew_za <= tad_cmd_cfg_ew_za;
+      tad_ppu_cfg_ew_za_res <= mod3_add(
+          residue16({8'd0, tad_cmd_cfg_ew_za}), {tad_cmd_cfg_asigned & tad_cmd_cfg_ew_za[7], 1'b0}
+      );
+      tad_ppu_cfg_ew_zb <= tad_cmd_cfg_ew_zb;
+      tad_ppu_cfg_ew_zb_res <= mod3_add(
+          residue16({8'd0, tad_cmd_cfg_ew_zb}), {tad_cmd_cfg_bsigned & tad_cmd_cfg_ew_zb[7], 1'b0}
+      );
+      tad_ppu_cfg_ew_shift <= (tad_cmd_cfg_ew_shift > SHIFT_MAX) ? SHIFT_MAX : tad_cmd_cfg_ew_shift;
+    end
+  end
+
+  // depthwise tap weights
+  wire [TAD_CHANNELS*8-1:0] tad_ppu_weight0;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_weight0_res;
+  wire [TAD_CHANNELS*8-1:0] tad_ppu_weight1;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_weight1_res;
+  wire tad_ppu_weight_alm_transport;
+
+  tad_ppu_weight u_weight (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .tad_opf_lane_w_valid        (tad_opf_lane_w_valid),
+      .tad_opf_lane_w_half         (tad_opf_lane_w_half),
+      .tad_opf_lane_w_ch           (tad_opf_lane_w_ch),
+      .tad_opf_lane_w_byte         (tad_opf_lane_w_byte),
+      .tad_opf_lane_w_word         (tad_opf_lane_w_word),
+      .tad_opf_lane_w_res          (tad_opf_lane_w_res),
+      .tad_ppu_weight0             (tad_ppu_weight0),
+      .tad_ppu_weight0_res         (tad_ppu_weight0_res),
+      .tad_ppu_weight1             (tad_ppu_weight1),
+      .tad_ppu_weight1_res         (tad_ppu_weight1_res),
+      .tad_ppu_weight_alm_transport(tad_ppu_weight_alm_transport)
+  );
+
+  // element lane row control
+  reg [TAD_ELEM_LAT:1] tad_ppu_elem_valid_pipe;
+  reg [TAD_ELEM_LAT:1] tad_ppu_elem_last_pipe;
+  reg [TAD_ELEM_LAT:1] tad_ppu_elem_psel_pipe;
+  reg [TAD_ELEM_LAT:1] tad_ppu_elem_end_pipe;
+  reg [TAD_ACC_AW-1:0] tad_ppu_elem_idx_pipe[1:TAD_ELEM_LAT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_elem_valid_pipe <= {TAD_ELEM_LAT{1'b0}};
+      tad_ppu_elem_last_pipe  <= {TAD_ELEM_LAT{1'b0}};
+      tad_ppu_elem_psel_pipe  <= {TAD_ELEM_LAT{1'b0}};
+      tad_ppu_elem_end_pipe   <= {TAD_ELEM_LAT{1'b0}};
+      for (k = 1; k <= TAD_ELEM_LAT; k = k + 1) begin
+        tad_ppu_elem_idx_pipe[k] <= {TAD_ACC_AW{1'b0}};
+      end
+    end else begin
+      if (tad_cmd_flush) begin
+        tad_ppu_elem_valid_pipe <= {TAD_ELEM_LAT{1'b0}};
+      end else begin
+        tad_ppu_elem_valid_pipe <= {
+          tad_ppu_elem_valid_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_valid && !tad_ppu_discard
+        };
+      end
+      tad_ppu_elem_last_pipe <= {tad_ppu_elem_last_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_last};
+      tad_ppu_elem_psel_pipe <= {tad_ppu_elem_psel_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_psel};
+      tad_ppu_elem_end_pipe <= {tad_ppu_elem_end_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_end};
+      tad_ppu_elem_idx_pipe[1] <= tad_opf_lane_idx;
+      for (k = 2; k <= TAD_ELEM_LAT; k = k + 1) begin
+        tad_ppu_elem_idx_pipe[k] <= tad_ppu_elem_idx_pipe[k-1];
+      end
+    end
+  end
+
+  // element lanes
+  wire [TAD_CHANNELS-1:0] tad_ppu_elem_transport_bad_s2;
+  wire [TAD_CHANNELS-1:0] tad_ppu_elem_prod_bad_s4;
+  wire [TAD_CHANNELS-1:0] tad_ppu_elem_sum_bad_s6;
+  wire [TAD_CHANNELS*32-1:0] tad_ppu_elem_y_s6;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_elem_y_res_s6;
+
+  genvar n;
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_elem
+      tad_ppu_elem #(
+          .LANE(n)
+      ) u_elem (
+          .clk                          (clk),
+          .tad_ppu_cfg_ew               (tad_ppu_cfg_ew),
+          .tad_ppu_cfg_ew_op            (tad_ppu_cfg_ew_op),
+          .tad_ppu_cfg_asigned          (tad_ppu_cfg_asigned),
+          .tad_ppu_cfg_bsigned          (tad_ppu_cfg_bsigned),
+          .tad_ppu_cfg_ew_sa            (tad_ppu_cfg_ew_sa),
+          .tad_ppu_cfg_ew_sa_res        (tad_ppu_cfg_ew_sa_res),
+          .tad_ppu_cfg_ew_sb            (tad_ppu_cfg_ew_sb),
+          .tad_ppu_cfg_ew_sb_res        (tad_ppu_cfg_ew_sb_res),
+          .tad_ppu_cfg_ew_za            (tad_ppu_cfg_ew_za),
+          .tad_ppu_cfg_ew_za_res        (tad_ppu_cfg_ew_za_res),
+          .tad_ppu_cfg_ew_zb            (tad_ppu_cfg_ew_zb),
+          .tad_ppu_cfg_ew_zb_res        (tad_ppu_cfg_ew_zb_res),
+          .tad_opf_lane_first           (tad_opf_lane_first),
+          .tad_opf_lane_base            (tad_opf_lane_base),
+          .tad_opf_lane_wsel            (tad_opf_lane_wsel),
+          .tad_opf_lane_row             (tad_opf_lane_row),
+          .tad_opf_lane_row_res         (tad_opf_lane_row_res),
+          .tad_ppu_weight0              (tad_ppu_weight0[n*8+:8]),
+          .tad_ppu_weight0_res          (tad_ppu_weight0_res[n*2+:2]),
+          .tad_ppu_weight1              (tad_ppu_weight1[n*8+:8]),
+          .tad_ppu_weight1_res          (tad_ppu_weight1_res[n*2+:2]),
+          .tad_acc_seed                 (tad_acc_seed[n*32+:32]),
+          .tad_acc_seed_res             (tad_acc_seed_res[n*2+:2]),
+          .tad_res_st_invert            (tad_res_st_invert),
+          .tad_ppu_elem_transport_bad_s2(tad_ppu_elem_transport_bad_s2[n]),
+          .tad_ppu_elem_prod_bad_s4     (tad_ppu_elem_prod_bad_s4[n]),
+          .tad_ppu_elem_sum_bad_s6      (tad_ppu_elem_sum_bad_s6[n]),
+          .tad_ppu_elem_y_s6            (tad_ppu_elem_y_s6[n*32+:32]),
+          .tad_ppu_elem_y_res_s6        (tad_ppu_elem_y_res_s6[n*2+:2])
+      );
+    end
+  endgenerate
+
+  // A lane result of a middle pass goes back to the accumulator, and one of
+  // a last pass takes the requantizer input in place of an accumulator row
+  wire tad_ppu_elem_last_s6;
+  wire tad_ppu_in_valid;
+  wire [TAD_CHANNELS*32-1:0] tad_ppu_in_data;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_in_res;
+  wire tad_ppu_in_psel;
+  wire tad_ppu_in_end;
+
+  assign tad_ppu_lane_wr_valid = tad_ppu_elem_valid_pipe[TAD_ELEM_LAT]
+      && !tad_ppu_elem_last_pipe[TAD_ELEM_LAT];
+  assign tad_ppu_lane_wr_idx = tad_ppu_elem_idx_pipe[TAD_ELEM_LAT];
+  assign tad_ppu_lane_wr_data = tad_ppu_elem_y_s6;
+  assign tad_ppu_lane_wr_res = tad_ppu_elem_y_res_s6;
+
+  assign tad_ppu_elem_last_s6 = tad_ppu_elem_valid_pipe[TAD_ELEM_LAT]
+      && tad_ppu_elem_last_pipe[TAD_ELEM_LAT];
+  assign tad_ppu_in_valid = tad_acc_ppu_valid || tad_ppu_elem_last_s6;
+  assign tad_ppu_in_data = tad_ppu_elem_last_s6 ? tad_ppu_elem_y_s6 : tad_acc_ppu_data;
+  assign tad_ppu_in_res = tad_ppu_elem_last_s6 ? tad_ppu_elem_y_res_s6 : tad_acc_ppu_res;
+  assign tad_ppu_in_psel = tad_ppu_elem_last_s6 ? tad_ppu_elem_psel_pipe[TAD_ELEM_LAT]
+                                                : tad_acc_ppu_psel;
+  assign tad_ppu_in_end = tad_ppu_elem_last_s6 ? tad_ppu_elem_end_pipe[TAD_ELEM_LAT]
+                                               : tad_acc_ppu_end;
+
+  // element lane alarms and the self-test record of every lane's checks
+  reg tad_ppu_elem_alm_transport_s3;
+  reg tad_ppu_elem_alm_prod_s5;
+  reg tad_ppu_elem_alm_sum_s7;
+  reg [TAD_CHANNELS-1:0] tad_ppu_elem_prod_fired;
+  reg [TAD_CHANNELS-1:0] tad_ppu_elem_sum_fired;
+  reg tad_ppu_st_elem_all_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_elem_alm_transport_s3 <= 1'b0;
+      tad_ppu_elem_alm_prod_s5 <= 1'b0;
+      tad_ppu_elem_alm_sum_s7 <= 1'b0;
+    end else begin
+      tad_ppu_elem_alm_transport_s3 <= tad_ppu_elem_valid_pipe[2]
+          && (|tad_ppu_elem_transport_bad_s2);
+      tad_ppu_elem_alm_prod_s5 <= tad_ppu_elem_valid_pipe[4] && (|tad_ppu_elem_prod_bad_s4);
+      tad_ppu_elem_alm_sum_s7 <= tad_ppu_elem_valid_pipe[6] && (|tad_ppu_elem_sum_bad_s6);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_elem_prod_fired <= {TAD_CHANNELS{1'b0}};
+      tad_ppu_elem_sum_fired  <= {TAD_CHANNELS{1'b0}};
+      tad_ppu_st_elem_all_q   <= 1'b0;
+    end else if (!tad_res_st_invert) begin
+      tad_ppu_elem_prod_fired <= {TAD_CHANNELS{1'b0}};
+      tad_ppu_elem_sum_fired  <= {TAD_CHANNELS{1'b0}};
+      tad_ppu_st_elem_all_q   <= 1'b0;
+    end else begin
+      tad_ppu_elem_prod_fired <= tad_ppu_elem_prod_fired
+          | (tad_ppu_elem_prod_bad_s4 & {TAD_CHANNELS{tad_ppu_elem_valid_pipe[4]}});
+      tad_ppu_elem_sum_fired <= tad_ppu_elem_sum_fired
+          | (tad_ppu_elem_sum_bad_s6 & {TAD_CHANNELS{tad_ppu_elem_valid_pipe[6]}});
+      tad_ppu_st_elem_all_q <= (&tad_ppu_elem_prod_fired) && (&tad_ppu_elem_sum_fired);
+    end
+  end
+
+  assign tad_ppu_st_elem_all = tad_ppu_st_elem_all_q;
+
   // tile information FIFO
   reg [PIX_BITS-1:0] tad_ppu_tinfo_c_base[0:TINFO_DEPTH-1];
   reg [PIX_BITS-1:0] tad_ppu_tinfo_pix_stride[0:TINFO_DEPTH-1];
@@ -353,8 +605,8 @@ module tad_ppu (
 
   assign tad_ppu_tinfo_ready = tad_ppu_tinfo_count != TINFO_DEPTH[TINFO_AW:0];
   assign tad_ppu_tinfo_push = tad_opf_tinfo_valid && tad_ppu_tinfo_ready;
-  assign tad_ppu_row_take = tad_acc_ppu_valid && !tad_ppu_discard;
-  assign tad_ppu_tinfo_pop = tad_ppu_row_take && tad_acc_ppu_end;
+  assign tad_ppu_row_take = tad_ppu_in_valid && !tad_ppu_discard;
+  assign tad_ppu_tinfo_pop = tad_ppu_row_take && tad_ppu_in_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,7 +666,7 @@ module tad_ppu (
     end else if (tad_cmd_flush) begin
       tad_ppu_tile_fresh <= 1'b1;
     end else if (tad_ppu_row_take) begin
-      tad_ppu_tile_fresh <= tad_acc_ppu_end;
+      tad_ppu_tile_fresh <= tad_ppu_in_end;
       if (tad_ppu_line_end) begin
         tad_ppu_col <= 9'd0;
         tad_ppu_line_addr <= tad_ppu_next_line;
@@ -434,7 +686,6 @@ module tad_ppu (
   reg [LANE_STAGES:1] tad_ppu_cdone_pipe;
   reg [LANE_STAGES:1] tad_ppu_fill_pipe;
   wire tad_ppu_fill;
-  integer k;
 
   // On the last channel group of a tile whose pixels sit on whole 32-byte
   // rows, a narrow row also writes zeros up to the end of its 32-byte row, so
@@ -461,7 +712,7 @@ module tad_ppu (
       end
       tad_ppu_cdone_pipe <= {
         tad_ppu_cdone_pipe[LANE_STAGES-1:1],
-        tad_acc_ppu_end && tad_ppu_tinfo_c_done[tad_ppu_tinfo_rd_ptr]
+        tad_ppu_in_end && tad_ppu_tinfo_c_done[tad_ppu_tinfo_rd_ptr]
       };
       tad_ppu_fill_pipe <= {tad_ppu_fill_pipe[LANE_STAGES-1:1], tad_ppu_fill};
       tad_ppu_loc_pipe[1] <= tad_ppu_cur_pix[TAD_SPM_ROW_AW+4:3];
@@ -481,11 +732,14 @@ module tad_ppu (
   wire [TAD_CHANNELS-1:0] tad_ppu_lane_mul_bad_s4;
   wire [TAD_CHANNELS*32-1:0] tad_ppu_lane_y_s6;
 
-  assign tad_ppu_scale = tad_acc_ppu_psel ? tad_ppu_param_scale1 : tad_ppu_param_scale0;
-  assign tad_ppu_scale_res = tad_acc_ppu_psel ? tad_ppu_param_scale1_res : tad_ppu_param_scale0_res;
-  assign tad_ppu_shift = tad_acc_ppu_psel ? tad_ppu_param_shift1 : tad_ppu_param_shift0;
+  // element-wise jobs requantize with a scale of one and their own shift
+  assign tad_ppu_scale = tad_ppu_cfg_ew ? {TAD_CHANNELS{16'd1}}
+      : tad_ppu_in_psel ? tad_ppu_param_scale1 : tad_ppu_param_scale0;
+  assign tad_ppu_scale_res = tad_ppu_cfg_ew ? {TAD_CHANNELS{2'd1}}
+      : tad_ppu_in_psel ? tad_ppu_param_scale1_res : tad_ppu_param_scale0_res;
+  assign tad_ppu_shift = tad_ppu_cfg_ew ? {TAD_CHANNELS{tad_ppu_cfg_ew_shift}}
+      : tad_ppu_in_psel ? tad_ppu_param_shift1 : tad_ppu_param_shift0;
 
-  genvar n;
   generate
     for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_lane
       tad_ppu_lane u_lane (
@@ -503,8 +757,8 @@ module tad_ppu (
           .tad_ppu_cfg_cmin_fp    (tad_ppu_cfg_cmin_fp),
           .tad_ppu_cfg_cmax_fp    (tad_ppu_cfg_cmax_fp),
           .tad_ppu_cfg_clamp_cross(tad_ppu_cfg_clamp_cross),
-          .tad_ppu_lane_x         (tad_acc_ppu_data[n*32+:32]),
-          .tad_ppu_lane_x_res     (tad_acc_ppu_res[n*2+:2]),
+          .tad_ppu_lane_x         (tad_ppu_in_data[n*32+:32]),
+          .tad_ppu_lane_x_res     (tad_ppu_in_res[n*2+:2]),
           .tad_ppu_lane_scale     (tad_ppu_scale[n*16+:16]),
           .tad_ppu_lane_scale_res (tad_ppu_scale_res[n*2+:2]),
           .tad_ppu_lane_shift     (tad_ppu_shift[n*6+:6]),
@@ -533,9 +787,11 @@ module tad_ppu (
     end
   end
 
-  assign tad_ppu_alm_transport = tad_ppu_alm_transport_s2 || tad_ppu_param_alm_transport;
-  assign tad_ppu_alm_residue   = tad_ppu_alm_residue_s5;
-  assign tad_ppu_st_all        = tad_ppu_st_all_s5;
+  assign tad_ppu_alm_transport = tad_ppu_alm_transport_s2 || tad_ppu_param_alm_transport
+      || tad_ppu_weight_alm_transport || tad_ppu_elem_alm_transport_s3;
+  assign tad_ppu_alm_residue = tad_ppu_alm_residue_s5 || tad_ppu_elem_alm_prod_s5
+      || tad_ppu_elem_alm_sum_s7;
+  assign tad_ppu_st_all = tad_ppu_st_all_s5;
 
   // pack the row into buffer entries
   wire [1:0] tad_ppu_pack_offset;
@@ -598,7 +854,7 @@ module tad_ppu (
 
   // buffer write stage
   reg [TAD_CHANNELS*32-1:0] tad_ppu_wr_data_s7;
-  reg [TAD_CHANNELS*2-1:0] tad_ppu_wr_res_s7;
+  reg [ TAD_CHANNELS*2-1:0] tad_ppu_wr_res_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -646,13 +902,8 @@ module tad_ppu (
 
   assign tad_ppu_idle = tad_ppu_wb_empty && !tad_ppu_wr_valid_s7
       && (tad_ppu_valid_pipe == {LANE_STAGES{1'b0}})
+      && (tad_ppu_elem_valid_pipe == {TAD_ELEM_LAT{1'b0}})
       && (tad_ppu_tinfo_count == {(TINFO_AW + 1) {1'b0}})
       && (tad_ppu_discard_count == {DISCARD_BITS{1'b0}});
-
-  // Lane ports: no logic yet
-  assign tad_ppu_lane_wr_valid = 1'b0;
-  assign tad_ppu_lane_wr_idx = {(7+1){1'b0}};
-  assign tad_ppu_lane_wr_data = {(TAD_CHANNELS*32-1+1){1'b0}};
-  assign tad_ppu_lane_wr_res = {(TAD_CHANNELS*2-1+1){1'b0}};
 
 endmodule

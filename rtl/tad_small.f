@@ -42,6 +42,7 @@ rtl/tad_ppu_fp.v
 rtl/tad_ppu_lane.v
 rtl/tad_ppu_param.v
 rtl/tad_ppu_wb.v
+rtl/tad_ppu_weight.v
 rtl/tad_ram_1r1w.v
 rtl/tad_ram_sp.v
 rtl/tad_res_alarm.v

@@ -544,6 +544,7 @@ module tad_top (
   wire tad_array_st_column;
   wire tad_acc_st_all;
   wire tad_ppu_st_all;
+  wire tad_ppu_st_elem_all;
   wire tad_res_st_dma_go;
   wire tad_res_st_dma_step;
   wire tad_spm_st_dma_all;
@@ -1191,6 +1192,7 @@ module tad_top (
       .tad_ppu_alm_transport(tad_ppu_alm_transport),
       .tad_res_st_invert(tad_res_st_invert),
       .tad_ppu_st_all(tad_ppu_st_all),
+      .tad_ppu_st_elem_all(tad_ppu_st_elem_all),
       .tad_cmd_cfg_mode(tad_res_st_busy ? TAD_MODE_ARRAY : tad_cmd_cfg_mode),
       .tad_cmd_cfg_ew_op(tad_cmd_cfg_ew_op),
       .tad_cmd_cfg_ew_sa(tad_cmd_cfg_ew_sa),

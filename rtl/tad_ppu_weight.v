@@ -1,0 +1,126 @@
+// Depthwise tap weights, two halves of one byte per channel, each byte
+// stored with its own residue. A weight word is registered and checked, and
+// its tap byte written the next cycle.
+module tad_ppu_weight (
+    clk,
+    rst_n,
+    tad_opf_lane_w_valid,
+    tad_opf_lane_w_half,
+    tad_opf_lane_w_ch,
+    tad_opf_lane_w_byte,
+    tad_opf_lane_w_word,
+    tad_opf_lane_w_res,
+    tad_ppu_weight0,
+    tad_ppu_weight0_res,
+    tad_ppu_weight1,
+    tad_ppu_weight1_res,
+    tad_ppu_weight_alm_transport
+);
+
+  `include "tad_defs.vh"
+
+  localparam ELEM_RES_BITS = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire tad_opf_lane_w_valid;
+  input wire tad_opf_lane_w_half;
+  input wire [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
+  input wire [1:0] tad_opf_lane_w_byte;
+  input wire [31:0] tad_opf_lane_w_word;
+  input wire [1:0] tad_opf_lane_w_res;
+  output wire [TAD_CHANNELS*8-1:0] tad_ppu_weight0;
+  output wire [TAD_CHANNELS*2-1:0] tad_ppu_weight0_res;
+  output wire [TAD_CHANNELS*8-1:0] tad_ppu_weight1;
+  output wire [TAD_CHANNELS*2-1:0] tad_ppu_weight1_res;
+  output wire tad_ppu_weight_alm_transport;
+
+  // load register
+  reg tad_ppu_weight_valid_s1;
+  reg tad_ppu_weight_half_s1;
+  reg [TAD_CH_BITS-1:0] tad_ppu_weight_ch_s1;
+  reg [1:0] tad_ppu_weight_byte_s1;
+  reg [31:0] tad_ppu_weight_word_s1;
+  reg [1:0] tad_ppu_weight_res_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_weight_valid_s1 <= 1'b0;
+      tad_ppu_weight_half_s1  <= 1'b0;
+      tad_ppu_weight_ch_s1    <= {TAD_CH_BITS{1'b0}};
+      tad_ppu_weight_byte_s1  <= 2'd0;
+    end else begin
+      tad_ppu_weight_valid_s1 <= tad_opf_lane_w_valid;
+      tad_ppu_weight_half_s1  <= tad_opf_lane_w_half;
+      tad_ppu_weight_ch_s1    <= tad_opf_lane_w_ch;
+      tad_ppu_weight_byte_s1  <= tad_opf_lane_w_byte;
+    end
+  end
+
+  always @(posedge clk) begin
+    tad_ppu_weight_word_s1 <= tad_opf_lane_w_word;
+    tad_ppu_weight_res_s1  <= tad_opf_lane_w_res;
+  end
+
+  // transport check and the residue of the tap byte
+  wire tad_ppu_weight_bad;
+  wire [ELEM_RES_BITS-1:0] tad_ppu_weight_elem_res;
+  wire [7:0] tad_ppu_weight_tap;
+  wire [1:0] tad_ppu_weight_tap_res;
+
+  tad_res_chk u_chk (
+      .tad_res_chk_word    (tad_ppu_weight_word_s1),
+      .tad_res_chk_res     (tad_ppu_weight_res_s1),
+      .tad_res_chk_int4    (1'b0),
+      .tad_res_chk_signed  (1'b0),
+      .tad_res_chk_mismatch(tad_ppu_weight_bad),
+      .tad_res_chk_elem_res(tad_ppu_weight_elem_res)
+  );
+
+  assign tad_ppu_weight_tap = tad_ppu_weight_word_s1[tad_ppu_weight_byte_s1*8+:8];
+  assign tad_ppu_weight_tap_res = tad_ppu_weight_elem_res[tad_ppu_weight_byte_s1*4+:2];
+
+  reg tad_ppu_weight_alm_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_ppu_weight_alm_s2 <= 1'b0;
+    end else begin
+      tad_ppu_weight_alm_s2 <= tad_ppu_weight_valid_s1 && tad_ppu_weight_bad;
+    end
+  end
+
+  assign tad_ppu_weight_alm_transport = tad_ppu_weight_alm_s2;
+
+  // byte storage
+  reg [TAD_CHANNELS*8-1:0] tad_ppu_weight_byte0;
+  reg [TAD_CHANNELS*2-1:0] tad_ppu_weight_byte0_res;
+  reg [TAD_CHANNELS*8-1:0] tad_ppu_weight_byte1;
+  reg [TAD_CHANNELS*2-1:0] tad_ppu_weight_byte1_res;
+
+  genvar n;
+  generate
+    for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_channel
+      wire tad_ppu_weight_hit;
+
+      assign tad_ppu_weight_hit = tad_ppu_weight_valid_s1 && (tad_ppu_weight_ch_s1 == n);
+
+      always @(posedge clk) begin
+        if (tad_ppu_weight_hit && !tad_ppu_weight_half_s1) begin
+          tad_ppu_weight_byte0[n*8+:8] <= tad_ppu_weight_tap;
+          tad_ppu_weight_byte0_res[n*2+:2] <= tad_ppu_weight_tap_res;
+        end
+        if (tad_ppu_weight_hit && tad_ppu_weight_half_s1) begin
+          tad_ppu_weight_byte1[n*8+:8] <= tad_ppu_weight_tap;
+          tad_ppu_weight_byte1_res[n*2+:2] <= tad_ppu_weight_tap_res;
+        end
+      end
+    end
+  endgenerate
+
+  assign tad_ppu_weight0 = tad_ppu_weight_byte0;
+  assign tad_ppu_weight0_res = tad_ppu_weight_byte0_res;
+  assign tad_ppu_weight1 = tad_ppu_weight_byte1;
+  assign tad_ppu_weight1_res = tad_ppu_weight_byte1_res;
+
+endmodule

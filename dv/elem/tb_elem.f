@@ -1,1 +1,2 @@
 dv/elem/tb_elem.sv
+dv/elem/tb_elem_ppu.sv

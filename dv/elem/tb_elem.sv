@@ -1,4 +1,5 @@
-// Unit testbench of one depthwise and element-wise lane
+// Unit testbench of one depthwise and element-wise lane, then of the
+// post-processor with all of its lanes
 module tb_elem;
 
   `include "tad_defs.vh"
@@ -63,7 +64,20 @@ module tb_elem;
   row_t rows[Cycles];
   bit invert_at[Cycles];
 
+  logic ppu_start = 1'b0;
+  logic ppu_done;
+  int ppu_checks;
+  int ppu_errors;
+
   always #ClockHalf clk = ~clk;
+
+  tb_elem_ppu u_ppu_test (
+      .clk   (clk),
+      .start (ppu_start),
+      .done  (ppu_done),
+      .checks(ppu_checks),
+      .errors(ppu_errors)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -400,6 +414,11 @@ module tb_elem;
             "%s: only %0d faults planted", kind.name(), planted[f]));
       $display("tb_elem: %s caught %0d of %0d", kind.name(), caught[f], planted[f]);
     end
+    ppu_start = 1'b1;
+    wait (ppu_done);
+    $display("tb_elem: post-processor %0d checks, %0d errors", ppu_checks, ppu_errors);
+    checks += ppu_checks;
+    errors += ppu_errors;
     $display("tb_elem: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $error("tb_elem: failed");
     $finish;

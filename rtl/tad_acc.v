@@ -219,6 +219,9 @@ module tad_acc (
 
   // Seed stage. The generated residue is kept one more cycle so the bias
   // transport check is compared after the register, off the seed path.
+  // Lane rows skip that check. An element-wise first pass ignores its seed
+  // and loads no parameters, so its bias half may never have been written.
+  // A depthwise lane still sees a bad bias, through its sum residue check.
   reg [TAD_CHANNELS*32-1:0] tad_acc_seed_s3;
   reg [TAD_CHANNELS*2-1:0] tad_acc_seed_res_s3;
   reg [TAD_CHANNELS*TAD_ACC_SYN_BITS-1:0] tad_acc_syn_s3;
@@ -244,7 +247,8 @@ module tad_acc (
     end else begin
       tad_acc_ce_s3 <= tad_acc_rd_ce & {TAD_CHANNELS{tad_acc_read_s2}};
       tad_acc_ue_s3 <= tad_acc_rd_ue & {TAD_CHANNELS{tad_acc_read_s2}};
-      tad_acc_bias_check_s3 <= tad_acc_side_s2[TAD_ACC_SIDE_VALID] && tad_acc_side_s2[TAD_ACC_SIDE_FIRST];
+      tad_acc_bias_check_s3 <= tad_acc_side_s2[TAD_ACC_SIDE_VALID] && tad_acc_side_s2[TAD_ACC_SIDE_FIRST]
+          && !tad_acc_side_s2[TAD_ACC_SIDE_LANE];
     end
   end
 

@@ -26,6 +26,7 @@ module tb_elem;
     FaultChoice,
     FaultWhole,
     FaultValue,
+    FaultSeedRes,
     FaultKinds
   } fault_e;
 
@@ -243,7 +244,8 @@ module tb_elem;
     r.fault = FaultNone;
     r.fault_bit = 0;
     if (index % FaultEvery == 3 && (index < InvertFrom - 8 || index > InvertTo)) begin
-      r.fault = fault_e'($urandom_range(FaultRowRes, FaultValue));
+      r.fault = fault_e'($urandom_range(FaultRowRes, FaultSeedRes));
+      if (r.ew && r.fault == FaultSeedRes) r.fault = FaultValue;
       if (r.ew && (r.fault == FaultWeightRes || r.fault == FaultWeight)) r.fault = FaultRowWord;
       if (r.fault == FaultSum && r.ew && !(r.op inside {TAD_EW_ADD, TAD_EW_SUB}))
         r.fault = FaultValue;
@@ -299,6 +301,8 @@ module tb_elem;
     end
     tad_acc_seed = r.seed;
     tad_acc_seed_res = residue(longint'(r.seed));
+    if (r.fault == FaultSeedRes)
+      tad_acc_seed_res = (tad_acc_seed_res == 2'd2) ? 2'd0 : tad_acc_seed_res + 2'd1;
     tad_res_st_invert = invert;
   endtask
 
@@ -367,7 +371,7 @@ module tb_elem;
     end
     if (now >= 6 && now - 6 < Rows) begin
       r = rows[now-6];
-      expect_bad = invert_at[now-1] || (r.fault inside {FaultSum, FaultChoice, FaultWhole, FaultValue});
+      expect_bad = invert_at[now-1] || (r.fault inside {FaultSum, FaultChoice, FaultWhole, FaultValue, FaultSeedRes});
       if (expect_bad) begin
         check(tad_ppu_elem_sum_bad_s6 === 1'b1, $sformatf(
               "row %0d: result check silent on %s", now - 6, r.fault.name()));

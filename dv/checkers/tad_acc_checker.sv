@@ -6,7 +6,11 @@ module tad_acc_checker (
     tad_opf_row_first,
     tad_opf_row_last,
     tad_opf_row_idx,
+    tad_opf_row_lane,
     tad_array_valid,
+    tad_acc_cap_valid_s52,
+    tad_acc_cap_last_s52,
+    tad_ppu_lane_wr_valid,
     tad_acc_wr_en_s53,
     tad_acc_wr_idx_s53,
     tad_acc_seed_res,
@@ -23,7 +27,11 @@ module tad_acc_checker (
   input wire tad_opf_row_first;
   input wire tad_opf_row_last;
   input wire [TAD_ACC_AW-1:0] tad_opf_row_idx;
+  input wire tad_opf_row_lane;
   input wire tad_array_valid;
+  input wire tad_acc_cap_valid_s52;
+  input wire tad_acc_cap_last_s52;
+  input wire tad_ppu_lane_wr_valid;
   input wire tad_acc_wr_en_s53;
   input wire [TAD_ACC_AW-1:0] tad_acc_wr_idx_s53;
   input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
@@ -78,11 +86,16 @@ module tad_acc_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       tad_acc_wr_en_s53 |-> chk_pending[tad_acc_wr_idx_s53] > 0);
 
-  // array result exactly on the timeline
+  // array result exactly on the timeline, for array rows only
   a_array_timing :
   assert property (@(posedge clk) disable iff (!rst_n) ##TAD_ARRAY_OUT(tad_array_valid == $past(
-      tad_opf_row_valid, TAD_ARRAY_OUT
+      tad_opf_row_valid && !tad_opf_row_lane, TAD_ARRAY_OUT
   )));
+
+  // a lane write never meets an array write at the write port
+  a_write_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tad_ppu_lane_wr_valid |-> !(tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52));
 
   // seed residues are never the code 3
   for (genvar n = 0; n < TAD_CHANNELS; n++) begin : g_res

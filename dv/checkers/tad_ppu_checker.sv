@@ -8,7 +8,9 @@ module tad_ppu_checker (
     tad_opf_tinfo_pixels,
     tad_ppu_tinfo_count,
     tad_ppu_row_take,
-    tad_acc_ppu_end,
+    tad_ppu_in_end,
+    tad_acc_ppu_valid,
+    tad_ppu_elem_last_s6,
     tad_ppu_wr_valid_s7,
     tad_ppu_cfg_entries,
     tad_ppu_obuf_count,
@@ -36,7 +38,9 @@ module tad_ppu_checker (
   input wire [8:0] tad_opf_tinfo_pixels;
   input wire [2:0] tad_ppu_tinfo_count;
   input wire tad_ppu_row_take;
-  input wire tad_acc_ppu_end;
+  input wire tad_ppu_in_end;
+  input wire tad_acc_ppu_valid;
+  input wire tad_ppu_elem_last_s6;
   input wire tad_ppu_wr_valid_s7;
   input wire [BANK_BITS:0] tad_ppu_cfg_entries;
   input wire [TAD_OBUF_AW:0] tad_ppu_obuf_count;
@@ -111,17 +115,21 @@ module tad_ppu_checker (
         chk_pixels.push_back(tad_opf_tinfo_pixels);
       end
       if (tad_ppu_row_take) begin
-        chk_rows <= tad_acc_ppu_end ? 0 : chk_rows + 1;
-        if (tad_acc_ppu_end && chk_pixels.size() > 0) begin
+        chk_rows <= tad_ppu_in_end ? 0 : chk_rows + 1;
+        if (tad_ppu_in_end && chk_pixels.size() > 0) begin
           void'(chk_pixels.pop_front());
         end
       end
     end
   end
 
+  // a lane row never meets an accumulator row at the requantizer input
+  a_input_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tad_acc_ppu_valid && tad_ppu_elem_last_s6));
+
   a_tile_rows :
   assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_flush)
-      tad_ppu_row_take && tad_acc_ppu_end && chk_pixels.size() > 0 |-> chk_rows + 1 == chk_pixels[0]);
+      tad_ppu_row_take && tad_ppu_in_end && chk_pixels.size() > 0 |-> chk_rows + 1 == chk_pixels[0]);
 
 endmodule
 
@@ -134,7 +142,9 @@ bind tad_ppu tad_ppu_checker u_tad_ppu_checker (
     .tad_opf_tinfo_pixels(tad_opf_tinfo_pixels),
     .tad_ppu_tinfo_count (tad_ppu_tinfo_count),
     .tad_ppu_row_take    (tad_ppu_row_take),
-    .tad_acc_ppu_end     (tad_acc_ppu_end),
+    .tad_ppu_in_end      (tad_ppu_in_end),
+    .tad_acc_ppu_valid   (tad_acc_ppu_valid),
+    .tad_ppu_elem_last_s6(tad_ppu_elem_last_s6),
     .tad_ppu_wr_valid_s7 (tad_ppu_wr_valid_s7),
     .tad_ppu_cfg_entries (tad_ppu_cfg_entries),
     .tad_ppu_obuf_count  (u_wb.tad_ppu_wb_count),

@@ -1,2 +1,3 @@
 dv/elem/tb_elem.sv
 dv/elem/tb_elem_ppu.sv
+dv/checkers/tad_ppu_checker.sv

@@ -130,11 +130,14 @@ module tb_elem_ppu (
   logic [255:0] wb_expect[$];
   logic [3:0] wb_expect_mask[$];
   bit wb_expect_upset[$];
+  int lane_expect_cycle[$];
+  int cycle = 0;
   int alarm_residue = 0;
   int alarm_transport = 0;
   bit st_all_seen = 1'b0;
 
   always @(posedge clk) begin
+    cycle <= cycle + 1;
     if (rst_n && tad_ppu_alm_residue) alarm_residue++;
     if (rst_n && tad_ppu_alm_transport) alarm_transport++;
     if (rst_n && tad_ppu_st_elem_all) st_all_seen = 1'b1;
@@ -147,6 +150,8 @@ module tb_elem_ppu (
       check(lane_expect_idx.size() > 0, "accumulator write with none expected");
       if (lane_expect_idx.size() > 0) begin
         check(tad_ppu_lane_wr_idx === lane_expect_idx.pop_front(), "accumulator write row");
+        check(cycle == lane_expect_cycle.pop_front() + TAD_ELEM_LAT, $sformatf(
+              "accumulator write of row %0d off the timeline", tad_ppu_lane_wr_idx));
         for (int n = 0; n < TAD_CHANNELS; n++) begin
           want = lane_expect.pop_front();
           check(tad_ppu_lane_wr_data[32*n+:32] === want, $sformatf(
@@ -286,7 +291,10 @@ module tb_elem_ppu (
           lane_expect.push_back(acc[q][n]);
         end
       end
-      if (!last) lane_expect_idx.push_back(8'(q));
+      if (!last) begin
+        lane_expect_idx.push_back(8'(q));
+        lane_expect_cycle.push_back(cycle);
+      end
 
       // expected write-back of a last pass, channels from nvalid on as zero
       if (last && wide) begin
@@ -383,6 +391,7 @@ module tb_elem_ppu (
           "job %0d: %0d write-back entries missing", job, wb_expect.size()));
     lane_expect.delete();
     lane_expect_idx.delete();
+    lane_expect_cycle.delete();
     wb_expect.delete();
     wb_expect_mask.delete();
     wb_expect_upset.delete();

@@ -124,6 +124,8 @@ module tb_elem_ppu (
 
   // job state of the reference
   logic [7:0] weight[2][TAD_CHANNELS];
+  logic [15:0] scale[2][TAD_CHANNELS];
+  logic [5:0] shift[2][TAD_CHANNELS];
   logic [31:0] acc[Pixels][TAD_CHANNELS];
   logic [31:0] lane_expect[$];
   logic [7:0] lane_expect_idx[$];
@@ -213,12 +215,13 @@ module tb_elem_ppu (
     endcase
   endfunction
 
-  // Requantization of an element-wise result with scale one, to INT8
-  function automatic logic [7:0] requant8(logic [31:0] r, int shift, bit osigned, logic [7:0] zp);
+  // Requantization to INT8
+  function automatic logic [7:0] requant8(logic [31:0] r, longint scale, int shift, bit osigned,
+                                          logic [7:0] zp);
     longint v;
     int h;
     h = shift > 47 ? 47 : shift;
-    v = longint'($signed(r));
+    v = longint'($signed(r)) * scale;
     if (h > 0) v = (v + (longint'(1) << (h - 1))) >>> h;
     v += int8(zp, osigned);
     if (osigned) v = v > 127 ? 127 : v < -128 ? -128 : v;
@@ -251,7 +254,7 @@ module tb_elem_ppu (
 
   // One pass over every pixel. A last pass leaves gaps so that the output
   // buffer drains as fast as rows enter it.
-  task automatic run_pass(bit ew, bit first, bit last, bit wsel, int nvalid, bit wide,
+  task automatic run_pass(bit ew, bit first, bit last, bit wsel, bit psel, int nvalid, bit wide,
                           int fault_row);
     logic [4:0] base;
     base = 5'($urandom);
@@ -262,7 +265,7 @@ module tb_elem_ppu (
       tad_opf_lane_first = first;
       tad_opf_lane_last  = last;
       tad_opf_lane_idx   = 8'(q);
-      tad_opf_lane_psel  = 1'b0;
+      tad_opf_lane_psel  = psel;
       tad_opf_lane_end   = last && q == Pixels - 1;
       tad_opf_lane_wsel  = wsel;
       tad_opf_lane_base  = base;
@@ -309,8 +312,19 @@ module tb_elem_ppu (
       end else if (last) begin
         entry = '0;
         for (int n = 0; n < TAD_CHANNELS; n++) begin
-          entry[8*n+:8] = (n < nvalid) ? requant8(acc[q][n], int'(tad_cmd_cfg_ew_shift),
-                                                  tad_cmd_cfg_osigned, tad_cmd_cfg_ozp) : 8'd0;
+          if (n >= nvalid) entry[8*n+:8] = 8'd0;
+          else if (ew) begin
+            entry[8*n+:8] = requant8(acc[q][n], 1, int'(tad_cmd_cfg_ew_shift), tad_cmd_cfg_osigned,
+                                     tad_cmd_cfg_ozp);
+          end else begin
+            entry[8*n+:8] = requant8(
+                acc[q][n],
+                longint'(scale[psel][n]),
+                int'(shift[psel][n]),
+                tad_cmd_cfg_osigned,
+                tad_cmd_cfg_ozp
+            );
+          end
         end
         wb_expect.push_back(entry);
         wb_expect_mask.push_back(4'hf);
@@ -338,16 +352,43 @@ module tb_elem_ppu (
     tad_opf_lane_valid = 1'b0;
   endtask
 
+  // Parameter table, both halves. Only the scale and shift matter here,
+  // because the testbench drives the seeds itself.
+  task automatic load_params();
+    for (int h = 0; h < 2; h++) begin
+      for (int index = 0; index < TAD_CHANNELS / 4; index++) begin
+        @(negedge clk);
+        tad_opf_param_valid = 1'b1;
+        tad_opf_param_half  = h[0];
+        tad_opf_param_index = 3'(index);
+        for (int slot = 0; slot < 4; slot++) begin
+          int n;
+          n = 4 * index + slot;
+          scale[h][n] = 16'($urandom);
+          shift[h][n] = 6'($urandom_range(0, 47));
+          tad_opf_param_data[64*slot+:64] = {10'd0, shift[h][n], scale[h][n], 32'($urandom)};
+        end
+        for (int w = 0; w < 8; w++) begin
+          tad_opf_param_res[2*w+:2] = residue(longint'(tad_opf_param_data[32*w+:32]));
+        end
+      end
+    end
+    @(negedge clk);
+    tad_opf_param_valid = 1'b0;
+  endtask
+
   task automatic run_job(int job);
     bit ew;
     bit wide;
+    bit psel;
     int nvalid;
     int passes;
     int fault_row;
     int residue_before;
     int transport_before;
     ew = job % 2 == 1;
-    wide = !ew;
+    wide = !ew && job % 4 != 2;
+    psel = job / 4 % 2 == 1;
     nvalid = TAD_CHANNELS - (job % 4);
     passes = ew ? 2 : 1 + job % 4;
     fault_row = (job == 3 || job == 4) ? Pixels / 2 : -1;
@@ -382,7 +423,8 @@ module tb_elem_ppu (
     residue_before = alarm_residue;
     transport_before = alarm_transport;
     for (int p = 0; p < passes; p++) begin
-      run_pass(ew, p == 0, p == passes - 1, p[0], nvalid, wide, (p == passes - 1) ? fault_row : -1);
+      run_pass(ew, p == 0, p == passes - 1, p[0], psel, nvalid, wide,
+               (p == passes - 1) ? fault_row : -1);
     end
     repeat (Pixels * Entries32 + 40) @(negedge clk);
     check(lane_expect_idx.size() == 0, $sformatf(
@@ -451,6 +493,7 @@ module tb_elem_ppu (
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     load_weights();
+    load_params();
     for (int job = 0; job < Jobs; job++) run_job(job);
     done = 1'b1;
   end

@@ -133,6 +133,9 @@ module tb_elem_ppu (
   logic [3:0] wb_expect_mask[$];
   bit wb_expect_upset[$];
   int lane_expect_cycle[$];
+  bit flush_test = 1'b0;
+  int flush_cycle = 0;
+  int writes_after_flush = 0;
   int cycle = 0;
   int alarm_residue = 0;
   int alarm_transport = 0;
@@ -147,7 +150,8 @@ module tb_elem_ppu (
 
   // Accumulator writes and write-back entries in the order they come out
   always @(negedge clk) begin
-    if (rst_n && tad_ppu_lane_wr_valid) begin
+    if (rst_n && tad_ppu_lane_wr_valid && flush_test && cycle > flush_cycle) writes_after_flush++;
+    if (rst_n && tad_ppu_lane_wr_valid && !flush_test) begin
       logic [31:0] want;
       check(lane_expect_idx.size() > 0, "accumulator write with none expected");
       if (lane_expect_idx.size() > 0) begin
@@ -466,6 +470,33 @@ module tb_elem_ppu (
     check(tad_ppu_idle === 1'b1, $sformatf("job %0d: post-processor not idle", job));
   endtask
 
+  // Rows in the lanes when the flush rises, and rows that arrive in the
+  // window after it, never reach the accumulator
+  task automatic run_flush();
+    @(negedge clk);
+    tad_cmd_cfg_mode = TAD_MODE_DW;
+    flush_test = 1'b1;
+    for (int q = 0; q < 2 * TAD_ELEM_LAT; q++) begin
+      if (q == TAD_ELEM_LAT) begin
+        tad_cmd_flush = 1'b1;
+        flush_cycle   = cycle;
+      end
+      tad_opf_lane_valid = 1'b1;
+      tad_opf_lane_first = 1'b1;
+      tad_opf_lane_last  = 1'b0;
+      tad_opf_lane_idx   = 8'(q);
+      tad_opf_lane_end   = 1'b0;
+      @(negedge clk);
+      tad_cmd_flush = 1'b0;
+    end
+    tad_opf_lane_valid = 1'b0;
+    repeat (TAD_PASS_SPACING + 4) @(negedge clk);
+    check(writes_after_flush == 0, $sformatf(
+          "%0d accumulator writes after the flush", writes_after_flush));
+    check(tad_ppu_idle === 1'b1, "post-processor not idle after the flush");
+    flush_test = 1'b0;
+  endtask
+
   initial begin
     done = 1'b0;
     checks = 0;
@@ -495,6 +526,7 @@ module tb_elem_ppu (
     load_weights();
     load_params();
     for (int job = 0; job < Jobs; job++) run_job(job);
+    run_flush();
     done = 1'b1;
   end
 

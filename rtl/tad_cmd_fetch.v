@@ -125,6 +125,9 @@ module tad_cmd_fetch (
   reg [2:0] beat_count;
   reg [4:0] hold_count;
   reg [1:0] drain_count;
+  reg job_open;
+  reg fetch_owed;
+  reg end_ready;
   reg err_valid;
   reg [4:0] err_cause;
   reg [39:0] err_addr;
@@ -138,18 +141,19 @@ module tad_cmd_fetch (
   wire enable_rise = tad_csr_enable && !enable_q;
   wire [15:0] head_inc = tad_cmd_ring_head + 16'd1;
   wire [15:0] head_next = (head_inc >= tad_csr_ring_size) ? 16'd0 : head_inc;
-  wire in_job = (job_state != JOB_IDLE) && (job_state != JOB_ABORT);
+  wire in_job = (job_state != JOB_IDLE) || job_open;
   wire can_start = enable_q && tad_csr_enable && tad_spm_filled && !tad_cmd_halted &&
-      !tad_safe_fatal && (tad_cmd_ring_head != tad_csr_ring_tail);
+      !tad_safe_fatal && !job_open && (tad_cmd_ring_head != tad_csr_ring_tail);
   wire beat_bad = tad_dma_df_beat_valid && tad_dma_df_resp[1];
   wire check_pass = tad_cmd_chk_done && (tad_cmd_chk_cause == TAD_ERR_NONE);
   wire check_fail = tad_cmd_chk_done && (tad_cmd_chk_cause != TAD_ERR_NONE);
   wire fail_now = event_valid || err_valid;
+  wire job_end = (job_state == JOB_END) && end_ready;
 
   assign tad_cmd_job_start = (job_state == JOB_CHECK) && check_pass && !fail_now;
-  assign tad_cmd_job_run = (job_state == JOB_RUN);
-  assign tad_cmd_busy = (job_state != JOB_IDLE);
-  assign tad_cmd_aborting = (job_state == JOB_ABORT);
+  assign tad_cmd_job_run = (job_state == JOB_RUN) && job_open;
+  assign tad_cmd_busy = job_open;
+  assign tad_cmd_aborting = (job_state == JOB_ABORT) && err_valid && !fetch_owed;
   assign tad_cmd_job_state = job_state;
 
   // Failure events of this cycle, safety first
@@ -172,7 +176,7 @@ module tad_cmd_fetch (
         event_cause  = tad_dma_wr_resp[0] ? TAD_ERR_WR_DECERR : TAD_ERR_WR_SLVERR;
         event_addr   = tad_dma_wr_err_addr;
         event_detail = tad_dma_wr_resp;
-      end else if (beat_bad && (job_state == JOB_FETCH_DATA)) begin
+      end else if (beat_bad && fetch_owed) begin
         event_valid  = 1'b1;
         event_cause  = TAD_ERR_DESC_RD;
         event_addr   = tad_cmd_df_addr;
@@ -195,6 +199,9 @@ module tad_cmd_fetch (
       beat_count         <= 3'd0;
       hold_count         <= 5'd0;
       drain_count        <= 2'd0;
+      job_open           <= 1'b0;
+      fetch_owed         <= 1'b0;
+      end_ready          <= 1'b0;
       err_valid          <= 1'b0;
       err_cause          <= TAD_ERR_NONE;
       err_addr           <= 40'd0;
@@ -217,7 +224,7 @@ module tad_cmd_fetch (
       enable_q <= tad_csr_enable;
       tad_cmd_chk_start <= 1'b0;
       tad_cmd_job_done <= 1'b0;
-      tad_cmd_idle <= (job_state == JOB_IDLE) && tad_dma_idle && tad_opf_idle && tad_ppu_idle;
+      tad_cmd_idle <= !in_job && tad_dma_idle && tad_opf_idle && tad_ppu_idle;
 
       // First failure of the job
       if (event_valid && !err_valid) begin
@@ -227,43 +234,77 @@ module tad_cmd_fetch (
         err_detail <= event_detail;
       end
 
+      // Counts restart outside their own state
+      if (job_state != JOB_HOLD) begin
+        hold_count <= TAD_JOB_END_HOLD[4:0];
+      end
+      if (!tad_cmd_aborting) begin
+        drain_count <= 2'd0;
+      end
+      end_ready <= 1'b0;
+
+      // Descriptor request and its beats
+      if (tad_cmd_df_valid && tad_dma_df_ready) begin
+        tad_cmd_df_valid <= 1'b0;
+        fetch_owed <= 1'b1;
+        beat_count <= 3'd0;
+      end
+      if (fetch_owed && tad_dma_df_beat_valid) begin
+        beat_count <= beat_count + 3'd1;
+        if (tad_dma_df_beat_last) begin
+          fetch_owed <= 1'b0;
+        end
+      end
+
       case (job_state)
+        // An open job seen here has lost its state to an upset. It starts no
+        // fetch and waits for the abort request of the lockstep, which sees
+        // the same state within four cycles.
         JOB_IDLE: begin
-          err_valid <= 1'b0;
-          if (can_start) begin
-            tad_cmd_df_valid <= 1'b1;
-            tad_cmd_df_addr <= tad_csr_ring_base + {17'd0, tad_cmd_ring_head, 7'd0};
-            job_state <= JOB_FETCH_REQ;
+          if (job_open) begin
+            if (fail_now) begin
+              job_state <= JOB_ABORT;
+            end
+          end else begin
+            err_valid <= 1'b0;
+            if (can_start) begin
+              job_open <= 1'b1;
+              tad_cmd_df_valid <= 1'b1;
+              tad_cmd_df_addr <= tad_csr_ring_base + {17'd0, tad_cmd_ring_head, 7'd0};
+              job_state <= JOB_FETCH_REQ;
+            end
           end
         end
 
-        // An abort during the fetch waits for the last beat
+        // An abort during the fetch waits for the last beat. Either state
+        // with no fetch on offer or owed is an upset and waits for its cause.
         JOB_FETCH_REQ: begin
-          if (tad_dma_df_ready) begin
-            tad_cmd_df_valid <= 1'b0;
-            beat_count <= 3'd0;
-            job_state <= JOB_FETCH_DATA;
+          if (tad_cmd_df_valid) begin
+            if (tad_dma_df_ready) begin
+              job_state <= JOB_FETCH_DATA;
+            end
+          end else if (fail_now) begin
+            job_state <= JOB_ABORT;
           end
         end
         JOB_FETCH_DATA: begin
-          if (tad_dma_df_beat_valid) begin
-            beat_count <= beat_count + 3'd1;
-            if (tad_dma_df_beat_last) begin
-              if (fail_now) begin
-                drain_count <= 2'd0;
-                job_state   <= JOB_ABORT;
-              end else begin
-                tad_cmd_chk_start <= 1'b1;
-                job_state <= JOB_CHECK;
-              end
+          if (!fetch_owed) begin
+            if (fail_now) begin
+              job_state <= JOB_ABORT;
+            end
+          end else if (tad_dma_df_beat_valid && tad_dma_df_beat_last) begin
+            if (fail_now) begin
+              job_state <= JOB_ABORT;
+            end else begin
+              tad_cmd_chk_start <= 1'b1;
+              job_state <= JOB_CHECK;
             end
           end
         end
 
         JOB_CHECK: begin
           if (fail_now) begin
-            drain_count <= 2'd0;
-            job_state   <= JOB_ABORT;
+            job_state <= JOB_ABORT;
           end else if (check_pass) begin
             job_state <= JOB_RUN;
           end
@@ -271,11 +312,9 @@ module tad_cmd_fetch (
 
         JOB_RUN: begin
           if (fail_now) begin
-            drain_count <= 2'd0;
-            job_state   <= JOB_ABORT;
+            job_state <= JOB_ABORT;
           end else if (tad_cmd_work_done) begin
-            hold_count <= TAD_JOB_END_HOLD[4:0];
-            job_state  <= JOB_HOLD;
+            job_state <= JOB_HOLD;
           end
         end
 
@@ -283,9 +322,9 @@ module tad_cmd_fetch (
         JOB_HOLD: begin
           hold_count <= hold_count - 5'd1;
           if (fail_now) begin
-            drain_count <= 2'd0;
-            job_state   <= JOB_ABORT;
+            job_state <= JOB_ABORT;
           end else if (hold_count == 5'd1) begin
+            end_ready <= 1'b1;
             job_state <= JOB_END;
           end
         end
@@ -293,46 +332,64 @@ module tad_cmd_fetch (
         // The idles are sampled only from the third cycle, once the flush
         // and DMA abort have reached the units. In the fatal state the job
         // ends without them, because the bus is then completed by the burst
-        // tracker and the units wait for a reset.
+        // tracker and the units wait for a reset. An abort state reached with
+        // no cause recorded is an upset, so the drain waits for the cause, and
+        // like the abort of a fetch it waits for the last descriptor beat.
         JOB_ABORT: begin
-          if (drain_count != 2'd3) begin
-            drain_count <= drain_count + 2'd1;
-          end else if ((tad_opf_idle && tad_ppu_idle && tad_dma_idle) || tad_safe_fatal) begin
-            job_state <= JOB_END;
+          if (tad_cmd_aborting) begin
+            if (drain_count != 2'd3) begin
+              drain_count <= drain_count + 2'd1;
+            end else if ((tad_opf_idle && tad_ppu_idle && tad_dma_idle) || tad_safe_fatal) begin
+              end_ready <= 1'b1;
+              job_state <= JOB_END;
+            end
           end
         end
 
-        // An event in the cycle of the end still fails the job
+        // An event in the cycle of the end still fails the job. An end that
+        // did not follow a full hold or a drain is an upset, and it is
+        // turned into an abort once the cause arrives.
         JOB_END: begin
-          tad_cmd_job_done  <= 1'b1;
-          tad_cmd_job_irq   <= tad_cmd_desc[TAD_D_IRQ_BIT];
-          tad_cmd_job_error <= fail_now;
-          tad_cmd_job_index <= tad_cmd_ring_head;
-          tad_cmd_job_tag   <= tad_cmd_desc[TAD_D_TAG_LSB+:16];
-          if (err_valid) begin
-            tad_cmd_job_cause  <= err_cause;
-            tad_cmd_job_addr   <= err_addr;
-            tad_cmd_job_detail <= {30'd0, err_detail};
-          end else begin
-            tad_cmd_job_cause  <= event_cause;
-            tad_cmd_job_addr   <= event_addr;
-            tad_cmd_job_detail <= {30'd0, event_detail};
+          if (end_ready) begin
+            tad_cmd_job_done  <= 1'b1;
+            tad_cmd_job_irq   <= tad_cmd_desc[TAD_D_IRQ_BIT];
+            tad_cmd_job_error <= fail_now;
+            tad_cmd_job_index <= tad_cmd_ring_head;
+            tad_cmd_job_tag   <= tad_cmd_desc[TAD_D_TAG_LSB+:16];
+            if (err_valid) begin
+              tad_cmd_job_cause  <= err_cause;
+              tad_cmd_job_addr   <= err_addr;
+              tad_cmd_job_detail <= {30'd0, err_detail};
+            end else begin
+              tad_cmd_job_cause  <= event_cause;
+              tad_cmd_job_addr   <= event_addr;
+              tad_cmd_job_detail <= {30'd0, event_detail};
+            end
+            job_open  <= 1'b0;
+            job_state <= JOB_IDLE;
+          end else if (fail_now) begin
+            job_state <= JOB_ABORT;
           end
-          job_state <= JOB_IDLE;
         end
 
         default: job_state <= JOB_IDLE;
       endcase
 
+      // With no job open, any other state is an upset. Going back to idle at
+      // once puts the primary in step with its copy again.
+      if (!job_open && (job_state != JOB_IDLE)) begin
+        job_state <= JOB_IDLE;
+      end
+
       // Ring head and halt
       if (enable_rise) begin
         tad_cmd_ring_head <= 16'd0;
-      end else if ((job_state == JOB_END) && !fail_now) begin
+      end else if (job_end && !fail_now) begin
         tad_cmd_ring_head <= head_next;
       end else if (tad_cmd_halted && tad_csr_skip) begin
         tad_cmd_ring_head <= head_next;
       end
-      if ((job_state == JOB_END) && fail_now) begin
+      if (job_end && fail_now) begin
         tad_cmd_halted <= 1'b1;
       end else if (tad_cmd_halted && tad_csr_resume) begin
         tad_cmd_halted <= 1'b0;
@@ -342,7 +399,7 @@ module tad_cmd_fetch (
 
   // Descriptor words, not reset: nothing reads them before a fetch
   always @(posedge clk) begin
-    if ((job_state == JOB_FETCH_DATA) && tad_dma_df_beat_valid) begin
+    if (fetch_owed && tad_dma_df_beat_valid) begin
       tad_cmd_desc[{beat_count, 7'd0}+:128] <= tad_dma_df_beat;
     end
   end

@@ -12,7 +12,7 @@ CASES = [(1, 0), (1, 6), (1, 11), (20, 0), (20, 6), (20, 11)]
 EARLIER_ABORT = None
 
 
-def build(t, cases=CASES, earlier_abort=EARLIER_ABORT):
+def build(t, cases=CASES, earlier_abort=EARLIER_ABORT, bit=0):
     # a reset before each case, so one outcome does not hide the next
     for number, (latency, delay) in enumerate(cases):
         if number:
@@ -44,7 +44,7 @@ def build(t, cases=CASES, earlier_abort=EARLIER_ABORT):
         t.wait_event("bresp", 1, timeout=20000, note="the job's write response")
         if delay:
             t.wait(delay)
-        t.fault("cmd_state", 0)
+        t.fault("cmd_state", bit)
         t.wait_irq()
         t.check_ring()
         t.check_alarms()

@@ -870,11 +870,61 @@ and ``alarm_ue`` in cycle t + 4, well inside ``TAD_JOB_END_HOLD``.
 The engine becomes fatal on a mismatch whose compared outputs the primary
 produced while it was aborting (``tad_safe`` matches each mismatch with
 ``tad_cmd_aborting`` of three cycles before). A divergence that the abort
-itself clears, for example a job state upset during a job, only aborts the
-job. The pair cannot be brought back into step except by a reset, so if a
+itself clears, for example a job state upset while the job runs, only aborts
+the job. The pair cannot be brought back into step except by a reset, so if a
 fault leaves state that the abort does not clear (the primary has already
 reported the job, say), the comparator keeps firing, the next job is aborted
 and the engine becomes fatal.
+
+An upset of the ``tad_cmd`` job state must not take effect before the abort
+request that it causes, four cycles later. Otherwise the primary could report
+the job, fetch the next descriptor or start its own drain while the copy
+still runs the job, and a drain that the copy does not share makes the
+engine fatal. ``tad_cmd_fetch`` therefore keeps three flags beside the state:
+a job is open (from the fetch request to the job report), a descriptor fetch
+is owed, and the end state was entered from a full hold or a finished drain.
+A state that disagrees with them stops issue and waits for the abort
+request, which then moves it to the abort state:
+
+- the idle state with a job open starts no fetch;
+- a fetch state with no request on offer and no beat owed waits;
+- the abort state with no cause recorded, or with descriptor beats still
+  owed, neither drains nor raises ``tad_cmd_aborting``, so the primary starts
+  the flush and DMA abort in the same cycle as the copy (an abort during a
+  fetch waits for the last beat);
+- the end state entered any other way reports nothing.
+
+With no job open, the primary goes back to idle in the cycle after any other
+state, which puts it in step with the copy again. The lockstep then raises
+its alarm and logs it against the ring head, and no job ends.
+
+The hold counter is reloaded in every other state, so a hold entered by an
+upset lasts the full ``TAD_JOB_END_HOLD`` cycles. Descriptor beats are
+written whenever a fetch is owed, and failure events are taken in every state
+of an open job, the abort included. With these rules a single upset of the
+job state is meant never to end a job as a success and never to start a
+fetch while a job is open.
+
+The top-level tests upset each of the three bits in these states, and each
+upset only aborts the job with LOCKSTEP (or, with no job open, only raises
+the alarm):
+
+=====================================  =========================================
+state at the upset                     test
+=====================================  =========================================
+no job open                            ``idle_state_upset``
+fetch with beats owed, and check       ``fetch_state_upset``
+run                                    ``lockstep_state_sweep``
+run and hold at the job end            ``end_hold_lockstep`` (bit 0),
+                                       ``end_hold_state_bit1``,
+                                       ``end_hold_state_bit2``
+=====================================  =========================================
+
+An upset in the cycle of the fetch request, during the abort drain or in
+the cycle of the report was not tested. During the drain it restarts the
+primary's drain count, so if the units are idle within three cycles of it,
+the two copies end the abort in different cycles and the engine becomes
+fatal. The job keeps the cause of its abort.
 
 A verification test can upset these registers (paths from the top level):
 

@@ -199,12 +199,13 @@ Second review
        hits job N+1.
      - high
      - Completion, interrupt and head update wait a fixed 16 cycles after the
-       last response; any safety event in that window fails the job.
+       last response; any safety event in that window fails the job. The
+       hold count is reloaded outside the hold, and an end state reached by
+       an upset reports nothing.
      - ``end_hold_alarm`` (residue events 1, 8 and 15 cycles after the last
-       write response, and the double-bit error sweep), ``end_hold_lockstep``;
-       ``end_hold_lockstep_after_abort`` is a listed known failure (after a
-       job aborted late in its hold, the next job can still end as a
-       success)
+       write response, and the double-bit error sweep), ``end_hold_lockstep``,
+       ``end_hold_lockstep_after_abort``, ``end_hold_state_bit1``,
+       ``end_hold_state_bit2``
    * - S5
      - After an error, resume could mean repeat or skip the failed
        descriptor, and each reading breaks a driver written for the other.

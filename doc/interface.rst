@@ -631,7 +631,13 @@ command processor or DMA control produced while aborting (the controller
 that drains the abort is then not trusted to finish it). STATUS.FATAL and
 IRQ_STATUS.FATAL are set, the running job ends at once with the cause of its
 abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), and no job runs until
-reset. A mismatch before the abort only aborts the job.
+reset. A mismatch before the abort only aborts the job. An upset of the
+command processor's job state never lets its job end successfully or a
+further descriptor fetch start. During the descriptor fetch and check, while
+the job runs and while it waits out its end window, such an upset only
+aborts the job with LOCKSTEP. During an abort drain it can make the engine
+fatal. With no job open, it sets the LOCKSTEP alarm, logged against the ring
+head, and no job ends.
 
 In the fatal state the engine completes every burst already accepted on
 ``m_axi`` by itself: no new address is issued (one already presented stays

@@ -142,14 +142,10 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   four bits or more.
 - A lockstep pair cannot get back in step without a reset: after an upset
   that survives the abort, the comparator keeps firing and the engine
-  becomes fatal. `lockstep_state_sweep` is a listed known failure: an upset
-  of one `tad_cmd` job state bit makes the engine fatal, and another starts
-  a descriptor fetch inside the open job, where the specification says a job
-  state upset only aborts the job.
-- `end_hold_lockstep_after_abort` is a listed known failure: after a job
-  aborted late in its 16-cycle hold, a job state upset at the next job's last
-  write response lets that job end as a success, and the alarm is logged
-  against the next ring index.
+  becomes fatal. An upset of the `tad_cmd` job state during an abort drain
+  can make the engine fatal. Upsets of that state were not tested in the
+  cycle of a descriptor request, during an abort drain or in the cycle of a
+  job report.
 - The self-test drops a real lockstep mismatch that falls in its 10-cycle
   comparator step, overwrites 32 bytes of the scratchpad when software starts
   it, and after a time-out leaves the datapath state unknown until reset.

@@ -32,7 +32,7 @@ ACT_NONE, ACT_RELU, ACT_CLAMP = 0, 1, 2
 EW_ADD, EW_SUB, EW_MUL, EW_MAX, EW_MIN = range(5)
 
 # Job types and formats that this release builds
-BUILT_OPS = (OP_GEMM, OP_CONV, OP_COPY)
+BUILT_OPS = (OP_GEMM, OP_CONV, OP_DWCONV, OP_COPY)
 BUILT_FORMATS = (INT4, INT8, INT32) + FLOAT_OUT
 
 # Float element layout: exponent bits, mantissa bits, bias
@@ -356,6 +356,8 @@ class Engine:
 
     def geometry(self, d):
         """Shape of a GEMM, CONV or DWCONV job."""
+        if d.opcode == OP_DWCONV:
+            return self.dw_geometry(d)
         g = {}
         if d.opcode == OP_GEMM:
             g.update(in_h=d.in_h, in_w=1, out_h=d.in_h, out_w=1, kh=1, kw=1,
@@ -370,16 +372,11 @@ class Engine:
         g["a_pixel"] = chunk_bytes(max(d.in_c, 1), fmt)
         g["chunks"] = g["a_pixel"] // 32
         g["groups"] = ceil_div(g["out_c"], self.channels)
-        if d.opcode == OP_DWCONV:
-            g["kb"] = round_up(max(g["kh"] * g["kw"], 1), 32)
-            g["passes"] = 1
-        else:
-            g["kb"] = g["kh"] * g["kw"] * g["a_pixel"]
-            g["passes"] = g["kh"] * g["kw"] * g["chunks"]
+        g["kb"] = g["kh"] * g["kw"] * g["a_pixel"]
+        g["passes"] = g["kh"] * g["kw"] * g["chunks"]
         g["params"] = self.channels * 8
         g["group_bytes"] = self.channels * g["kb"] + g["params"]
-        g["out_pixel"] = self.out_pixel_bytes(d) if d.opcode != OP_DWCONV else round_up(
-            g["groups"] * self.channels * (4 if d.ofmt == INT32 else 1), 32)
+        g["out_pixel"] = self.out_pixel_bytes(d)
         # the tile is the smaller of the tile field and the output height
         g["tile_rows"] = min(d.tile, g["out_h"])
         g["tile_pixels"] = g["tile_rows"] * g["out_w"]
@@ -395,7 +392,7 @@ class Engine:
 
         if op != OP_COPY:
             fa, fb, fo = d.afmt, d.bfmt, d.ofmt
-            if op == OP_ELTWISE:
+            if op in (OP_DWCONV, OP_ELTWISE):
                 pair = fa == fb == INT8
             else:
                 pair = fa == fb and (fa in INT_IN or fa in FLOAT_IN)
@@ -456,6 +453,8 @@ class Engine:
                      g["kh"], g["kw"], g["sh"], g["sw"], g["dh"], g["dw"], d.tile]
             if 0 in sizes:
                 return CAUSE["SHAPE"]
+            if op == OP_DWCONV and self.dw_shape_fails(d):
+                return CAUSE["SHAPE"]
             if d.tile > 256 or g["tile_pixels"] > 256:
                 return CAUSE["SHAPE"]
             if (g["out_h"] - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1 > g["in_h"] + g["pt"] + g["pb"]:
@@ -479,6 +478,8 @@ class Engine:
         return 0
 
     def slot_needs(self, d, g):
+        if d.opcode == OP_DWCONV:
+            return self.dw_slot_needs(d, g)
         if d.opcode == OP_GEMM:
             band_rows = min(g["tile_rows"], g["in_h"])
             a_need = band_rows * g["a_pixel"]
@@ -746,37 +747,99 @@ class Engine:
             undef = np.full(size, bool(undefined))
             self.write(addr, raw, d.c_res, undef)
 
+    # DWCONV
+    def dw_geometry(self, d):
+        """A depthwise job has the geometry of CONV, one 32-byte weight row
+        per channel and one pass per kernel tap."""
+        g = dict(in_h=d.in_h, in_w=d.in_w, out_h=d.out_h, out_w=d.out_w,
+                 kh=d.kh, kw=d.kw, sh=d.sh, sw=d.sw, dh=d.dh, dw=d.dw,
+                 pt=d.pt, pl=d.pl, pb=d.pb, pr=d.pr, in_c=d.in_c, out_c=d.out_c)
+        g["a_pixel"] = chunk_bytes(max(d.in_c, 1), INT8)
+        g["chunks"] = g["a_pixel"] // 32
+        g["groups"] = ceil_div(d.out_c, self.channels)
+        g["kb"] = 32
+        g["passes"] = d.kh * d.kw
+        g["params"] = self.channels * 8
+        g["group_bytes"] = self.channels * (g["kb"] + 8)
+        g["out_pixel"] = self.out_pixel_bytes(d)
+        g["tile_rows"] = min(d.tile, d.out_h)
+        g["tile_pixels"] = g["tile_rows"] * d.out_w
+        return g
+
+    def dw_shape_fails(self, d):
+        return d.out_c != d.in_c or d.kh * d.kw > 32
+
+    def dw_slot_needs(self, d, g):
+        """The B slot holds one group, never a K run."""
+        band_rows = min((g["tile_rows"] - 1) * d.sh + (d.kh - 1) * d.dh + 1, d.in_h)
+        return {"a": band_rows * d.in_w * g["a_pixel"], "b": g["group_bytes"],
+                "c": g["tile_pixels"] * g["out_pixel"]}
+
+    def dw_weights(self, d, g):
+        """Taps (N, kh x kw), bias, scale and shift of every channel, and
+        whether a byte that a valid channel uses is undefined."""
+        ch = self.channels
+        taps = d.kh * d.kw
+        raw, undef = self.read(d.b_addr, g["groups"] * g["group_bytes"], d.b_res)
+        count = g["groups"] * ch
+        weights = np.zeros((count, taps), dtype=np.int64)
+        bias = np.zeros(count, dtype=np.int64)
+        scale = np.zeros(count, dtype=np.int64)
+        shift = np.zeros(count, dtype=np.int64)
+        bad = False
+        for n in range(d.out_c):
+            group, lane = divmod(n, ch)
+            row = group * g["group_bytes"] + 32 * lane
+            weights[n] = decode_int(raw[row:row + taps], INT8, d.bsigned, taps)
+            param = group * g["group_bytes"] + 32 * ch + 8 * lane
+            bias[n] = int.from_bytes(bytes(raw[param:param + 4]), "little", signed=True)
+            scale[n] = int(raw[param + 4]) | int(raw[param + 5]) << 8
+            shift[n] = raw[param + 6] & 0x3F
+            bad |= undef[row:row + taps].any() or undef[param:param + 7].any()
+        return weights, bias, scale, shift, bad
+
+    def dw_sums(self, d, g, acts, weights, bias):
+        """INT32 sums (out pixels, channels): bias, then every tap of the
+        channel's own input, with the pad value outside the input."""
+        channels = weights.shape[0]
+        pad = as_byte(d.padv, d.asigned)
+        oh = np.arange(d.out_h)[:, None]
+        ow = np.arange(d.out_w)[None, :]
+        sums = np.broadcast_to(bias, (d.out_h, d.out_w, channels)).copy()
+        for kr in range(d.kh):
+            for kc in range(d.kw):
+                ih = oh * d.sh - d.pt + kr * d.dh
+                iw = ow * d.sw - d.pl + kc * d.dw
+                inside = (ih >= 0) & (ih < d.in_h) & (iw >= 0) & (iw < d.in_w)
+                picked = acts[np.clip(ih, 0, d.in_h - 1), np.clip(iw, 0, d.in_w - 1)]
+                values = np.zeros((d.out_h, d.out_w, channels), dtype=np.int64)
+                values[:, :, :d.in_c] = np.where(inside[:, :, None], picked, pad)
+                sums += values * weights[:, kr * d.kw + kc][None, None, :]
+        return wrap32(sums.reshape(d.out_h * d.out_w, channels))
+
     def job_dwconv(self, d):
         g = self.geometry(d)
-        outputs = [(a, s, d.c_res) for a, s in self.c_regions(d, g)]
         reads_spm = self.staging(d)
+        if d.a_res:
+            reads_spm += self.a_regions(d, g)
+        if d.b_res:
+            reads_spm.append((d.b_addr, g["groups"] * g["group_bytes"]))
+        outputs = [(a, s, d.c_res) for a, s in self.c_regions(d, g)]
+        staging = self.staging(d)
         error = self._job_faults(d, g, reads_spm)
         if error:
             self._fail_outputs(outputs)
+            for addr, size in staging:
+                self.mark_undef(addr, size, True)
             return error.cause, error
+
         acts, bad_a = self.load_activations(d, g)
-        ch = self.channels
-        taps = g["kh"] * g["kw"]
-        raw, undef = self.read(d.b_addr, g["groups"] * g["group_bytes"], d.b_res)
-        sums = np.zeros((g["out_h"] * g["out_w"], g["groups"] * ch), dtype=np.int64)
-        bias = np.zeros(g["groups"] * ch, dtype=np.int64)
-        scale = np.zeros_like(bias)
-        shift = np.zeros_like(bias)
-        padded = pad_input(acts, g, as_byte(d.padv, d.asigned))
-        for n in range(min(g["out_c"], g["groups"] * ch)):
-            group, j = divmod(n, ch)
-            off = group * g["group_bytes"] + j * g["kb"]
-            kern = decode_int(raw[off:off + taps], INT8, d.bsigned, taps).reshape(g["kh"], g["kw"])
-            poff = group * g["group_bytes"] + ch * g["kb"] + j * 8
-            bias[n] = int.from_bytes(bytes(raw[poff:poff + 4]), "little", signed=True)
-            scale[n] = int.from_bytes(bytes(raw[poff + 4:poff + 6]), "little")
-            shift[n] = raw[poff + 6] & 0x3F
-            for kr in range(g["kh"]):
-                for kc in range(g["kw"]):
-                    patch = tap_view(padded, g, kr, kc)[:, :, n]
-                    sums[:, n] += patch.reshape(-1) * kern[kr, kc]
-        sums = wrap32(sums + bias[None, :])
-        self.store_output(d, g, requantize(sums, scale, shift, d), bad_a)
+        weights, bias, scale, shift, bad_b = self.dw_weights(d, g)
+        sums = self.dw_sums(d, g, acts, weights, bias)
+        self.store_output(d, g, requantize(sums, scale, shift, d), bad_a or bad_b)
+        for addr, size in staging:
+            self.mark_undef(addr, size, True)
+        self.rows_issued = d.out_h * d.out_w * g["groups"] * g["passes"]
         return 0, None
 
     def job_eltwise(self, d):

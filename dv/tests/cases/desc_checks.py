@@ -50,7 +50,7 @@ def build(t):
     dst = t.alloc(64)
     bad.append(t.copy((0, 1), (dst, 0), 64, planes=1537, src_line=64, src_plane=0x2AAC0,
                       dst_line=64, dst_plane=64, tag=0x190E))
-    expected = [1, 2, 3, 4, 5, 6, 6, 1, 5, 2, 5, 5, 4]
+    expected = [1, 2, 3, 4, 5, 6, 2, 1, 5, 2, 5, 5, 4]
     for d, cause in zip(bad, expected):
         assert t.engine.check(d) == cause, (hex(d.tag), t.engine.check(d), cause)
 

@@ -25,6 +25,8 @@
 `define TAD_SITE_ST_BLIND_DMA tb_top.dut.u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[2]
 // The A address generator comparator, which shares LOCK_CMD with tad_cmd
 `define TAD_SITE_ST_BLIND_LOCK tb_top.dut.u_safe_lock_agen.tad_safe_lock_agen_mismatch
+// Product register of element lane 3 in tad_ppu
+// `define TAD_SITE_ELEM_PROD
 
 module tb_faults (
     input logic clk
@@ -35,8 +37,8 @@ module tb_faults (
   localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
   localparam int SITE_ST_BLIND_DMA = 9, SITE_DMA_WREADY = 10;
-  localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12;
-  localparam int SITES = 13;
+  localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12, SITE_ELEM_PROD = 13;
+  localparam int SITES = 14;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -62,6 +64,7 @@ module tb_faults (
       SITE_DMA_WREADY: return "TAD_SITE_DMA_WREADY";
       SITE_ST_BLIND_FP: return "TAD_SITE_ST_BLIND_FP";
       SITE_ST_BLIND_LOCK: return "TAD_SITE_ST_BLIND_LOCK";
+      SITE_ELEM_PROD: return "TAD_SITE_ELEM_PROD";
       default: return "unknown site";
     endcase
   endfunction
@@ -128,6 +131,9 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_DMA)
 `endif
+`ifdef TAD_SITE_ELEM_PROD
+      SITE_ELEM_PROD: `TAD_FAULT_FORCE(`TAD_SITE_ELEM_PROD)
+`endif
       default: ;
     endcase
   endtask
@@ -173,6 +179,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_DMA)
+`endif
+`ifdef TAD_SITE_ELEM_PROD
+      SITE_ELEM_PROD: `TAD_FAULT_RELEASE(`TAD_SITE_ELEM_PROD)
 `endif
       default: ;
     endcase

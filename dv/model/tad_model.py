@@ -95,7 +95,7 @@ ACTIONS = {
     "RACE": 15, "MEMCHK": 16, "CNT": 17, "MEASURE": 18, "RDNZ": 19,
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
-    "ZEROSTRB": 31,
+    "ZEROSTRB": 31, "CNTRATIO": 32,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -103,6 +103,7 @@ SITES = {
     "cmd_state": 0, "dma_state": 1, "dma_wbeat": 2, "opf_a_addr": 3, "acc_addr": 4,
     "wb_addr": 5, "acc_alm_residue": 6, "st_blind": 7, "st_blind_ppu": 8,
     "st_blind_dma": 9, "dma_wready": 10, "st_blind_fp": 11, "st_blind_lock": 12,
+    "elem_prod": 13,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}

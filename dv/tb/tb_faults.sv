@@ -27,6 +27,8 @@
 `define TAD_SITE_ST_BLIND_LOCK tb_top.dut.u_safe_lock_agen.tad_safe_lock_agen_mismatch
 // Product register of element lane 3 in tad_ppu
 // `define TAD_SITE_ELEM_PROD
+// Channel 1's word of the lane write into tad_acc
+`define TAD_SITE_LANE_WR_WORD tb_top.dut.tad_ppu_lane_wr_data[63:32]
 
 module tb_faults (
     input logic clk
@@ -38,7 +40,8 @@ module tb_faults (
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
   localparam int SITE_ST_BLIND_DMA = 9, SITE_DMA_WREADY = 10;
   localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12, SITE_ELEM_PROD = 13;
-  localparam int SITES = 14;
+  localparam int SITE_LANE_WR_WORD = 14;
+  localparam int SITES = 15;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -65,6 +68,7 @@ module tb_faults (
       SITE_ST_BLIND_FP: return "TAD_SITE_ST_BLIND_FP";
       SITE_ST_BLIND_LOCK: return "TAD_SITE_ST_BLIND_LOCK";
       SITE_ELEM_PROD: return "TAD_SITE_ELEM_PROD";
+      SITE_LANE_WR_WORD: return "TAD_SITE_LANE_WR_WORD";
       default: return "unknown site";
     endcase
   endfunction
@@ -134,6 +138,9 @@ module tb_faults (
 `ifdef TAD_SITE_ELEM_PROD
       SITE_ELEM_PROD: `TAD_FAULT_FORCE(`TAD_SITE_ELEM_PROD)
 `endif
+`ifdef TAD_SITE_LANE_WR_WORD
+      SITE_LANE_WR_WORD: `TAD_FAULT_FORCE(`TAD_SITE_LANE_WR_WORD)
+`endif
       default: ;
     endcase
   endtask
@@ -182,6 +189,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ELEM_PROD
       SITE_ELEM_PROD: `TAD_FAULT_RELEASE(`TAD_SITE_ELEM_PROD)
+`endif
+`ifdef TAD_SITE_LANE_WR_WORD
+      SITE_LANE_WR_WORD: `TAD_FAULT_RELEASE(`TAD_SITE_LANE_WR_WORD)
 `endif
       default: ;
     endcase

@@ -95,7 +95,7 @@ ACTIONS = {
     "RACE": 15, "MEMCHK": 16, "CNT": 17, "MEASURE": 18, "RDNZ": 19,
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
-    "ZEROSTRB": 31, "CNTRATIO": 32,
+    "ZEROSTRB": 31,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -357,8 +357,6 @@ class Engine:
 
     def geometry(self, d):
         """Shape of a GEMM, CONV or DWCONV job."""
-        if d.opcode == OP_DWCONV:
-            return self.dw_geometry(d)
         g = {}
         if d.opcode == OP_GEMM:
             g.update(in_h=d.in_h, in_w=1, out_h=d.in_h, out_w=1, kh=1, kw=1,
@@ -373,8 +371,13 @@ class Engine:
         g["a_pixel"] = chunk_bytes(max(d.in_c, 1), fmt)
         g["chunks"] = g["a_pixel"] // 32
         g["groups"] = ceil_div(g["out_c"], self.channels)
-        g["kb"] = g["kh"] * g["kw"] * g["a_pixel"]
-        g["passes"] = g["kh"] * g["kw"] * g["chunks"]
+        if d.opcode == OP_DWCONV:
+            # one 32-byte weight row per channel and one pass per kernel tap
+            g["kb"] = 32
+            g["passes"] = g["kh"] * g["kw"]
+        else:
+            g["kb"] = g["kh"] * g["kw"] * g["a_pixel"]
+            g["passes"] = g["kh"] * g["kw"] * g["chunks"]
         g["params"] = self.channels * 8
         g["group_bytes"] = self.channels * g["kb"] + g["params"]
         g["out_pixel"] = self.out_pixel_bytes(d)
@@ -479,8 +482,6 @@ class Engine:
         return 0
 
     def slot_needs(self, d, g):
-        if d.opcode == OP_DWCONV:
-            return self.dw_slot_needs(d, g)
         if d.opcode == OP_GEMM:
             band_rows = min(g["tile_rows"], g["in_h"])
             a_need = band_rows * g["a_pixel"]
@@ -490,6 +491,9 @@ class Engine:
         run = d.brun if d.brun else g["passes"]
         run = min(run, g["passes"])
         b_need = self.channels * 32 * run + g["params"]
+        if d.opcode == OP_DWCONV:
+            # a depthwise B slot holds one whole group, never a K run
+            b_need = g["group_bytes"]
         c_need = g["tile_pixels"] * g["out_pixel"]
         return {"a": a_need, "b": b_need, "c": c_need}
 
@@ -749,32 +753,8 @@ class Engine:
             self.write(addr, raw, d.c_res, undef)
 
     # DWCONV
-    def dw_geometry(self, d):
-        """A depthwise job has the geometry of CONV, one 32-byte weight row
-        per channel and one pass per kernel tap."""
-        g = dict(in_h=d.in_h, in_w=d.in_w, out_h=d.out_h, out_w=d.out_w,
-                 kh=d.kh, kw=d.kw, sh=d.sh, sw=d.sw, dh=d.dh, dw=d.dw,
-                 pt=d.pt, pl=d.pl, pb=d.pb, pr=d.pr, in_c=d.in_c, out_c=d.out_c)
-        g["a_pixel"] = chunk_bytes(max(d.in_c, 1), INT8)
-        g["chunks"] = g["a_pixel"] // 32
-        g["groups"] = ceil_div(d.out_c, self.channels)
-        g["kb"] = 32
-        g["passes"] = d.kh * d.kw
-        g["params"] = self.channels * 8
-        g["group_bytes"] = self.channels * (g["kb"] + 8)
-        g["out_pixel"] = self.out_pixel_bytes(d)
-        g["tile_rows"] = min(d.tile, d.out_h)
-        g["tile_pixels"] = g["tile_rows"] * d.out_w
-        return g
-
     def dw_shape_fails(self, d):
         return d.out_c != d.in_c or d.kh * d.kw > 32
-
-    def dw_slot_needs(self, d, g):
-        """The B slot holds one group, never a K run."""
-        band_rows = min((g["tile_rows"] - 1) * d.sh + (d.kh - 1) * d.dh + 1, d.in_h)
-        return {"a": band_rows * d.in_w * g["a_pixel"], "b": g["group_bytes"],
-                "c": g["tile_pixels"] * g["out_pixel"]}
 
     def dw_weights(self, d, g):
         """Taps (N, kh x kw), bias, scale and shift of every channel, and
@@ -840,7 +820,7 @@ class Engine:
         self.store_output(d, g, requantize(sums, scale, shift, d), bad_a or bad_b)
         for addr, size in staging:
             self.mark_undef(addr, size, True)
-        self.rows_issued = d.out_h * d.out_w * g["groups"] * g["passes"]
+        self.rows_issued = g["out_h"] * g["out_w"] * g["groups"] * g["passes"]
         return 0, None
 
     def job_eltwise(self, d):

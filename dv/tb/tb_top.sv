@@ -14,7 +14,7 @@ module tb_top;
   localparam int A_RACE = 15, A_MEMCHK = 16, A_CNT = 17, A_MEASURE = 18, A_RDNZ = 19;
   localparam int A_DESCOUT = 20, A_NOTE = 21, A_MEMBUSY = 22, A_HOLDCOV = 23;
   localparam int A_WRBURSTS = 24, A_FAULT = 25, A_FAULTOFF = 26, A_WAITEV = 27, A_RDSET = 28;
-  localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_CNTRATIO = 32;
+  localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
@@ -344,28 +344,6 @@ module tb_top;
     value = {high, low};
   endtask
 
-  function automatic string counter_name(input int index);
-    case (index)
-      0: return "BUSY";
-      1: return "ROWS";
-      2: return "MAC_ACTIVE";
-      3: return "STALL_A";
-      4: return "STALL_B";
-      5: return "STALL_PARAM";
-      6: return "STALL_SPACING";
-      7: return "STALL_CREDIT";
-      8: return "DMA_RD_BYTES";
-      9: return "DMA_WR_BYTES";
-      10: return "JOBS";
-      11: return "ECC_CE";
-      12: return "ECC_UE";
-      13: return "RESIDUE";
-      14: return "TRANSPORT";
-      15: return "LOCKSTEP";
-      default: return $sformatf("counter %0d", index);
-    endcase
-  endfunction
-
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
   endtask
@@ -663,23 +641,6 @@ module tb_top;
                 total,
                 a,
                 b
-                ));
-        end
-        A_CNTRATIO: begin
-          logic [63:0] part, whole;
-          real ratio;
-          counter_read(a, part);
-          counter_read(b, whole);
-          ratio = whole == 0 ? 0.0 : real'(part) / real'(whole);
-          $display("MEASURED %s: %s / %s = %0.3f (%0d / %0d), least %0.3f", test_name,
-                   counter_name(a), counter_name(b), ratio, part, whole, real'(c) / 1000.0);
-          check(whole != 0 && ratio * 1000.0 >= real'(c), $sformatf(
-                "action %0d: %s / %s = %0.3f, expected at least %0.3f",
-                i,
-                counter_name(a),
-                counter_name(b),
-                ratio,
-                real'(c) / 1000.0
                 ));
         end
         A_NOTE: $display("note %0d at cycle %0d", a, cycle);

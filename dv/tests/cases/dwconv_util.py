@@ -30,7 +30,7 @@ def build(t):
     rows = in_h * in_w * 9 * g["groups"]
     t.counter("ROWS", rows, rows)
     t.counter("JOBS", 1, 1)
-    t.act("CNTRATIO", tm.COUNTERS.index("ROWS"), tm.COUNTERS.index("BUSY"),
+    t.act("RATE", tm.COUNTERS.index("ROWS"), tm.COUNTERS.index("BUSY"),
           int(LEAST_ROWS_PER_BUSY_CYCLE * 1000), note="rows per busy cycle")
     t.run_jobs(*case["post"])
     t.expect(*case["expect"])

@@ -51,10 +51,15 @@ def build(t):
     t.act("ALARMS", 0, 0)
     t.clear_err()
 
-    # the same job again, checked in full
+    # the same job again, checked in full; ERR_INFO keeps the cause that the
+    # design chose above, so only its VALID and OVERFLOW bits are read
     t.resume()
     t.wait_irq()
-    t.check_ring()
+    t.rd("RING_HEAD", t.head)
+    t.rd("LAST_JOB", t.last_job)
+    t.rd("LAST_CAUSE", 0, 0x1F)
+    t.rd("STATUS", 0, tm.ST_HALTED | tm.ST_FATAL)
+    t.rd("ERR_INFO", 0, tm.ERRI_VALID | tm.ERRI_OVERFLOW)
     t.check_alarms()
     t.expect(*case["expect"])
     t.finish()

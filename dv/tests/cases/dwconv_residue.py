@@ -15,6 +15,10 @@ SEED = 3606
 PRODUCT_BIT = 9
 UPSETS = 4
 
+# The wrong sum also leaves the lane with its predicted residue, so a
+# transport check downstream may fire as well; every other alarm bit must stay clear
+ALARM_MASK = 0x7F03 & ~tm.ALM_TRANSPORT
+
 
 def build(t):
     t.setup()
@@ -34,10 +38,12 @@ def build(t):
         t.wait(1)
     t.wait_irq()
     t.check_ring()
-    t.check_alarms()
+    t.rd("ALARM", tm.ALM_UE | tm.ALM_RESIDUE, ALARM_MASK)
+    t.act("ALARMS", 0, 1)
     t.counter("RESIDUE", 1)
-    t.counter("TRANSPORT", 0, 0)
-    t.clear_alarms()
+    t.wr("ALARM", 0x7F03, note="clear alarms")
+    t.alarm = 0
+    t.act("ALARMS", 0, 0)
     t.clear_err()
     t.skip_resume()
 

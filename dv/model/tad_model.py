@@ -95,7 +95,7 @@ ACTIONS = {
     "RACE": 15, "MEMCHK": 16, "CNT": 17, "MEASURE": 18, "RDNZ": 19,
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
-    "ZEROSTRB": 31,
+    "ZEROSTRB": 31, "RATE": 32,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven

@@ -14,7 +14,7 @@ module tb_top;
   localparam int A_RACE = 15, A_MEMCHK = 16, A_CNT = 17, A_MEASURE = 18, A_RDNZ = 19;
   localparam int A_DESCOUT = 20, A_NOTE = 21, A_MEMBUSY = 22, A_HOLDCOV = 23;
   localparam int A_WRBURSTS = 24, A_FAULT = 25, A_FAULTOFF = 26, A_WAITEV = 27, A_RDSET = 28;
-  localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31;
+  localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_RATE = 32;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
@@ -26,6 +26,24 @@ module tb_top;
   localparam logic [11:0] CSR_CNT_BASE = 12'h100;
   localparam logic [11:0] CSR_STATUS = 12'h00C;
   localparam int CNT_ROWS = 1;
+  localparam string COUNTER_NAMES[16] = '{
+      "BUSY",
+      "ROWS",
+      "MAC_ACTIVE",
+      "STALL_A",
+      "STALL_B",
+      "STALL_PARAM",
+      "STALL_SPACING",
+      "STALL_CREDIT",
+      "DMA_RD_BYTES",
+      "DMA_WR_BYTES",
+      "JOBS",
+      "ECC_CE",
+      "ECC_UE",
+      "RESIDUE",
+      "TRANSPORT",
+      "LOCKSTEP"
+  };
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -684,6 +702,27 @@ module tb_top;
                 a[1] ? irq_rise_cycle - start : cycle - start,
                 a[1] ? "to the rise of irq" : "STATUS polled, so up to one CSR read late"
             );
+        end
+        A_RATE: begin
+          // a counter (or, with bit 31, a fixed count of output rows) over a counter
+          logic [63:0] over;
+          real rate;
+          string name = a[31] ? "output rows" : COUNTER_NAMES[a[3:0]];
+          if (a[31]) value = 64'(a[30:0]);
+          else counter_read(a, value);
+          counter_read(b, over);
+          rate = over == 0 ? 0.0 : real'(value) / real'(over);
+          $display("MEASURED %s: %s per %s cycle %0.3f (%0d over %0d)%s", test_name, name,
+                   COUNTER_NAMES[b[3:0]], rate, value, over,
+                   c != 0 ? $sformatf(", least %0.3f", real'(c) / 1000.0) : "");
+          check(over != 0 && real'(value) * 1000.0 >= real'(c) * real'(over), $sformatf(
+                "action %0d: %s per %s cycle is %0.3f, below %0.3f",
+                i,
+                name,
+                COUNTER_NAMES[b[3:0]],
+                rate,
+                real'(c) / 1000.0
+                ));
         end
         A_MEMIDLE:
         check(

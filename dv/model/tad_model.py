@@ -356,6 +356,8 @@ class Engine:
 
     def geometry(self, d):
         """Shape of a GEMM, CONV or DWCONV job."""
+        if d.opcode == OP_ELTWISE:
+            return self.eltwise_geometry(d)
         g = {}
         if d.opcode == OP_GEMM:
             g.update(in_h=d.in_h, in_w=1, out_h=d.in_h, out_w=1, kh=1, kw=1,
@@ -390,6 +392,8 @@ class Engine:
         op = d.opcode
         if op not in (OP_GEMM, OP_CONV, OP_DWCONV, OP_ELTWISE, OP_COPY):
             return CAUSE["OPCODE"]
+        if op == OP_ELTWISE:
+            return self.check_eltwise(d)
         if op not in BUILT_OPS:
             return CAUSE["UNSUPPORTED"]
 
@@ -479,6 +483,8 @@ class Engine:
         return 0
 
     def slot_needs(self, d, g):
+        if d.opcode == OP_ELTWISE:
+            return self.eltwise_slot_needs(d, g)
         if d.opcode == OP_GEMM:
             band_rows = min(g["tile_rows"], g["in_h"])
             a_need = band_rows * g["a_pixel"]
@@ -779,32 +785,165 @@ class Engine:
         self.store_output(d, g, requantize(sums, scale, shift, d), bad_a)
         return 0, None
 
-    def job_eltwise(self, d):
-        g = self.geometry(d)
-        pixels = g["in_h"] * g["in_w"]
+    # ELTWISE
+    def eltwise_geometry(self, d):
+        """Words 10 and 11 are ignored: the output has the input's shape and N is C."""
+        ch = self.channels
+        g = dict(in_h=d.in_h, in_w=d.in_w, out_h=d.in_h, out_w=d.in_w, in_c=d.in_c,
+                 out_c=d.in_c, kh=1, kw=1, sh=1, sw=1, dh=1, dw=1, pt=0, pl=0, pb=0, pr=0)
+        g["a_pixel"] = chunk_bytes(max(d.in_c, 1), INT8)
+        g["chunks"] = g["a_pixel"] // 32
+        g["groups"] = ceil_div(d.in_c, ch)
+        g["passes"] = 2
+        g["kb"] = 0
+        g["params"] = 0
+        g["group_bytes"] = 0
+        size_bits = element_bits(d.ofmt) if d.ofmt in INT_OUT else 8
+        g["out_pixel"] = round_up(g["groups"] * ch * size_bits // 8, 32)
+        g["tile_rows"] = min(d.tile, d.in_h)
+        g["tile_pixels"] = g["tile_rows"] * d.in_w
+        return g
+
+    def eltwise_slot_needs(self, d, g):
+        """A and B slots hold the input band of one tile, C one tile of output."""
+        band = g["tile_rows"] * g["in_w"] * g["a_pixel"]
+        return {"a": band, "b": band, "c": g["tile_pixels"] * g["out_pixel"]}
+
+    def eltwise_span(self, g, line, pix, pixel):
+        return (g["in_h"] - 1) * line + (g["in_w"] - 1) * pix + pixel
+
+    def check_eltwise(self, d):
+        """Descriptor checks of an ELTWISE job; the opcode itself is known to be good."""
+        if d.ewop > EW_MIN:
+            return CAUSE["OPCODE"]
+        if d.afmt != INT8 or d.bfmt != INT8 or d.ofmt not in INT_OUT:
+            return CAUSE["FORMAT"]
+
+        # B is read with A's strides, so they must suit B's memory as well
+        items = [(d.a_addr, d.a_res), (d.a_pix, d.a_res), (d.a_line, d.a_res),
+                 (d.b_addr, d.b_res), (d.a_pix, d.b_res), (d.a_line, d.b_res),
+                 (d.c_addr, d.c_res), (d.c_pix, d.c_res), (d.c_line, d.c_res)]
+        for res, stg, slot in ((d.a_res, d.a_stg, d.a_slot), (d.b_res, d.b_stg, d.b_slot),
+                               (d.c_res, d.c_stg, d.c_slot)):
+            if not res:
+                items += [(stg, 1), (slot, 1)]
+        for value, resident in items:
+            if value % (32 if resident else 16):
+                return CAUSE["ALIGN"]
+
+        g = self.eltwise_geometry(d)
+        regions = []
+        if d.a_res:
+            regions.append((d.a_addr, self.eltwise_span(g, d.a_line, d.a_pix, g["a_pixel"])))
+        if d.b_res:
+            regions.append((d.b_addr, self.eltwise_span(g, d.a_line, d.a_pix, g["a_pixel"])))
+        if d.c_res:
+            regions.append((d.c_addr, self.eltwise_span(g, d.c_line, d.c_pix, g["out_pixel"])))
+        regions += self.staging(d)
+        for base, size in regions:
+            if base + size > self.spm_bytes:
+                return CAUSE["RANGE"]
+
+        if 0 in (d.in_h, d.in_w, d.in_c, d.tile):
+            return CAUSE["SHAPE"]
+        if d.tile > 256 or g["tile_pixels"] > 256:
+            return CAUSE["SHAPE"]
+        need = self.eltwise_slot_needs(d, g)
+        for res, slot, key in ((d.a_res, d.a_slot, "a"), (d.b_res, d.b_slot, "b"),
+                               (d.c_res, d.c_slot, "c")):
+            if not res and slot < need[key]:
+                return CAUSE["SHAPE"]
+        if not d.c_res and d.c_pix != g["out_pixel"]:
+            return CAUSE["SHAPE"]
+        return 0
+
+    def eltwise_pixels(self, d, g, base):
+        """Addresses of every input pixel of a tensor at base, with A's strides."""
+        return [base + ih * d.a_line + iw * d.a_pix
+                for ih in range(g["in_h"]) for iw in range(g["in_w"])]
+
+    def eltwise_faults(self, d, g):
+        """AXI errors on the tensors in DRAM, then scratchpad and accumulator ECC."""
+        pixel = g["a_pixel"]
+        reads = []
+        for base, resident in ((d.a_addr, d.a_res), (d.b_addr, d.b_res)):
+            if not resident:
+                reads += [(addr, pixel) for addr in self.eltwise_pixels(d, g, base)]
+        writes = [] if d.c_res else self.c_regions(d, g)
+        error = self._axi_check(reads, writes)
+        if error:
+            return error
+
+        for addr, size in self.staging(d):
+            self._spm_written(addr, size)
+        spm_reads = []
+        for base, resident in ((d.a_addr, d.a_res), (d.b_addr, d.b_res)):
+            if resident:
+                spm_reads += [(addr, pixel) for addr in self.eltwise_pixels(d, g, base)]
+        error = self._ue_check(spm_reads + self.staging(d))
+        if error:
+            return error
+
+        # the first pass of each group writes x_a to the accumulator and the second reads it
+        inj = self.inj
+        if inj and inj["target"]:
+            row, channel = inj["addr"] & 0xFF, (inj["addr"] >> 8) & 0xFF
+            if row < g["tile_pixels"] and channel < self.channels:
+                self.inj = None
+                if inj["double"]:
+                    return JobError(CAUSE["ECC_UE"], addr=row | channel << 8, kind="ecc")
+                self.events.append("ce")
+        return None
+
+    def eltwise_read(self, d, g, base, resident, signed):
+        """Elements (pixels, C) of one input, and whether any byte used was undefined."""
         count = g["in_c"]
-        outputs = [(a, s, d.c_res) for a, s in self.c_regions(d, g)]
-        error = self._job_faults(d, g, self.staging(d))
+        values = np.zeros((g["in_h"] * g["in_w"], count), dtype=np.int64)
+        bad = False
+        for index, addr in enumerate(self.eltwise_pixels(d, g, base)):
+            raw, undef = self.read(addr, g["a_pixel"], resident)
+            values[index] = decode_int(raw, INT8, signed, count)
+            bad |= bool(undef[:count].any())
+        return values, bad
+
+    def job_eltwise(self, d):
+        g = self.eltwise_geometry(d)
+        outputs = [(addr, size, d.c_res) for addr, size in self.c_regions(d, g)]
+        staging = self.staging(d)
+        error = self.eltwise_faults(d, g)
         if error:
             self._fail_outputs(outputs)
+            for addr, size in staging:
+                self.mark_undef(addr, size, True)
             return error.cause, error
-        a, bad_a = self.load_activations(d, g)
-        b_desc = Descriptor(**d.f)
-        b_desc.set("a_addr", d.b_addr)
-        b_desc.set("a_res", d.b_res)
-        b_desc.set("asigned", d.bsigned)
-        b, bad_b = self.load_activations(b_desc, g)
-        ta = d.ew_sa * (a.reshape(pixels, count) - as_byte(d.ew_za, d.asigned))
-        tb = d.ew_sb * (b.reshape(pixels, count) - as_byte(d.ew_zb, d.bsigned))
-        r = {EW_ADD: ta + tb, EW_SUB: ta - tb, EW_MUL: ta * tb,
-             EW_MAX: np.maximum(ta, tb), EW_MIN: np.minimum(ta, tb)}[d.ewop]
-        r = wrap32(r)
-        h = np.full(count, d.ew_sh & 0x3F, dtype=np.int64)
-        y = requantize(r, np.ones(count, dtype=np.int64), h, d)
-        values = np.zeros((pixels, g["groups"] * self.channels), dtype=np.int64)
+
+        # every input is read before any output is written, which output over A relies on
+        a, bad_a = self.eltwise_read(d, g, d.a_addr, d.a_res, d.asigned)
+        b, bad_b = self.eltwise_read(d, g, d.b_addr, d.b_res, d.bsigned)
+        x_a = d.ew_sa * (a - as_byte(d.ew_za, d.asigned))
+        x_b = d.ew_sb * (b - as_byte(d.ew_zb, d.bsigned))
+        result = eltwise_op(d.ewop, x_a, x_b)
+
+        count = g["in_c"]
+        h = np.full(count, min(d.ew_sh, 47), dtype=np.int64)
+        y = requantize(result, np.ones(count, dtype=np.int64), h, d)
+        values = np.zeros((y.shape[0], g["groups"] * self.channels), dtype=np.int64)
         values[:, :count] = y
         self.store_output(d, g, values, bad_a or bad_b)
+        for addr, size in staging:
+            self.mark_undef(addr, size, True)
+        self.rows_issued = g["in_h"] * g["in_w"] * g["groups"] * g["passes"]
         return 0, None
+
+
+def eltwise_op(op, x_a, x_b):
+    """r of an element-wise operation: the low 32 bits of the exact result, signed."""
+    x_a = np.asarray(x_a, dtype=object)
+    x_b = np.asarray(x_b, dtype=object)
+    exact = {EW_ADD: lambda: x_a + x_b, EW_SUB: lambda: x_a - x_b, EW_MUL: lambda: x_a * x_b,
+             EW_MAX: lambda: np.maximum(x_a, x_b), EW_MIN: lambda: np.minimum(x_a, x_b)}[op]()
+    low = np.vectorize(lambda v: ((int(v) + (1 << 31)) % (1 << 32)) - (1 << 31), otypes=[object])
+    return low(exact).astype(np.int64)
 
 
 def pad_input(acts, g, pad):

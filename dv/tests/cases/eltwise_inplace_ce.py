@@ -30,11 +30,11 @@ def build(t):
         d = case["job"]
         word = d.a_addr + (index // 16) * d.a_line + (index % 16) * d.a_pix + offset
 
-        # the flip goes in as A is loaded, and the job reads the word before it writes it
+        # The COPY of A stores the flip, and the job reads the word and then overwrites it.
+        # They are rung in together because the alarm rises in the job, not in the COPY.
         t.clear_counters()
         t.inject("spm", word, bit)
-        t.run_jobs(*case["pre"])
-        t.run_jobs(d)
+        t.run_jobs(*case["pre"], d)
         if t.halted:
             raise ValueError("the model rejects job %#x" % d.tag)
         t.check_alarms()

@@ -61,7 +61,6 @@ def build(t):
 
     # A loaded again, so the job now gives its result
     t.run_jobs(*again(failing, 0x4432))
-    t.run_jobs(*failing["post"])
     t.expect(*failing["expect"])
 
     # DRAM: SLVERR on a B line of pixel 150, behind latency and backpressure

@@ -459,13 +459,9 @@ module tad_ppu (
         tad_ppu_elem_idx_pipe[k] <= {TAD_ACC_AW{1'b0}};
       end
     end else begin
-      if (tad_cmd_flush) begin
-        tad_ppu_elem_valid_pipe <= {TAD_ELEM_LAT{1'b0}};
-      end else begin
-        tad_ppu_elem_valid_pipe <= {
-          tad_ppu_elem_valid_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_valid && !tad_ppu_discard
-        };
-      end
+      // Lane rows in flight at a flush still write the accumulator, as
+      // array rows do; a last-pass row meets the discard window at the input.
+      tad_ppu_elem_valid_pipe <= {tad_ppu_elem_valid_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_valid};
       tad_ppu_elem_last_pipe <= {tad_ppu_elem_last_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_last};
       tad_ppu_elem_psel_pipe <= {tad_ppu_elem_psel_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_psel};
       tad_ppu_elem_end_pipe <= {tad_ppu_elem_end_pipe[TAD_ELEM_LAT-1:1], tad_opf_lane_end};

@@ -26,7 +26,7 @@
 // The A address generator comparator, which shares LOCK_CMD with tad_cmd
 `define TAD_SITE_ST_BLIND_LOCK tb_top.dut.u_safe_lock_agen.tad_safe_lock_agen_mismatch
 // Product register of element lane 3 in tad_ppu
-// `define TAD_SITE_ELEM_PROD
+`define TAD_SITE_ELEM_PROD tb_top.dut.u_ppu.g_elem[3].u_elem.tad_ppu_elem_prod_s3
 // Channel 1's word of the lane write into tad_acc
 `define TAD_SITE_LANE_WR_WORD tb_top.dut.tad_ppu_lane_wr_data[63:32]
 

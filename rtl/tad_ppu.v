@@ -239,14 +239,15 @@ module tad_ppu (
     end
   endfunction
 
+  // summed as a tree of base-4 digits
   function [1:0] residue16;
     input [15:0] value;
-    integer i;
+    reg [1:0] low;
+    reg [1:0] high;
     begin
-      residue16 = 2'd0;
-      for (i = 0; i < 8; i = i + 1) begin
-        residue16 = mod3_add(residue16, value[2*i+:2]);
-      end
+      low = mod3_add(mod3_add(value[1:0], value[3:2]), mod3_add(value[5:4], value[7:6]));
+      high = mod3_add(mod3_add(value[9:8], value[11:10]), mod3_add(value[13:12], value[15:14]));
+      residue16 = mod3_add(low, high);
     end
   endfunction
 

@@ -1,8 +1,9 @@
 // One element lane of the post-processor for depthwise and element-wise rows.
 // The lane takes its byte of the row, forms m = c x d in a 17 x 10 multiplier
 // and combines m with the seed by an add, a subtract, a maximum, a minimum, a
-// pass of m alone, or the element-wise product, which is split into two
-// 27 x 13 partial products added in the next cycle. Every step is checked
+// pass of m alone, or the element-wise product, which is split into three
+// partial products of the seed and nine or eight bits of m, added in the next
+// cycle. Every step is checked
 // against a mod-3 prediction built from operand residues only, and the
 // predicted residue of the result travels with it to the next unit.
 module tad_ppu_elem (
@@ -46,10 +47,11 @@ module tad_ppu_elem (
   localparam OPERAND_D_BITS = 10;
   localparam PROD_BITS = 27;
   localparam SEED_BITS = 27;
-  localparam SPLIT_BITS = 13;
-  localparam PART_LO_BITS = SEED_BITS + SPLIT_BITS + 1;
-  localparam PART_HI_BITS = SEED_BITS + SPLIT_BITS;
-  localparam WHOLE_BITS = PART_HI_BITS + SPLIT_BITS;
+  localparam M_BITS = 26;
+  localparam SPLIT_BITS = 9;
+  localparam PART_BITS = SEED_BITS + SPLIT_BITS + 1;
+  localparam PART_TOP_BITS = SEED_BITS + M_BITS - 2 * SPLIT_BITS;
+  localparam WHOLE_BITS = SEED_BITS + M_BITS;
   localparam SUM_BITS = 34;
   localparam ELEM_RES_BITS = 16;
 
@@ -306,7 +308,8 @@ module tad_ppu_elem (
   wire [31:0] tad_ppu_elem_result;
   wire signed [SEED_BITS-1:0] tad_ppu_elem_seed_short;
   wire signed [SPLIT_BITS:0] tad_ppu_elem_m_low;
-  wire signed [SPLIT_BITS-1:0] tad_ppu_elem_m_high;
+  wire signed [SPLIT_BITS:0] tad_ppu_elem_m_middle;
+  wire signed [M_BITS-2*SPLIT_BITS-1:0] tad_ppu_elem_m_top;
 
   assign tad_ppu_elem_m = {
     {(32 - PROD_BITS) {tad_ppu_elem_prod_s3[PROD_BITS-1]}}, tad_ppu_elem_prod_s3
@@ -327,11 +330,13 @@ module tad_ppu_elem (
   // whole product miss its prediction.
   assign tad_ppu_elem_seed_short = tad_ppu_elem_seed_s3[SEED_BITS-1:0];
   assign tad_ppu_elem_m_low = {1'b0, tad_ppu_elem_prod_s3[SPLIT_BITS-1:0]};
-  assign tad_ppu_elem_m_high = tad_ppu_elem_prod_s3[2*SPLIT_BITS-1:SPLIT_BITS];
+  assign tad_ppu_elem_m_middle = {1'b0, tad_ppu_elem_prod_s3[2*SPLIT_BITS-1:SPLIT_BITS]};
+  assign tad_ppu_elem_m_top = tad_ppu_elem_prod_s3[M_BITS-1:2*SPLIT_BITS];
 
   reg [31:0] tad_ppu_elem_result_s4;
-  reg signed [PART_LO_BITS-1:0] tad_ppu_elem_part_lo_s4;
-  reg signed [PART_HI_BITS-1:0] tad_ppu_elem_part_hi_s4;
+  reg signed [PART_BITS-1:0] tad_ppu_elem_part_lo_s4;
+  reg signed [PART_BITS-1:0] tad_ppu_elem_part_mid_s4;
+  reg signed [PART_TOP_BITS-1:0] tad_ppu_elem_part_hi_s4;
   reg [1:0] tad_ppu_elem_wrap_s4;
   reg tad_ppu_elem_take_m_s4;
   reg tad_ppu_elem_m_neg_s4;
@@ -344,7 +349,8 @@ module tad_ppu_elem (
   always @(posedge clk) begin
     tad_ppu_elem_result_s4 <= tad_ppu_elem_result;
     tad_ppu_elem_part_lo_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_low;
-    tad_ppu_elem_part_hi_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_high;
+    tad_ppu_elem_part_mid_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_middle;
+    tad_ppu_elem_part_hi_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_top;
     tad_ppu_elem_wrap_s4 <= tad_ppu_elem_sum[SUM_BITS-1:32];
     tad_ppu_elem_take_m_s4 <= tad_ppu_elem_take_m;
     tad_ppu_elem_m_neg_s4 <= tad_ppu_elem_prod_s3[PROD_BITS-1];
@@ -367,7 +373,10 @@ module tad_ppu_elem (
   wire [1:0] tad_ppu_elem_pred_add;
   wire [1:0] tad_ppu_elem_pred_sub;
   reg [1:0] tad_ppu_elem_pred;
-  wire signed [WHOLE_BITS-1:0] tad_ppu_elem_whole;
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_low_term;
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_middle_term;
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_top_term;
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_whole;
 
   assign tad_ppu_elem_m_word_res = mod3_add(tad_ppu_elem_pred_s4, {1'b0, tad_ppu_elem_m_neg_s4});
   assign tad_ppu_elem_seed_value_res = mod3_add(
@@ -388,9 +397,17 @@ module tad_ppu_elem (
     endcase
   end
 
-  assign tad_ppu_elem_whole = {tad_ppu_elem_part_hi_s4, {SPLIT_BITS{1'b0}}} + {
-    {(WHOLE_BITS - PART_LO_BITS) {tad_ppu_elem_part_lo_s4[PART_LO_BITS-1]}}, tad_ppu_elem_part_lo_s4
+  assign tad_ppu_elem_low_term = {
+    {(WHOLE_BITS - PART_BITS) {tad_ppu_elem_part_lo_s4[PART_BITS-1]}}, tad_ppu_elem_part_lo_s4
   };
+  assign tad_ppu_elem_middle_term = {
+    {(WHOLE_BITS - PART_BITS - SPLIT_BITS) {tad_ppu_elem_part_mid_s4[PART_BITS-1]}},
+    tad_ppu_elem_part_mid_s4,
+    {SPLIT_BITS{1'b0}}
+  };
+  assign tad_ppu_elem_top_term = {tad_ppu_elem_part_hi_s4, {(2 * SPLIT_BITS) {1'b0}}};
+  assign tad_ppu_elem_whole = tad_ppu_elem_low_term + tad_ppu_elem_middle_term
+      + tad_ppu_elem_top_term;
 
   reg [WHOLE_BITS-1:0] tad_ppu_elem_value_s5;
   reg [1:0] tad_ppu_elem_pred_s5;

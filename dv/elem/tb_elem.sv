@@ -259,7 +259,7 @@ module tb_elem;
         FaultRowWord, FaultSum: r.fault_bit = $urandom_range(0, 31);
         FaultWeight: r.fault_bit = $urandom_range(0, 7);
         FaultProd: r.fault_bit = $urandom_range(0, 26);
-        FaultWhole: r.fault_bit = $urandom_range(0, 39);
+        FaultWhole: r.fault_bit = $urandom_range(0, 3 * 35 - 1);
         FaultValue: r.fault_bit = $urandom_range(0, 52);
         default: r.fault_bit = 0;
       endcase
@@ -331,8 +331,15 @@ module tb_elem;
       if (r.fault == FaultChoice) begin
         u_dut.tad_ppu_elem_result_s4 = (r.y == r.seed) ? r.m : r.seed;
       end
-      if (r.fault == FaultWhole) begin
+      // a bit of one of the three partial products, each at least 35 bits wide
+      if (r.fault == FaultWhole && r.fault_bit < 35) begin
         u_dut.tad_ppu_elem_part_lo_s4[r.fault_bit] = ~u_dut.tad_ppu_elem_part_lo_s4[r.fault_bit];
+      end else if (r.fault == FaultWhole && r.fault_bit < 70) begin
+        u_dut.tad_ppu_elem_part_mid_s4[r.fault_bit-35] =
+            ~u_dut.tad_ppu_elem_part_mid_s4[r.fault_bit-35];
+      end else if (r.fault == FaultWhole) begin
+        u_dut.tad_ppu_elem_part_hi_s4[r.fault_bit-70] =
+            ~u_dut.tad_ppu_elem_part_hi_s4[r.fault_bit-70];
       end
     end
     if (now >= 5 && now - 5 < Rows && rows[now-5].fault == FaultValue) begin

@@ -480,6 +480,7 @@ module tad_ppu (
   // element lanes
   wire [TAD_CHANNELS-1:0] tad_ppu_elem_transport_bad_s2;
   wire [TAD_CHANNELS-1:0] tad_ppu_elem_prod_bad_s4;
+  wire [TAD_CHANNELS-1:0] tad_ppu_elem_seed_bad_s4;
   wire [TAD_CHANNELS-1:0] tad_ppu_elem_sum_bad_s6;
   wire [TAD_CHANNELS*32-1:0] tad_ppu_elem_y_s6;
   wire [TAD_CHANNELS*2-1:0] tad_ppu_elem_y_res_s6;
@@ -517,6 +518,7 @@ module tad_ppu (
           .tad_res_st_invert            (tad_res_st_invert),
           .tad_ppu_elem_transport_bad_s2(tad_ppu_elem_transport_bad_s2[n]),
           .tad_ppu_elem_prod_bad_s4     (tad_ppu_elem_prod_bad_s4[n]),
+          .tad_ppu_elem_seed_bad_s4     (tad_ppu_elem_seed_bad_s4[n]),
           .tad_ppu_elem_sum_bad_s6      (tad_ppu_elem_sum_bad_s6[n]),
           .tad_ppu_elem_y_s6            (tad_ppu_elem_y_s6[n*32+:32]),
           .tad_ppu_elem_y_res_s6        (tad_ppu_elem_y_res_s6[n*2+:2])
@@ -551,6 +553,7 @@ module tad_ppu (
 
   // element lane alarms and the self-test record of every lane's checks
   reg tad_ppu_elem_alm_transport_s3;
+  reg tad_ppu_elem_alm_seed_s5;
   reg tad_ppu_elem_alm_prod_s5;
   reg tad_ppu_elem_alm_sum_s7;
   reg [TAD_CHANNELS-1:0] tad_ppu_elem_prod_fired;
@@ -560,11 +563,13 @@ module tad_ppu (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_ppu_elem_alm_transport_s3 <= 1'b0;
+      tad_ppu_elem_alm_seed_s5 <= 1'b0;
       tad_ppu_elem_alm_prod_s5 <= 1'b0;
       tad_ppu_elem_alm_sum_s7 <= 1'b0;
     end else begin
       tad_ppu_elem_alm_transport_s3 <= tad_ppu_elem_valid_pipe[2]
           && (|tad_ppu_elem_transport_bad_s2);
+      tad_ppu_elem_alm_seed_s5 <= tad_ppu_elem_valid_pipe[4] && (|tad_ppu_elem_seed_bad_s4);
       tad_ppu_elem_alm_prod_s5 <= tad_ppu_elem_valid_pipe[4] && (|tad_ppu_elem_prod_bad_s4);
       tad_ppu_elem_alm_sum_s7 <= tad_ppu_elem_valid_pipe[6] && (|tad_ppu_elem_sum_bad_s6);
     end
@@ -789,7 +794,7 @@ module tad_ppu (
   end
 
   assign tad_ppu_alm_transport = tad_ppu_alm_transport_s2 || tad_ppu_param_alm_transport
-      || tad_ppu_weight_alm_transport || tad_ppu_elem_alm_transport_s3;
+      || tad_ppu_weight_alm_transport || tad_ppu_elem_alm_transport_s3 || tad_ppu_elem_alm_seed_s5;
   assign tad_ppu_alm_residue = tad_ppu_alm_residue_s5 || tad_ppu_elem_alm_prod_s5
       || tad_ppu_elem_alm_sum_s7;
   assign tad_ppu_st_all = tad_ppu_st_all_s5;

@@ -34,6 +34,7 @@ module tad_ppu_elem (
     tad_res_st_invert,
     tad_ppu_elem_transport_bad_s2,
     tad_ppu_elem_prod_bad_s4,
+    tad_ppu_elem_seed_bad_s4,
     tad_ppu_elem_sum_bad_s6,
     tad_ppu_elem_y_s6,
     tad_ppu_elem_y_res_s6
@@ -96,6 +97,7 @@ module tad_ppu_elem (
   // checks and result
   output wire tad_ppu_elem_transport_bad_s2;
   output wire tad_ppu_elem_prod_bad_s4;
+  output wire tad_ppu_elem_seed_bad_s4;
   output wire tad_ppu_elem_sum_bad_s6;
   output wire [31:0] tad_ppu_elem_y_s6;
   output wire [1:0] tad_ppu_elem_y_res_s6;
@@ -210,6 +212,7 @@ module tad_ppu_elem (
   wire [OPERAND_D_BITS-1:0] tad_ppu_elem_zero_ext;
   wire [OPERAND_D_BITS-1:0] tad_ppu_elem_d;
   wire [1:0] tad_ppu_elem_d_res;
+  wire tad_ppu_elem_x_bad;
   wire tad_ppu_elem_weight_bad;
   wire [1:0] tad_ppu_elem_weight_signed_res;
   wire [OPERAND_C_BITS-1:0] tad_ppu_elem_c;
@@ -217,6 +220,12 @@ module tad_ppu_elem (
 
   assign tad_ppu_elem_x = tad_ppu_elem_word_s1[tad_ppu_elem_byte_s1*8+:8];
   assign tad_ppu_elem_x_res = tad_ppu_elem_word_elem_res[tad_ppu_elem_byte_s1*4+:2];
+
+  // The byte and its residue are selected separately from the checked word,
+  // so a fault in the byte select shows even when c is a multiple of 3
+  assign tad_ppu_elem_x_bad = mod3_add(
+      mod3_byte(tad_ppu_elem_x), {tad_ppu_elem_x_signed_s1 & tad_ppu_elem_x[7], 1'b0}
+  ) != tad_ppu_elem_x_res;
   assign tad_ppu_elem_x_ext = {
     {(OPERAND_D_BITS - 8) {tad_ppu_elem_x_signed_s1 & tad_ppu_elem_x[7]}}, tad_ppu_elem_x
   };
@@ -260,7 +269,7 @@ module tad_ppu_elem (
     tad_ppu_elem_kind_s2 <= tad_ppu_elem_kind_s1;
     tad_ppu_elem_seed_s2 <= tad_ppu_elem_seed_s1;
     tad_ppu_elem_seed_res_s2 <= tad_ppu_elem_seed_res_s1;
-    tad_ppu_elem_transport_bad_q_s2 <= tad_ppu_elem_word_bad
+    tad_ppu_elem_transport_bad_q_s2 <= tad_ppu_elem_word_bad || tad_ppu_elem_x_bad
         || (tad_ppu_elem_depthwise_s1 && tad_ppu_elem_weight_bad);
   end
 
@@ -300,8 +309,27 @@ module tad_ppu_elem (
       tad_ppu_elem_pred_s3, 2'd1
   ) : tad_ppu_elem_pred_s3;
 
+  // seed transport check where the seed enters the adder and multipliers
+  // An element-wise first pass ignores its seed, which may be a bias never loaded.
+  wire [1:0] tad_ppu_elem_seed_gen;
+  reg tad_ppu_elem_seed_bad_q_s4;
+
+  tad_res_gen u_seed_res (
+      .tad_res_word   (tad_ppu_elem_seed_s3),
+      .tad_res_gen_res(tad_ppu_elem_seed_gen)
+  );
+
+  always @(posedge clk) begin
+    tad_ppu_elem_seed_bad_q_s4 <= (tad_ppu_elem_kind_s3 != ELEM_PASS)
+        && (tad_ppu_elem_seed_gen != tad_ppu_elem_seed_res_s3);
+  end
+
+  assign tad_ppu_elem_seed_bad_s4 = tad_ppu_elem_seed_bad_q_s4;
+
   // s4 add, subtract, maximum, minimum or pass, or the partial products
   wire [31:0] tad_ppu_elem_m;
+  wire tad_ppu_elem_compare;
+  wire [SUM_BITS-33:0] tad_ppu_elem_seed_top;
   wire [SUM_BITS-1:0] tad_ppu_elem_sum;
   wire tad_ppu_elem_seed_greater;
   wire tad_ppu_elem_take_m;
@@ -314,16 +342,22 @@ module tad_ppu_elem (
   assign tad_ppu_elem_m = {
     {(32 - PROD_BITS) {tad_ppu_elem_prod_s3[PROD_BITS-1]}}, tad_ppu_elem_prod_s3
   };
-  assign tad_ppu_elem_sum = (tad_ppu_elem_kind_s3 == ELEM_SUB)
-      ? {2'b00, tad_ppu_elem_seed_s3} - {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m}
-      : {2'b00, tad_ppu_elem_seed_s3} + {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m};
+
+  // A maximum or minimum also forms seed - m, with the seed read as signed,
+  // and the sign of that checked difference must agree with the select
+  assign tad_ppu_elem_compare = (tad_ppu_elem_kind_s3 == ELEM_MAX)
+      || (tad_ppu_elem_kind_s3 == ELEM_MIN);
+  assign tad_ppu_elem_seed_top = {(SUM_BITS - 32) {tad_ppu_elem_compare & tad_ppu_elem_seed_s3[31]}};
+  assign tad_ppu_elem_sum = (tad_ppu_elem_kind_s3 == ELEM_ADD)
+      ? {tad_ppu_elem_seed_top, tad_ppu_elem_seed_s3}
+        + {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m}
+      : {tad_ppu_elem_seed_top, tad_ppu_elem_seed_s3}
+        - {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m};
   assign tad_ppu_elem_seed_greater = $signed(tad_ppu_elem_seed_s3) > $signed(tad_ppu_elem_m);
   assign tad_ppu_elem_take_m = (tad_ppu_elem_kind_s3 == ELEM_PASS)
       || ((tad_ppu_elem_kind_s3 == ELEM_MAX) && !tad_ppu_elem_seed_greater)
       || ((tad_ppu_elem_kind_s3 == ELEM_MIN) && tad_ppu_elem_seed_greater);
-  assign tad_ppu_elem_result = ((tad_ppu_elem_kind_s3 == ELEM_ADD) || (tad_ppu_elem_kind_s3 == ELEM_SUB))
-      ? tad_ppu_elem_sum[31:0]
-      : tad_ppu_elem_take_m ? tad_ppu_elem_m : tad_ppu_elem_seed_s3;
+  assign tad_ppu_elem_result = tad_ppu_elem_take_m ? tad_ppu_elem_m : tad_ppu_elem_seed_s3;
 
   // The element-wise product takes the seed as 27 bits and m as 26. Both
   // fit on any row of a real job, and a seed or m that does not fit makes the
@@ -334,6 +368,8 @@ module tad_ppu_elem (
   assign tad_ppu_elem_m_top = tad_ppu_elem_prod_s3[M_BITS-1:2*SPLIT_BITS];
 
   reg [31:0] tad_ppu_elem_result_s4;
+  reg [31:0] tad_ppu_elem_sum_s4;
+  reg tad_ppu_elem_compare_s4;
   reg signed [PART_BITS-1:0] tad_ppu_elem_part_lo_s4;
   reg signed [PART_BITS-1:0] tad_ppu_elem_part_mid_s4;
   reg signed [PART_TOP_BITS-1:0] tad_ppu_elem_part_hi_s4;
@@ -348,6 +384,8 @@ module tad_ppu_elem (
 
   always @(posedge clk) begin
     tad_ppu_elem_result_s4 <= tad_ppu_elem_result;
+    tad_ppu_elem_sum_s4 <= tad_ppu_elem_sum[31:0];
+    tad_ppu_elem_compare_s4 <= tad_ppu_elem_compare;
     tad_ppu_elem_part_lo_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_low;
     tad_ppu_elem_part_mid_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_middle;
     tad_ppu_elem_part_hi_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_top;
@@ -409,15 +447,44 @@ module tad_ppu_elem (
   assign tad_ppu_elem_whole = tad_ppu_elem_low_term + tad_ppu_elem_middle_term
       + tad_ppu_elem_top_term;
 
+  // difference check of a maximum or minimum
+  wire [1:0] tad_ppu_elem_diff_gen;
+  wire [1:0] tad_ppu_elem_diff_pred;
+  wire [1:0] tad_ppu_elem_diff_expect;
+  wire tad_ppu_elem_diff_positive;
+  wire tad_ppu_elem_select_bad;
+
+  tad_res_gen u_diff_res (
+      .tad_res_word   (tad_ppu_elem_sum_s4),
+      .tad_res_gen_res(tad_ppu_elem_diff_gen)
+  );
+
+  assign tad_ppu_elem_diff_pred = mod3_add(
+      mod3_add(tad_ppu_elem_seed_value_res, mod3_neg(tad_ppu_elem_pred_s4)), tad_ppu_elem_wrap_res
+  );
+  assign tad_ppu_elem_diff_expect = tad_res_st_invert ? mod3_add(
+      tad_ppu_elem_diff_pred, 2'd1
+  ) : tad_ppu_elem_diff_pred;
+  assign tad_ppu_elem_diff_positive = !tad_ppu_elem_wrap_s4[1]
+      && ({tad_ppu_elem_wrap_s4[0], tad_ppu_elem_sum_s4} != 33'd0);
+  assign tad_ppu_elem_select_bad = (tad_ppu_elem_kind_s4 == ELEM_MAX)
+      ? (tad_ppu_elem_take_m_s4 == tad_ppu_elem_diff_positive)
+      : (tad_ppu_elem_take_m_s4 != tad_ppu_elem_diff_positive);
+
   reg [WHOLE_BITS-1:0] tad_ppu_elem_value_s5;
+  reg tad_ppu_elem_diff_bad_s5;
   reg [1:0] tad_ppu_elem_pred_s5;
   reg tad_ppu_elem_mul_s5;
 
   always @(posedge clk) begin
     tad_ppu_elem_value_s5 <= (tad_ppu_elem_kind_s4 == ELEM_MUL) ? tad_ppu_elem_whole
+        : ((tad_ppu_elem_kind_s4 == ELEM_ADD) || (tad_ppu_elem_kind_s4 == ELEM_SUB))
+        ? {{(WHOLE_BITS - 32) {1'b0}}, tad_ppu_elem_sum_s4}
         : {{(WHOLE_BITS - 32) {1'b0}}, tad_ppu_elem_result_s4};
     tad_ppu_elem_pred_s5 <= tad_ppu_elem_pred;
     tad_ppu_elem_mul_s5 <= tad_ppu_elem_kind_s4 == ELEM_MUL;
+    tad_ppu_elem_diff_bad_s5 <= tad_ppu_elem_compare_s4
+        && ((tad_ppu_elem_diff_gen != tad_ppu_elem_diff_expect) || tad_ppu_elem_select_bad);
   end
 
   // result residue check
@@ -459,7 +526,8 @@ module tad_ppu_elem (
   always @(posedge clk) begin
     tad_ppu_elem_y_q_s6 <= tad_ppu_elem_value_s5[31:0];
     tad_ppu_elem_y_res_q_s6 <= mod3_add(tad_ppu_elem_pred_s5, mod3_neg(tad_ppu_elem_upper_res));
-    tad_ppu_elem_sum_bad_q_s6 <= tad_ppu_elem_value_res != tad_ppu_elem_sum_expect;
+    tad_ppu_elem_sum_bad_q_s6 <= (tad_ppu_elem_value_res != tad_ppu_elem_sum_expect)
+        || tad_ppu_elem_diff_bad_s5;
   end
 
   assign tad_ppu_elem_y_s6 = tad_ppu_elem_y_q_s6;

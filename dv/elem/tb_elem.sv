@@ -6,10 +6,10 @@ module tb_elem;
 
   localparam int ClockHalf = 5;
   localparam int Lane = 13;
-  localparam int Rows = 10000;
+  localparam int Rows = 16000;
   localparam int Drain = 12;
   localparam int Cycles = Rows + Drain;
-  localparam int FaultEvery = 6;
+  localparam int FaultEvery = 4;
   localparam int InvertFrom = 3000;
   localparam int InvertTo = 3300;
   localparam int MinFaults = 10;
@@ -27,6 +27,9 @@ module tb_elem;
     FaultWhole,
     FaultValue,
     FaultSeedRes,
+    FaultSelect,
+    FaultByte,
+    FaultSeed,
     FaultKinds
   } fault_e;
 
@@ -109,6 +112,7 @@ module tb_elem;
   logic tad_res_st_invert;
   wire tad_ppu_elem_transport_bad_s2;
   wire tad_ppu_elem_prod_bad_s4;
+  wire tad_ppu_elem_seed_bad_s4;
   wire tad_ppu_elem_sum_bad_s6;
   wire [31:0] tad_ppu_elem_y_s6;
   wire [1:0] tad_ppu_elem_y_res_s6;
@@ -143,6 +147,7 @@ module tb_elem;
       .tad_res_st_invert            (tad_res_st_invert),
       .tad_ppu_elem_transport_bad_s2(tad_ppu_elem_transport_bad_s2),
       .tad_ppu_elem_prod_bad_s4     (tad_ppu_elem_prod_bad_s4),
+      .tad_ppu_elem_seed_bad_s4     (tad_ppu_elem_seed_bad_s4),
       .tad_ppu_elem_sum_bad_s6      (tad_ppu_elem_sum_bad_s6),
       .tad_ppu_elem_y_s6            (tad_ppu_elem_y_s6),
       .tad_ppu_elem_y_res_s6        (tad_ppu_elem_y_res_s6)
@@ -244,7 +249,7 @@ module tb_elem;
     r.fault = FaultNone;
     r.fault_bit = 0;
     if (index % FaultEvery == 3 && (index < InvertFrom - 8 || index > InvertTo)) begin
-      r.fault = fault_e'($urandom_range(FaultRowRes, FaultSeedRes));
+      r.fault = fault_e'($urandom_range(FaultRowRes, FaultSeed));
       if (r.ew && r.fault == FaultSeedRes) r.fault = FaultValue;
       if (r.ew && (r.fault == FaultWeightRes || r.fault == FaultWeight)) r.fault = FaultRowWord;
       if (r.fault == FaultSum && r.ew && !(r.op inside {TAD_EW_ADD, TAD_EW_SUB}))
@@ -255,9 +260,14 @@ module tb_elem;
         r.fault = FaultProd;
       end
       if (r.fault == FaultWhole && !(r.ew && !r.first && r.op == TAD_EW_MUL)) r.fault = FaultValue;
+      if (r.fault == FaultSelect && !(r.ew && !r.first && r.op inside {TAD_EW_MAX, TAD_EW_MIN})) begin
+        r.fault = FaultByte;
+      end
+      if (r.fault == FaultSeed && r.ew && r.first) r.fault = FaultByte;
       case (r.fault)
         FaultRowWord, FaultSum: r.fault_bit = $urandom_range(0, 31);
-        FaultWeight: r.fault_bit = $urandom_range(0, 7);
+        FaultWeight, FaultByte: r.fault_bit = $urandom_range(0, 7);
+        FaultSeed: r.fault_bit = $urandom_range(0, 31);
         FaultProd: r.fault_bit = $urandom_range(0, 26);
         FaultWhole: r.fault_bit = $urandom_range(0, 3 * 35 - 1);
         FaultValue: r.fault_bit = $urandom_range(0, 52);
@@ -309,6 +319,15 @@ module tb_elem;
   // One-cycle upsets of the stage registers, written while the row is there
   task automatic upset(int now);
     row_t r;
+    release u_dut.tad_ppu_elem_x;
+    if (now >= 1 && now - 1 < Rows && rows[now-1].fault == FaultByte) begin
+      r = rows[now-1];
+      force u_dut.tad_ppu_elem_x = u_dut.tad_ppu_elem_x ^ (8'd1 << r.fault_bit);
+    end
+    if (now >= 3 && now - 3 < Rows && rows[now-3].fault == FaultSeed) begin
+      r = rows[now-3];
+      u_dut.tad_ppu_elem_seed_s3[r.fault_bit] = ~u_dut.tad_ppu_elem_seed_s3[r.fault_bit];
+    end
     if (now >= 1 && now - 1 < Rows) begin
       r = rows[now-1];
       if (r.fault == FaultRowWord) begin
@@ -325,7 +344,12 @@ module tb_elem;
     if (now >= 4 && now - 4 < Rows) begin
       r = rows[now-4];
       if (r.fault == FaultSum) begin
-        u_dut.tad_ppu_elem_result_s4[r.fault_bit] = ~u_dut.tad_ppu_elem_result_s4[r.fault_bit];
+        u_dut.tad_ppu_elem_sum_s4[r.fault_bit] = ~u_dut.tad_ppu_elem_sum_s4[r.fault_bit];
+      end
+      // the other operand, chosen by a select flipped with it
+      if (r.fault == FaultSelect) begin
+        u_dut.tad_ppu_elem_result_s4 = (r.y == r.seed) ? r.m : r.seed;
+        u_dut.tad_ppu_elem_take_m_s4 = ~u_dut.tad_ppu_elem_take_m_s4;
       end
       // the operand the lane did not choose
       if (r.fault == FaultChoice) begin
@@ -354,7 +378,7 @@ module tb_elem;
     bit   expect_bad;
     if (now >= 2 && now - 2 < Rows) begin
       r = rows[now-2];
-      expect_bad = r.fault inside {FaultRowRes, FaultRowWord, FaultWeightRes, FaultWeight};
+      expect_bad = r.fault inside {FaultRowRes, FaultRowWord, FaultWeightRes, FaultWeight, FaultByte};
       if (expect_bad) begin
         check(tad_ppu_elem_transport_bad_s2 === 1'b1, $sformatf(
               "row %0d: transport check silent on %s", now - 2, r.fault.name()));
@@ -366,6 +390,12 @@ module tb_elem;
     end
     if (now >= 4 && now - 4 < Rows) begin
       r = rows[now-4];
+      if (r.fault == FaultSeed) begin
+        check(tad_ppu_elem_seed_bad_s4 === 1'b1, $sformatf("row %0d: seed check silent", now - 4));
+        if (tad_ppu_elem_seed_bad_s4 === 1'b1) caught[r.fault]++;
+      end else if (r.fault == FaultNone) begin
+        check(tad_ppu_elem_seed_bad_s4 === 1'b0, $sformatf("row %0d: seed check fired", now - 4));
+      end
       expect_bad = invert_at[now-1] || r.fault == FaultProd;
       if (expect_bad) begin
         check(tad_ppu_elem_prod_bad_s4 === 1'b1, $sformatf("row %0d: product check silent", now - 4
@@ -378,7 +408,12 @@ module tb_elem;
     end
     if (now >= 6 && now - 6 < Rows) begin
       r = rows[now-6];
-      expect_bad = invert_at[now-1] || (r.fault inside {FaultSum, FaultChoice, FaultWhole, FaultValue, FaultSeedRes});
+      // the difference of a maximum or minimum is compared a cycle earlier
+      expect_bad = invert_at[now-1] || (r.fault inside {FaultSum, FaultChoice, FaultWhole,
+                                                        FaultValue, FaultSeedRes, FaultSelect});
+      if (r.ew && !r.first && r.op inside {TAD_EW_MAX, TAD_EW_MIN} && invert_at[now-2]) begin
+        expect_bad = 1'b1;
+      end
       if (expect_bad) begin
         check(tad_ppu_elem_sum_bad_s6 === 1'b1, $sformatf(
               "row %0d: result check silent on %s", now - 6, r.fault.name()));

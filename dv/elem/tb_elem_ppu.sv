@@ -13,6 +13,7 @@ module tb_elem_ppu (
   localparam int Pixels = 24;
   localparam int Jobs = 12;
   localparam int FaultLane = 3;
+  localparam int SeedUpsetJob = 7;
   localparam int AlarmWait = 12;
   localparam int Entries32 = TAD_CHANNELS / 8;
 
@@ -133,6 +134,7 @@ module tb_elem_ppu (
   logic [3:0] wb_expect_mask[$];
   bit wb_expect_upset[$];
   int lane_expect_cycle[$];
+  bit seed_upset = 1'b0;
   bit flush_test = 1'b0;
   int flush_cycle = 0;
   int writes_after_flush = 0;
@@ -340,8 +342,13 @@ module tb_elem_ppu (
           begin
             repeat (3) @(posedge clk);
             #1;
-            u_dut.g_elem[FaultLane].u_elem.tad_ppu_elem_prod_s3[0] =
-                ~u_dut.g_elem[FaultLane].u_elem.tad_ppu_elem_prod_s3[0];
+            if (seed_upset) begin
+              u_dut.g_elem[FaultLane].u_elem.tad_ppu_elem_seed_s3[0] =
+                  ~u_dut.g_elem[FaultLane].u_elem.tad_ppu_elem_seed_s3[0];
+            end else begin
+              u_dut.g_elem[FaultLane].u_elem.tad_ppu_elem_prod_s3[0] =
+                  ~u_dut.g_elem[FaultLane].u_elem.tad_ppu_elem_prod_s3[0];
+            end
           end
         join_none
       end
@@ -395,7 +402,8 @@ module tb_elem_ppu (
     psel = job / 4 % 2 == 1;
     nvalid = TAD_CHANNELS - (job % 4);
     passes = ew ? 2 : 1 + job % 4;
-    fault_row = (job == 3 || job == 4) ? Pixels / 2 : -1;
+    fault_row = (job == 3 || job == 4 || job == SeedUpsetJob) ? Pixels / 2 : -1;
+    seed_upset = job == SeedUpsetJob;
 
     @(negedge clk);
     tad_cmd_cfg_mode = ew ? TAD_MODE_EW : TAD_MODE_DW;
@@ -447,7 +455,10 @@ module tb_elem_ppu (
     // Jobs 3 and 4 subtract and add. After a multiply the wrong word keeps its
     // residue whenever the seed is a multiple of 3, and only the product check
     // sees it.
-    if (fault_row >= 0) begin
+    if (seed_upset) begin
+      check(alarm_transport > transport_before, $sformatf(
+            "job %0d: seed upset in lane %0d raised no transport alarm", job, FaultLane));
+    end else if (fault_row >= 0) begin
       check(alarm_residue > residue_before, $sformatf(
             "job %0d: product upset in lane %0d raised no residue alarm", job, FaultLane));
       check(alarm_transport > transport_before, $sformatf(

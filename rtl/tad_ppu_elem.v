@@ -1,11 +1,10 @@
 // One element lane of the post-processor for depthwise and element-wise rows.
 // The lane takes its byte of the row, forms m = c x d in a 17 x 10 multiplier
-// and combines m with the seed by an add, a subtract, a maximum, a minimum, a
-// pass of m alone, or the element-wise product, which is split into three
-// partial products of the seed and nine or eight bits of m, added in the next
-// cycle. Every step is checked
-// against a mod-3 prediction built from operand residues only, and the
-// predicted residue of the result travels with it to the next unit.
+// and combines m with the seed by an add, a subtract, a maximum, a minimum or
+// a pass of m alone. The element-wise product is three partial products of
+// the seed and slices of m, added in the next cycle. Every step is checked
+// against a mod-3 prediction built from operand residues, and the predicted
+// residue of the result goes with it to the accumulator or the requantizer.
 module tad_ppu_elem (
     clk,
     tad_ppu_cfg_ew,

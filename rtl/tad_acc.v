@@ -221,7 +221,7 @@ module tad_acc (
   // transport check is compared after the register, off the seed path.
   // Lane rows skip that check. An element-wise first pass ignores its seed
   // and loads no parameters, so its bias half may never have been written.
-  // A depthwise lane still sees a bad bias, through its sum residue check.
+  // A depthwise lane checks the bias itself, where the seed enters its sum.
   reg [TAD_CHANNELS*32-1:0] tad_acc_seed_s3;
   reg [TAD_CHANNELS*2-1:0] tad_acc_seed_res_s3;
   reg [TAD_CHANNELS*TAD_ACC_SYN_BITS-1:0] tad_acc_syn_s3;

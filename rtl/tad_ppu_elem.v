@@ -1,10 +1,10 @@
 // One element lane of the post-processor for depthwise and element-wise rows.
 // The lane takes its byte of the row, forms m = c x d in a 17 x 10 multiplier
-// and combines m with the seed by an add, a subtract, a maximum, a minimum, a
-// pass of m alone, or the element-wise product, which is split into two
-// 27 x 13 partial products added in the next cycle. Every step is checked
-// against a mod-3 prediction built from operand residues only, and the
-// predicted residue of the result travels with it to the next unit.
+// and combines m with the seed by an add, a subtract, a maximum, a minimum or
+// a pass of m alone. The element-wise product is three partial products of
+// the seed and slices of m, added in the next cycle. Every step is checked
+// against a mod-3 prediction built from operand residues, and the predicted
+// residue of the result goes with it to the accumulator or the requantizer.
 module tad_ppu_elem (
     clk,
     tad_ppu_cfg_ew,
@@ -33,6 +33,7 @@ module tad_ppu_elem (
     tad_res_st_invert,
     tad_ppu_elem_transport_bad_s2,
     tad_ppu_elem_prod_bad_s4,
+    tad_ppu_elem_seed_bad_s4,
     tad_ppu_elem_sum_bad_s6,
     tad_ppu_elem_y_s6,
     tad_ppu_elem_y_res_s6
@@ -46,10 +47,11 @@ module tad_ppu_elem (
   localparam OPERAND_D_BITS = 10;
   localparam PROD_BITS = 27;
   localparam SEED_BITS = 27;
-  localparam SPLIT_BITS = 13;
-  localparam PART_LO_BITS = SEED_BITS + SPLIT_BITS + 1;
-  localparam PART_HI_BITS = SEED_BITS + SPLIT_BITS;
-  localparam WHOLE_BITS = PART_HI_BITS + SPLIT_BITS;
+  localparam M_BITS = 26;
+  localparam SPLIT_BITS = 9;
+  localparam PART_BITS = SEED_BITS + SPLIT_BITS + 1;
+  localparam PART_TOP_BITS = SEED_BITS + M_BITS - 2 * SPLIT_BITS;
+  localparam WHOLE_BITS = SEED_BITS + M_BITS;
   localparam SUM_BITS = 34;
   localparam ELEM_RES_BITS = 16;
 
@@ -94,6 +96,7 @@ module tad_ppu_elem (
   // checks and result
   output wire tad_ppu_elem_transport_bad_s2;
   output wire tad_ppu_elem_prod_bad_s4;
+  output wire tad_ppu_elem_seed_bad_s4;
   output wire tad_ppu_elem_sum_bad_s6;
   output wire [31:0] tad_ppu_elem_y_s6;
   output wire [1:0] tad_ppu_elem_y_res_s6;
@@ -208,6 +211,7 @@ module tad_ppu_elem (
   wire [OPERAND_D_BITS-1:0] tad_ppu_elem_zero_ext;
   wire [OPERAND_D_BITS-1:0] tad_ppu_elem_d;
   wire [1:0] tad_ppu_elem_d_res;
+  wire tad_ppu_elem_x_bad;
   wire tad_ppu_elem_weight_bad;
   wire [1:0] tad_ppu_elem_weight_signed_res;
   wire [OPERAND_C_BITS-1:0] tad_ppu_elem_c;
@@ -215,6 +219,12 @@ module tad_ppu_elem (
 
   assign tad_ppu_elem_x = tad_ppu_elem_word_s1[tad_ppu_elem_byte_s1*8+:8];
   assign tad_ppu_elem_x_res = tad_ppu_elem_word_elem_res[tad_ppu_elem_byte_s1*4+:2];
+
+  // The byte and its residue are selected separately from the checked word,
+  // so a fault in the byte select shows even when c is a multiple of 3
+  assign tad_ppu_elem_x_bad = mod3_add(
+      mod3_byte(tad_ppu_elem_x), {tad_ppu_elem_x_signed_s1 & tad_ppu_elem_x[7], 1'b0}
+  ) != tad_ppu_elem_x_res;
   assign tad_ppu_elem_x_ext = {
     {(OPERAND_D_BITS - 8) {tad_ppu_elem_x_signed_s1 & tad_ppu_elem_x[7]}}, tad_ppu_elem_x
   };
@@ -258,7 +268,7 @@ module tad_ppu_elem (
     tad_ppu_elem_kind_s2 <= tad_ppu_elem_kind_s1;
     tad_ppu_elem_seed_s2 <= tad_ppu_elem_seed_s1;
     tad_ppu_elem_seed_res_s2 <= tad_ppu_elem_seed_res_s1;
-    tad_ppu_elem_transport_bad_q_s2 <= tad_ppu_elem_word_bad
+    tad_ppu_elem_transport_bad_q_s2 <= tad_ppu_elem_word_bad || tad_ppu_elem_x_bad
         || (tad_ppu_elem_depthwise_s1 && tad_ppu_elem_weight_bad);
   end
 
@@ -298,40 +308,70 @@ module tad_ppu_elem (
       tad_ppu_elem_pred_s3, 2'd1
   ) : tad_ppu_elem_pred_s3;
 
+  // seed transport check where the seed enters the adder and multipliers
+  // An element-wise first pass ignores its seed, which may be a bias never loaded.
+  wire [1:0] tad_ppu_elem_seed_gen;
+  reg tad_ppu_elem_seed_bad_q_s4;
+
+  tad_res_gen u_seed_res (
+      .tad_res_word   (tad_ppu_elem_seed_s3),
+      .tad_res_gen_res(tad_ppu_elem_seed_gen)
+  );
+
+  always @(posedge clk) begin
+    tad_ppu_elem_seed_bad_q_s4 <= (tad_ppu_elem_kind_s3 != ELEM_PASS)
+        && (tad_ppu_elem_seed_gen != tad_ppu_elem_seed_res_s3);
+  end
+
+  assign tad_ppu_elem_seed_bad_s4 = tad_ppu_elem_seed_bad_q_s4;
+
   // s4 add, subtract, maximum, minimum or pass, or the partial products
   wire [31:0] tad_ppu_elem_m;
+  wire tad_ppu_elem_compare;
+  wire [SUM_BITS-33:0] tad_ppu_elem_seed_top;
   wire [SUM_BITS-1:0] tad_ppu_elem_sum;
   wire tad_ppu_elem_seed_greater;
   wire tad_ppu_elem_take_m;
   wire [31:0] tad_ppu_elem_result;
   wire signed [SEED_BITS-1:0] tad_ppu_elem_seed_short;
   wire signed [SPLIT_BITS:0] tad_ppu_elem_m_low;
-  wire signed [SPLIT_BITS-1:0] tad_ppu_elem_m_high;
+  wire signed [SPLIT_BITS:0] tad_ppu_elem_m_middle;
+  wire signed [M_BITS-2*SPLIT_BITS-1:0] tad_ppu_elem_m_top;
 
   assign tad_ppu_elem_m = {
     {(32 - PROD_BITS) {tad_ppu_elem_prod_s3[PROD_BITS-1]}}, tad_ppu_elem_prod_s3
   };
-  assign tad_ppu_elem_sum = (tad_ppu_elem_kind_s3 == ELEM_SUB)
-      ? {2'b00, tad_ppu_elem_seed_s3} - {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m}
-      : {2'b00, tad_ppu_elem_seed_s3} + {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m};
+
+  // A maximum or minimum also forms seed - m, with the seed read as signed,
+  // and the sign of that checked difference must agree with the select
+  assign tad_ppu_elem_compare = (tad_ppu_elem_kind_s3 == ELEM_MAX)
+      || (tad_ppu_elem_kind_s3 == ELEM_MIN);
+  assign tad_ppu_elem_seed_top = {(SUM_BITS - 32) {tad_ppu_elem_compare & tad_ppu_elem_seed_s3[31]}};
+  assign tad_ppu_elem_sum = (tad_ppu_elem_kind_s3 == ELEM_ADD)
+      ? {tad_ppu_elem_seed_top, tad_ppu_elem_seed_s3}
+        + {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m}
+      : {tad_ppu_elem_seed_top, tad_ppu_elem_seed_s3}
+        - {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m};
   assign tad_ppu_elem_seed_greater = $signed(tad_ppu_elem_seed_s3) > $signed(tad_ppu_elem_m);
   assign tad_ppu_elem_take_m = (tad_ppu_elem_kind_s3 == ELEM_PASS)
       || ((tad_ppu_elem_kind_s3 == ELEM_MAX) && !tad_ppu_elem_seed_greater)
       || ((tad_ppu_elem_kind_s3 == ELEM_MIN) && tad_ppu_elem_seed_greater);
-  assign tad_ppu_elem_result = ((tad_ppu_elem_kind_s3 == ELEM_ADD) || (tad_ppu_elem_kind_s3 == ELEM_SUB))
-      ? tad_ppu_elem_sum[31:0]
-      : tad_ppu_elem_take_m ? tad_ppu_elem_m : tad_ppu_elem_seed_s3;
+  assign tad_ppu_elem_result = tad_ppu_elem_take_m ? tad_ppu_elem_m : tad_ppu_elem_seed_s3;
 
   // The element-wise product takes the seed as 27 bits and m as 26. Both
   // fit on any row of a real job, and a seed or m that does not fit makes the
   // whole product miss its prediction.
   assign tad_ppu_elem_seed_short = tad_ppu_elem_seed_s3[SEED_BITS-1:0];
   assign tad_ppu_elem_m_low = {1'b0, tad_ppu_elem_prod_s3[SPLIT_BITS-1:0]};
-  assign tad_ppu_elem_m_high = tad_ppu_elem_prod_s3[2*SPLIT_BITS-1:SPLIT_BITS];
+  assign tad_ppu_elem_m_middle = {1'b0, tad_ppu_elem_prod_s3[2*SPLIT_BITS-1:SPLIT_BITS]};
+  assign tad_ppu_elem_m_top = tad_ppu_elem_prod_s3[M_BITS-1:2*SPLIT_BITS];
 
   reg [31:0] tad_ppu_elem_result_s4;
-  reg signed [PART_LO_BITS-1:0] tad_ppu_elem_part_lo_s4;
-  reg signed [PART_HI_BITS-1:0] tad_ppu_elem_part_hi_s4;
+  reg [31:0] tad_ppu_elem_sum_s4;
+  reg tad_ppu_elem_compare_s4;
+  reg signed [PART_BITS-1:0] tad_ppu_elem_part_lo_s4;
+  reg signed [PART_BITS-1:0] tad_ppu_elem_part_mid_s4;
+  reg signed [PART_TOP_BITS-1:0] tad_ppu_elem_part_hi_s4;
   reg [1:0] tad_ppu_elem_wrap_s4;
   reg tad_ppu_elem_take_m_s4;
   reg tad_ppu_elem_m_neg_s4;
@@ -343,8 +383,11 @@ module tad_ppu_elem (
 
   always @(posedge clk) begin
     tad_ppu_elem_result_s4 <= tad_ppu_elem_result;
+    tad_ppu_elem_sum_s4 <= tad_ppu_elem_sum[31:0];
+    tad_ppu_elem_compare_s4 <= tad_ppu_elem_compare;
     tad_ppu_elem_part_lo_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_low;
-    tad_ppu_elem_part_hi_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_high;
+    tad_ppu_elem_part_mid_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_middle;
+    tad_ppu_elem_part_hi_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_top;
     tad_ppu_elem_wrap_s4 <= tad_ppu_elem_sum[SUM_BITS-1:32];
     tad_ppu_elem_take_m_s4 <= tad_ppu_elem_take_m;
     tad_ppu_elem_m_neg_s4 <= tad_ppu_elem_prod_s3[PROD_BITS-1];
@@ -367,7 +410,10 @@ module tad_ppu_elem (
   wire [1:0] tad_ppu_elem_pred_add;
   wire [1:0] tad_ppu_elem_pred_sub;
   reg [1:0] tad_ppu_elem_pred;
-  wire signed [WHOLE_BITS-1:0] tad_ppu_elem_whole;
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_low_term;
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_middle_term;
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_top_term;
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_whole;
 
   assign tad_ppu_elem_m_word_res = mod3_add(tad_ppu_elem_pred_s4, {1'b0, tad_ppu_elem_m_neg_s4});
   assign tad_ppu_elem_seed_value_res = mod3_add(
@@ -388,19 +434,56 @@ module tad_ppu_elem (
     endcase
   end
 
-  assign tad_ppu_elem_whole = {tad_ppu_elem_part_hi_s4, {SPLIT_BITS{1'b0}}} + {
-    {(WHOLE_BITS - PART_LO_BITS) {tad_ppu_elem_part_lo_s4[PART_LO_BITS-1]}}, tad_ppu_elem_part_lo_s4
+  assign tad_ppu_elem_low_term = {
+    {(WHOLE_BITS - PART_BITS) {tad_ppu_elem_part_lo_s4[PART_BITS-1]}}, tad_ppu_elem_part_lo_s4
   };
+  assign tad_ppu_elem_middle_term = {
+    {(WHOLE_BITS - PART_BITS - SPLIT_BITS) {tad_ppu_elem_part_mid_s4[PART_BITS-1]}},
+    tad_ppu_elem_part_mid_s4,
+    {SPLIT_BITS{1'b0}}
+  };
+  assign tad_ppu_elem_top_term = {tad_ppu_elem_part_hi_s4, {(2 * SPLIT_BITS) {1'b0}}};
+  assign tad_ppu_elem_whole = tad_ppu_elem_low_term + tad_ppu_elem_middle_term
+      + tad_ppu_elem_top_term;
+
+  // difference check of a maximum or minimum
+  wire [1:0] tad_ppu_elem_diff_gen;
+  wire [1:0] tad_ppu_elem_diff_pred;
+  wire [1:0] tad_ppu_elem_diff_expect;
+  wire tad_ppu_elem_diff_positive;
+  wire tad_ppu_elem_select_bad;
+
+  tad_res_gen u_diff_res (
+      .tad_res_word   (tad_ppu_elem_sum_s4),
+      .tad_res_gen_res(tad_ppu_elem_diff_gen)
+  );
+
+  assign tad_ppu_elem_diff_pred = mod3_add(
+      mod3_add(tad_ppu_elem_seed_value_res, mod3_neg(tad_ppu_elem_pred_s4)), tad_ppu_elem_wrap_res
+  );
+  assign tad_ppu_elem_diff_expect = tad_res_st_invert ? mod3_add(
+      tad_ppu_elem_diff_pred, 2'd1
+  ) : tad_ppu_elem_diff_pred;
+  assign tad_ppu_elem_diff_positive = !tad_ppu_elem_wrap_s4[1]
+      && ({tad_ppu_elem_wrap_s4[0], tad_ppu_elem_sum_s4} != 33'd0);
+  assign tad_ppu_elem_select_bad = (tad_ppu_elem_kind_s4 == ELEM_MAX)
+      ? (tad_ppu_elem_take_m_s4 == tad_ppu_elem_diff_positive)
+      : (tad_ppu_elem_take_m_s4 != tad_ppu_elem_diff_positive);
 
   reg [WHOLE_BITS-1:0] tad_ppu_elem_value_s5;
+  reg tad_ppu_elem_diff_bad_s5;
   reg [1:0] tad_ppu_elem_pred_s5;
   reg tad_ppu_elem_mul_s5;
 
   always @(posedge clk) begin
     tad_ppu_elem_value_s5 <= (tad_ppu_elem_kind_s4 == ELEM_MUL) ? tad_ppu_elem_whole
+        : ((tad_ppu_elem_kind_s4 == ELEM_ADD) || (tad_ppu_elem_kind_s4 == ELEM_SUB))
+        ? {{(WHOLE_BITS - 32) {1'b0}}, tad_ppu_elem_sum_s4}
         : {{(WHOLE_BITS - 32) {1'b0}}, tad_ppu_elem_result_s4};
     tad_ppu_elem_pred_s5 <= tad_ppu_elem_pred;
     tad_ppu_elem_mul_s5 <= tad_ppu_elem_kind_s4 == ELEM_MUL;
+    tad_ppu_elem_diff_bad_s5 <= tad_ppu_elem_compare_s4
+        && ((tad_ppu_elem_diff_gen != tad_ppu_elem_diff_expect) || tad_ppu_elem_select_bad);
   end
 
   // result residue check
@@ -442,7 +525,8 @@ module tad_ppu_elem (
   always @(posedge clk) begin
     tad_ppu_elem_y_q_s6 <= tad_ppu_elem_value_s5[31:0];
     tad_ppu_elem_y_res_q_s6 <= mod3_add(tad_ppu_elem_pred_s5, mod3_neg(tad_ppu_elem_upper_res));
-    tad_ppu_elem_sum_bad_q_s6 <= tad_ppu_elem_value_res != tad_ppu_elem_sum_expect;
+    tad_ppu_elem_sum_bad_q_s6 <= (tad_ppu_elem_value_res != tad_ppu_elem_sum_expect)
+        || tad_ppu_elem_diff_bad_s5;
   end
 
   assign tad_ppu_elem_y_s6 = tad_ppu_elem_y_q_s6;

@@ -151,7 +151,46 @@ module tad_opf (
     tad_opf_agen_alloc_nibbles,
     tad_opf_agen_alloc_release,
     tad_opf_agen_busy,
-    tad_opf_aret_space
+    tad_opf_aret_space,
+    tad_opf_issue_head_avail,
+    tad_opf_issue_pixels,
+    tad_opf_issue_pass_count,
+    tad_opf_issue_first_run,
+    tad_opf_issue_last_run,
+    tad_opf_issue_head_psel,
+    tad_opf_issue_c_base,
+    tad_opf_issue_c_pix_stride,
+    tad_opf_issue_c_line_stride,
+    tad_opf_issue_out_w,
+    tad_opf_issue_nvalid,
+    tad_opf_issue_c_done,
+    tad_opf_aret_ready,
+    tad_opf_bload_b_loaded,
+    tad_opf_bload_p_loaded,
+    tad_opf_issue_fire,
+    tad_opf_issue_lane,
+    tad_opf_issue_bsel,
+    tad_opf_issue_psel,
+    tad_opf_issue_pass_end,
+    tad_opf_issue_cmd_end,
+    tad_opf_issue_busy,
+    tad_opf_bload_cmd_avail,
+    tad_opf_bload_b_base,
+    tad_opf_bload_ch_stride,
+    tad_opf_bload_param_addr,
+    tad_opf_bload_load_params,
+    tad_opf_bload_pass_count,
+    tad_opf_bload_chunks,
+    tad_opf_bload_chunk0,
+    tad_opf_bload_in_c,
+    tad_opf_bload_release,
+    tad_opf_bload_cmd_done,
+    tad_opf_bload_psel_valid,
+    tad_opf_bload_psel,
+    tad_opf_bload_wr_valid,
+    tad_opf_bload_wr_half,
+    tad_opf_bload_wr_chan,
+    tad_opf_bload_busy
 );
 
   `include "tad_defs.vh"
@@ -317,6 +356,47 @@ module tad_opf (
   output wire tad_opf_agen_alloc_release;
   output wire tad_opf_agen_busy;
   output wire tad_opf_aret_space;
+  // issue control, seen by its lockstep copy
+  output wire tad_opf_issue_head_avail;
+  output wire [8:0] tad_opf_issue_pixels;
+  output wire [15:0] tad_opf_issue_pass_count;
+  output wire tad_opf_issue_first_run;
+  output wire tad_opf_issue_last_run;
+  output wire tad_opf_issue_head_psel;
+  output wire [19:0] tad_opf_issue_c_base;
+  output wire [19:0] tad_opf_issue_c_pix_stride;
+  output wire [19:0] tad_opf_issue_c_line_stride;
+  output wire [8:0] tad_opf_issue_out_w;
+  output wire [TAD_CH_BITS:0] tad_opf_issue_nvalid;
+  output wire tad_opf_issue_c_done;
+  output wire tad_opf_aret_ready;
+  output wire [1:0] tad_opf_bload_b_loaded;
+  output wire [1:0] tad_opf_bload_p_loaded;
+  output wire tad_opf_issue_fire;
+  output wire tad_opf_issue_lane;
+  output wire tad_opf_issue_bsel;
+  output wire tad_opf_issue_psel;
+  output wire tad_opf_issue_pass_end;
+  output wire tad_opf_issue_cmd_end;
+  output wire tad_opf_issue_busy;
+  // B loader, seen by its lockstep copy
+  output wire tad_opf_bload_cmd_avail;
+  output wire [19:0] tad_opf_bload_b_base;
+  output wire [19:0] tad_opf_bload_ch_stride;
+  output wire [19:0] tad_opf_bload_param_addr;
+  output wire tad_opf_bload_load_params;
+  output wire [15:0] tad_opf_bload_pass_count;
+  output wire [11:0] tad_opf_bload_chunks;
+  output wire [11:0] tad_opf_bload_chunk0;
+  output wire [15:0] tad_opf_bload_in_c;
+  output wire tad_opf_bload_release;
+  output wire tad_opf_bload_cmd_done;
+  output wire tad_opf_bload_psel_valid;
+  output wire tad_opf_bload_psel;
+  output wire tad_opf_bload_wr_valid;
+  output wire tad_opf_bload_wr_half;
+  output wire [TAD_CH_BITS-1:0] tad_opf_bload_wr_chan;
+  output wire tad_opf_bload_busy;
 
   // Command queue
   reg [19:0] tad_opf_cmdq_a_base[0:QUEUE_DEPTH-1];
@@ -368,32 +448,15 @@ module tad_opf (
   wire [QUEUE_BITS:0] tad_opf_cmdq_used;
   wire tad_opf_cmdq_push;
 
-  wire tad_opf_aret_ready;
   wire [TAD_ROW_BITS-1:0] tad_opf_aret_head;
   wire [15:0] tad_opf_aret_head_res;
   wire tad_opf_aret_release;
   wire tad_opf_aret_alarm;
   wire tad_opf_aret_busy;
-  wire tad_opf_bload_cmd_done;
-  wire tad_opf_bload_psel_valid;
-  wire tad_opf_bload_psel;
-  wire [1:0] tad_opf_bload_b_loaded;
-  wire [1:0] tad_opf_bload_p_loaded;
-  wire tad_opf_bload_wr_valid;
-  wire tad_opf_bload_wr_half;
-  wire [TAD_CH_BITS-1:0] tad_opf_bload_wr_chan;
   wire [255:0] tad_opf_bload_wr_data;
   wire [15:0] tad_opf_bload_wr_res;
   wire tad_opf_bload_b_release;
   wire tad_opf_bload_alarm;
-  wire tad_opf_bload_busy;
-  wire tad_opf_issue_fire;
-  wire tad_opf_issue_lane;
-  wire tad_opf_issue_bsel;
-  wire tad_opf_issue_psel;
-  wire tad_opf_issue_pass_end;
-  wire tad_opf_issue_cmd_end;
-  wire tad_opf_issue_busy;
   wire [TAD_STAGES-1:0] tad_opf_skew_bsel;
   wire [TAD_ROW_BITS-1:0] tad_opf_skew_lane_row;
   wire [15:0] tad_opf_skew_lane_res;
@@ -563,22 +626,34 @@ module tad_opf (
   );
 
   // B and parameter loader
+  // Command at the B pointer
+  assign tad_opf_bload_cmd_avail = tad_opf_cmdq_b_ptr != tad_opf_cmdq_wr_ptr;
+  assign tad_opf_bload_b_base = tad_opf_cmdq_b_base[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_ch_stride = tad_opf_cmdq_b_ch_stride[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_param_addr = tad_opf_cmdq_param_addr[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_load_params = tad_opf_cmdq_load_params[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_pass_count = tad_opf_cmdq_pass_count[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_chunks = tad_opf_cmdq_chunks[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_chunk0 = tad_opf_cmdq_chunk0[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_in_c = tad_opf_cmdq_in_c[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_release = tad_opf_cmdq_b_release[tad_opf_cmdq_b_idx];
+
   tad_opf_bload u_bload (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .tad_cmd_flush            (tad_cmd_flush),
       .tad_cmd_cfg_afmt         (tad_cmd_cfg_afmt),
       .tad_cmd_cfg_mode         (tad_cmd_cfg_mode),
-      .tad_opf_bload_cmd_avail  (tad_opf_cmdq_b_ptr != tad_opf_cmdq_wr_ptr),
-      .tad_opf_bload_b_base     (tad_opf_cmdq_b_base[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_ch_stride  (tad_opf_cmdq_b_ch_stride[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_param_addr (tad_opf_cmdq_param_addr[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_load_params(tad_opf_cmdq_load_params[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_pass_count (tad_opf_cmdq_pass_count[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_chunks     (tad_opf_cmdq_chunks[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_chunk0     (tad_opf_cmdq_chunk0[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_in_c       (tad_opf_cmdq_in_c[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_release    (tad_opf_cmdq_b_release[tad_opf_cmdq_b_idx]),
+      .tad_opf_bload_cmd_avail  (tad_opf_bload_cmd_avail),
+      .tad_opf_bload_b_base     (tad_opf_bload_b_base),
+      .tad_opf_bload_ch_stride  (tad_opf_bload_ch_stride),
+      .tad_opf_bload_param_addr (tad_opf_bload_param_addr),
+      .tad_opf_bload_load_params(tad_opf_bload_load_params),
+      .tad_opf_bload_pass_count (tad_opf_bload_pass_count),
+      .tad_opf_bload_chunks     (tad_opf_bload_chunks),
+      .tad_opf_bload_chunk0     (tad_opf_bload_chunk0),
+      .tad_opf_bload_in_c       (tad_opf_bload_in_c),
+      .tad_opf_bload_release    (tad_opf_bload_release),
       .tad_opf_bload_cmd_done   (tad_opf_bload_cmd_done),
       .tad_opf_bload_psel_valid (tad_opf_bload_psel_valid),
       .tad_opf_bload_psel       (tad_opf_bload_psel),
@@ -630,24 +705,38 @@ module tad_opf (
   );
 
   // Issue control
+  // Command at the head pointer
+  assign tad_opf_issue_head_avail = tad_opf_cmdq_head_ptr != tad_opf_cmdq_wr_ptr;
+  assign tad_opf_issue_pixels = tad_opf_cmdq_pixels[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_pass_count = tad_opf_cmdq_pass_count[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_first_run = tad_opf_cmdq_first_run[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_last_run = tad_opf_cmdq_last_run[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_head_psel = tad_opf_cmdq_psel[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_c_base = tad_opf_cmdq_c_base[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_c_pix_stride = tad_opf_cmdq_c_pix_stride[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_c_line_stride = tad_opf_cmdq_c_line_stride[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_out_w = tad_opf_cmdq_out_w[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_nvalid = tad_opf_cmdq_nvalid[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_c_done = tad_opf_cmdq_c_done[tad_opf_cmdq_head_idx];
+
   tad_opf_issue u_issue (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .tad_cmd_flush              (tad_cmd_flush),
       .tad_cmd_cfg_ofmt           (tad_cmd_cfg_ofmt),
       .tad_cmd_cfg_mode           (tad_cmd_cfg_mode),
-      .tad_opf_issue_head_avail   (tad_opf_cmdq_head_ptr != tad_opf_cmdq_wr_ptr),
-      .tad_opf_issue_pixels       (tad_opf_cmdq_pixels[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_pass_count   (tad_opf_cmdq_pass_count[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_first_run    (tad_opf_cmdq_first_run[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_last_run     (tad_opf_cmdq_last_run[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_head_psel    (tad_opf_cmdq_psel[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_c_base       (tad_opf_cmdq_c_base[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_c_pix_stride (tad_opf_cmdq_c_pix_stride[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_c_line_stride(tad_opf_cmdq_c_line_stride[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_out_w        (tad_opf_cmdq_out_w[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_nvalid       (tad_opf_cmdq_nvalid[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_c_done       (tad_opf_cmdq_c_done[tad_opf_cmdq_head_idx]),
+      .tad_opf_issue_head_avail   (tad_opf_issue_head_avail),
+      .tad_opf_issue_pixels       (tad_opf_issue_pixels),
+      .tad_opf_issue_pass_count   (tad_opf_issue_pass_count),
+      .tad_opf_issue_first_run    (tad_opf_issue_first_run),
+      .tad_opf_issue_last_run     (tad_opf_issue_last_run),
+      .tad_opf_issue_head_psel    (tad_opf_issue_head_psel),
+      .tad_opf_issue_c_base       (tad_opf_issue_c_base),
+      .tad_opf_issue_c_pix_stride (tad_opf_issue_c_pix_stride),
+      .tad_opf_issue_c_line_stride(tad_opf_issue_c_line_stride),
+      .tad_opf_issue_out_w        (tad_opf_issue_out_w),
+      .tad_opf_issue_nvalid       (tad_opf_issue_nvalid),
+      .tad_opf_issue_c_done       (tad_opf_issue_c_done),
       .tad_opf_aret_ready         (tad_opf_aret_ready),
       .tad_opf_bload_b_loaded     (tad_opf_bload_b_loaded),
       .tad_opf_bload_p_loaded     (tad_opf_bload_p_loaded),

@@ -16,6 +16,14 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*tad_opf_tinfo_pixels*
 // The write-back lockstep copy runs with zero data, and its data outputs are not compared
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_wb.v" -match "*tad_safe_copy_ppu_wb_data*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_wb.v" -match "*tad_safe_copy_ppu_wb_res*"
+// The B loader copy reads zero data, so its data, residue and alarm outputs are not compared
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_bload.v" -match "*tad_safe_copy_opf_bload_wr_data*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_bload.v" -match "*tad_safe_copy_opf_bload_wr_res*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_bload.v" -match "*tad_safe_copy_opf_param_data*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_bload.v" -match "*tad_safe_copy_opf_param_res*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_bload.v" -match "*tad_safe_copy_opf_lane_w_word*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_bload.v" -match "*tad_safe_copy_opf_lane_w_res*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_bload.v" -match "*tad_safe_copy_opf_bload_alarm*"
 // Ports of the depthwise and element-wise lanes, wired ahead of their logic
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_copy_cmd_cfg_ew*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_copy_cmd_cfg_mode*"

@@ -26,6 +26,8 @@ module tad_res_selftest (
     tad_safe_lock_dma_mismatch,
     tad_safe_lock_agen_mismatch,
     tad_safe_lock_wb_mismatch,
+    tad_safe_lock_issue_mismatch,
+    tad_safe_lock_bload_mismatch,
     tad_res_st_filled,
     tad_res_st_busy,
     tad_res_st_tile_valid,
@@ -82,6 +84,8 @@ module tad_res_selftest (
   input wire tad_safe_lock_dma_mismatch;
   input wire tad_safe_lock_agen_mismatch;
   input wire tad_safe_lock_wb_mismatch;
+  input wire tad_safe_lock_issue_mismatch;
+  input wire tad_safe_lock_bload_mismatch;
   output wire tad_res_st_filled;
   output wire tad_res_st_busy;
   output wire tad_res_st_tile_valid;
@@ -90,7 +94,7 @@ module tad_res_selftest (
   output wire [3:0] tad_res_st_fmt;
   output wire tad_res_st_dma_go;
   output wire tad_res_st_dma_step;
-  output wire [3:0] tad_res_st_lock_flip;
+  output wire [5:0] tad_res_st_lock_flip;
   output wire tad_res_st_lock_step;
   output wire tad_res_st_done;
   output wire tad_res_st_pass;
@@ -111,6 +115,8 @@ module tad_res_selftest (
   reg tad_res_st_cmd_seen;
   reg tad_res_st_agen_seen;
   reg tad_res_st_wb_seen;
+  reg tad_res_st_issue_seen;
+  reg tad_res_st_bload_seen;
   reg [TAD_ST_BITS-1:0] tad_res_st_fired_q;
   reg tad_res_st_done_q;
   reg tad_res_st_pass_q;
@@ -143,7 +149,7 @@ module tad_res_selftest (
   assign tad_res_st_fired_next[TAD_ST_DMA_RD] = tad_res_st_fired_q[TAD_ST_DMA_RD] | tad_spm_st_dma_all;
   assign tad_res_st_fired_next[TAD_ST_DMA_WR] = tad_res_st_fired_q[TAD_ST_DMA_WR] | tad_dma_st_w_all;
   assign tad_res_st_fired_next[TAD_ST_LOCK_CMD] = tad_res_st_cmd_seen && tad_res_st_agen_seen &&
-      tad_res_st_wb_seen;
+      tad_res_st_wb_seen && tad_res_st_issue_seen && tad_res_st_bload_seen;
   assign tad_res_st_fired_next[TAD_ST_LOCK_DMA] = tad_res_st_fired_q[TAD_ST_LOCK_DMA] |
       (tad_res_st_lock_step && tad_safe_lock_dma_mismatch);
 
@@ -255,6 +261,8 @@ module tad_res_selftest (
       tad_res_st_cmd_seen <= 1'b0;
       tad_res_st_agen_seen <= 1'b0;
       tad_res_st_wb_seen <= 1'b0;
+      tad_res_st_issue_seen <= 1'b0;
+      tad_res_st_bload_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_start) begin
       tad_res_st_columns <= {COLUMN_BITS{1'b0}};
@@ -263,6 +271,8 @@ module tad_res_selftest (
       tad_res_st_cmd_seen <= 1'b0;
       tad_res_st_agen_seen <= 1'b0;
       tad_res_st_wb_seen <= 1'b0;
+      tad_res_st_issue_seen <= 1'b0;
+      tad_res_st_bload_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_state != STATE_IDLE) begin
       if (tad_array_st_column && !tad_res_st_float && tad_res_st_columns != COLUMN_PULSES) begin
@@ -282,6 +292,12 @@ module tad_res_selftest (
       end
       if (tad_res_st_lock_step && tad_safe_lock_wb_mismatch) begin
         tad_res_st_wb_seen <= 1'b1;
+      end
+      if (tad_res_st_lock_step && tad_safe_lock_issue_mismatch) begin
+        tad_res_st_issue_seen <= 1'b1;
+      end
+      if (tad_res_st_lock_step && tad_safe_lock_bload_mismatch) begin
+        tad_res_st_bload_seen <= 1'b1;
       end
       tad_res_st_fired_q <= tad_res_st_fired_next;
     end
@@ -323,7 +339,7 @@ module tad_res_selftest (
 
   // The flipped bit reaches the comparator output one cycle later, and
   // tad_safe ignores lockstep mismatches for the whole step
-  assign tad_res_st_lock_flip = {4{tad_res_st_state == STATE_LOCK_FLIP}};
+  assign tad_res_st_lock_flip = {6{tad_res_st_state == STATE_LOCK_FLIP}};
   assign tad_res_st_lock_step = (tad_res_st_state == STATE_LOCK_FLIP) ||
       (tad_res_st_state == STATE_LOCK_SETTLE);
   assign tad_res_st_done = tad_res_st_done_q;

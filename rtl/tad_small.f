@@ -58,6 +58,8 @@ rtl/tad_safe_lock_agen.v
 rtl/tad_safe_lock_wb.v
 rtl/tad_safe_lock_cmd.v
 rtl/tad_safe_lock_dma.v
+rtl/tad_safe_lock_issue.v
+rtl/tad_safe_lock_bload.v
 rtl/tad_secded39_dec.v
 rtl/tad_secded39_enc.v
 rtl/tad_secded72_dec.v

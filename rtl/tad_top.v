@@ -503,6 +503,49 @@ module tad_top (
   wire tad_opf_aret_space;
   wire tad_safe_lock_agen_mismatch;
 
+  // Issue control and B loader of tad_opf, seen by their lockstep copies
+  wire tad_opf_issue_head_avail;
+  wire [8:0] tad_opf_issue_pixels;
+  wire [15:0] tad_opf_issue_pass_count;
+  wire tad_opf_issue_first_run;
+  wire tad_opf_issue_last_run;
+  wire tad_opf_issue_head_psel;
+  wire [19:0] tad_opf_issue_c_base;
+  wire [19:0] tad_opf_issue_c_pix_stride;
+  wire [19:0] tad_opf_issue_c_line_stride;
+  wire [8:0] tad_opf_issue_out_w;
+  wire [TAD_CH_BITS:0] tad_opf_issue_nvalid;
+  wire tad_opf_issue_c_done;
+  wire tad_opf_aret_ready;
+  wire [1:0] tad_opf_bload_b_loaded;
+  wire [1:0] tad_opf_bload_p_loaded;
+  wire tad_opf_issue_fire;
+  wire tad_opf_issue_lane;
+  wire tad_opf_issue_bsel;
+  wire tad_opf_issue_psel;
+  wire tad_opf_issue_pass_end;
+  wire tad_opf_issue_cmd_end;
+  wire tad_opf_issue_busy;
+  wire tad_safe_lock_issue_mismatch;
+  wire tad_opf_bload_cmd_avail;
+  wire [19:0] tad_opf_bload_b_base;
+  wire [19:0] tad_opf_bload_ch_stride;
+  wire [19:0] tad_opf_bload_param_addr;
+  wire tad_opf_bload_load_params;
+  wire [15:0] tad_opf_bload_pass_count;
+  wire [11:0] tad_opf_bload_chunks;
+  wire [11:0] tad_opf_bload_chunk0;
+  wire [15:0] tad_opf_bload_in_c;
+  wire tad_opf_bload_release;
+  wire tad_opf_bload_cmd_done;
+  wire tad_opf_bload_psel_valid;
+  wire tad_opf_bload_psel;
+  wire tad_opf_bload_wr_valid;
+  wire tad_opf_bload_wr_half;
+  wire [TAD_CH_BITS-1:0] tad_opf_bload_wr_chan;
+  wire tad_opf_bload_busy;
+  wire tad_safe_lock_bload_mismatch;
+
   // Buffer write and write-back of tad_ppu, seen by its lockstep copy
   wire tad_ppu_wr_valid_s7;
   wire [TAD_CH_BITS-3:0] tad_ppu_wr_count_s7;
@@ -521,8 +564,9 @@ module tad_top (
   wire tad_safe_dma_idle;
 
   // Comparator self-test flips: bit 0 for the tad_cmd comparator, bit 1 for
-  // tad_dma_ctrl, bit 2 for the A address generator, bit 3 for the PPU write-back
-  wire [3:0] tad_res_st_lock_flip;
+  // tad_dma_ctrl, bit 2 for the A address generator, bit 3 for the PPU
+  // write-back, bit 4 for the issue control, bit 5 for the B loader
+  wire [5:0] tad_res_st_lock_flip;
   wire tad_res_st_lock_step;
 
   // tad_res_alarm
@@ -1066,7 +1110,46 @@ module tad_top (
       .tad_opf_lane_w_ch(tad_opf_lane_w_ch),
       .tad_opf_lane_w_byte(tad_opf_lane_w_byte),
       .tad_opf_lane_w_word(tad_opf_lane_w_word),
-      .tad_opf_lane_w_res(tad_opf_lane_w_res)
+      .tad_opf_lane_w_res(tad_opf_lane_w_res),
+      .tad_opf_issue_head_avail(tad_opf_issue_head_avail),
+      .tad_opf_issue_pixels(tad_opf_issue_pixels),
+      .tad_opf_issue_pass_count(tad_opf_issue_pass_count),
+      .tad_opf_issue_first_run(tad_opf_issue_first_run),
+      .tad_opf_issue_last_run(tad_opf_issue_last_run),
+      .tad_opf_issue_head_psel(tad_opf_issue_head_psel),
+      .tad_opf_issue_c_base(tad_opf_issue_c_base),
+      .tad_opf_issue_c_pix_stride(tad_opf_issue_c_pix_stride),
+      .tad_opf_issue_c_line_stride(tad_opf_issue_c_line_stride),
+      .tad_opf_issue_out_w(tad_opf_issue_out_w),
+      .tad_opf_issue_nvalid(tad_opf_issue_nvalid),
+      .tad_opf_issue_c_done(tad_opf_issue_c_done),
+      .tad_opf_aret_ready(tad_opf_aret_ready),
+      .tad_opf_bload_b_loaded(tad_opf_bload_b_loaded),
+      .tad_opf_bload_p_loaded(tad_opf_bload_p_loaded),
+      .tad_opf_issue_fire(tad_opf_issue_fire),
+      .tad_opf_issue_lane(tad_opf_issue_lane),
+      .tad_opf_issue_bsel(tad_opf_issue_bsel),
+      .tad_opf_issue_psel(tad_opf_issue_psel),
+      .tad_opf_issue_pass_end(tad_opf_issue_pass_end),
+      .tad_opf_issue_cmd_end(tad_opf_issue_cmd_end),
+      .tad_opf_issue_busy(tad_opf_issue_busy),
+      .tad_opf_bload_cmd_avail(tad_opf_bload_cmd_avail),
+      .tad_opf_bload_b_base(tad_opf_bload_b_base),
+      .tad_opf_bload_ch_stride(tad_opf_bload_ch_stride),
+      .tad_opf_bload_param_addr(tad_opf_bload_param_addr),
+      .tad_opf_bload_load_params(tad_opf_bload_load_params),
+      .tad_opf_bload_pass_count(tad_opf_bload_pass_count),
+      .tad_opf_bload_chunks(tad_opf_bload_chunks),
+      .tad_opf_bload_chunk0(tad_opf_bload_chunk0),
+      .tad_opf_bload_in_c(tad_opf_bload_in_c),
+      .tad_opf_bload_release(tad_opf_bload_release),
+      .tad_opf_bload_cmd_done(tad_opf_bload_cmd_done),
+      .tad_opf_bload_psel_valid(tad_opf_bload_psel_valid),
+      .tad_opf_bload_psel(tad_opf_bload_psel),
+      .tad_opf_bload_wr_valid(tad_opf_bload_wr_valid),
+      .tad_opf_bload_wr_half(tad_opf_bload_wr_half),
+      .tad_opf_bload_wr_chan(tad_opf_bload_wr_chan),
+      .tad_opf_bload_busy(tad_opf_bload_busy)
   );
 
   tad_array u_array (
@@ -1241,6 +1324,8 @@ module tad_top (
       .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
       .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch),
       .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch),
+      .tad_safe_lock_issue_mismatch(tad_safe_lock_issue_mismatch),
+      .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_aborting(tad_cmd_aborting),
       .tad_res_st_fail(tad_res_st_fail),
@@ -1533,6 +1618,107 @@ module tad_top (
       .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch)
   );
 
+  tad_safe_lock_issue u_safe_lock_issue (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_cmd_flush(tad_cmd_flush),
+      .tad_cmd_cfg_ofmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_ofmt),
+      .tad_cmd_cfg_mode(tad_res_st_busy ? TAD_MODE_ARRAY : tad_cmd_cfg_mode),
+      .tad_opf_issue_head_avail(tad_opf_issue_head_avail),
+      .tad_opf_issue_pixels(tad_opf_issue_pixels),
+      .tad_opf_issue_pass_count(tad_opf_issue_pass_count),
+      .tad_opf_issue_first_run(tad_opf_issue_first_run),
+      .tad_opf_issue_last_run(tad_opf_issue_last_run),
+      .tad_opf_issue_head_psel(tad_opf_issue_head_psel),
+      .tad_opf_issue_c_base(tad_opf_issue_c_base),
+      .tad_opf_issue_c_pix_stride(tad_opf_issue_c_pix_stride),
+      .tad_opf_issue_c_line_stride(tad_opf_issue_c_line_stride),
+      .tad_opf_issue_out_w(tad_opf_issue_out_w),
+      .tad_opf_issue_nvalid(tad_opf_issue_nvalid),
+      .tad_opf_issue_c_done(tad_opf_issue_c_done),
+      .tad_opf_aret_ready(tad_opf_aret_ready),
+      .tad_opf_bload_b_loaded(tad_opf_bload_b_loaded),
+      .tad_opf_bload_p_loaded(tad_opf_bload_p_loaded),
+      .tad_ppu_credit(tad_ppu_credit),
+      .tad_ppu_tinfo_ready(tad_ppu_tinfo_ready),
+      .tad_opf_issue_fire(tad_opf_issue_fire),
+      .tad_opf_issue_lane(tad_opf_issue_lane),
+      .tad_opf_issue_bsel(tad_opf_issue_bsel),
+      .tad_opf_issue_psel(tad_opf_issue_psel),
+      .tad_opf_issue_pass_end(tad_opf_issue_pass_end),
+      .tad_opf_issue_cmd_end(tad_opf_issue_cmd_end),
+      .tad_opf_row_valid(tad_opf_row_valid),
+      .tad_opf_row_lane(tad_opf_row_lane),
+      .tad_opf_row_first(tad_opf_row_first),
+      .tad_opf_row_last(tad_opf_row_last),
+      .tad_opf_row_idx(tad_opf_row_idx),
+      .tad_opf_row_psel(tad_opf_row_psel),
+      .tad_opf_row_end(tad_opf_row_end),
+      .tad_opf_tinfo_valid(tad_opf_tinfo_valid),
+      .tad_opf_tinfo_c_base(tad_opf_tinfo_c_base),
+      .tad_opf_tinfo_c_pix_stride(tad_opf_tinfo_c_pix_stride),
+      .tad_opf_tinfo_c_line_stride(tad_opf_tinfo_c_line_stride),
+      .tad_opf_tinfo_out_w(tad_opf_tinfo_out_w),
+      .tad_opf_tinfo_pixels(tad_opf_tinfo_pixels),
+      .tad_opf_tinfo_nvalid(tad_opf_tinfo_nvalid),
+      .tad_opf_tinfo_c_done(tad_opf_tinfo_c_done),
+      .tad_opf_ev_issue(tad_opf_ev_issue),
+      .tad_opf_ev_stall_a(tad_opf_ev_stall_a),
+      .tad_opf_ev_stall_b(tad_opf_ev_stall_b),
+      .tad_opf_ev_stall_param(tad_opf_ev_stall_param),
+      .tad_opf_ev_stall_spacing(tad_opf_ev_stall_spacing),
+      .tad_opf_ev_stall_credit(tad_opf_ev_stall_credit),
+      .tad_opf_issue_busy(tad_opf_issue_busy),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip[4]),
+      .tad_safe_lock_issue_mismatch(tad_safe_lock_issue_mismatch)
+  );
+
+  tad_safe_lock_bload u_safe_lock_bload (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_cmd_flush(tad_cmd_flush),
+      .tad_cmd_cfg_afmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_afmt),
+      .tad_cmd_cfg_mode(tad_res_st_busy ? TAD_MODE_ARRAY : tad_cmd_cfg_mode),
+      .tad_opf_bload_cmd_avail(tad_opf_bload_cmd_avail),
+      .tad_opf_bload_b_base(tad_opf_bload_b_base),
+      .tad_opf_bload_ch_stride(tad_opf_bload_ch_stride),
+      .tad_opf_bload_param_addr(tad_opf_bload_param_addr),
+      .tad_opf_bload_load_params(tad_opf_bload_load_params),
+      .tad_opf_bload_pass_count(tad_opf_bload_pass_count),
+      .tad_opf_bload_chunks(tad_opf_bload_chunks),
+      .tad_opf_bload_chunk0(tad_opf_bload_chunk0),
+      .tad_opf_bload_in_c(tad_opf_bload_in_c),
+      .tad_opf_bload_release(tad_opf_bload_release),
+      .tad_opf_issue_fire(tad_opf_issue_fire),
+      .tad_opf_issue_bsel(tad_opf_issue_bsel),
+      .tad_opf_issue_psel(tad_opf_issue_psel),
+      .tad_opf_issue_pass_end(tad_opf_issue_pass_end),
+      .tad_opf_issue_cmd_end(tad_opf_issue_cmd_end),
+      .tad_spm_b_gnt(tad_spm_b_gnt),
+      .tad_spm_b_rvalid(tad_spm_b_rvalid),
+      .tad_opf_bload_cmd_done(tad_opf_bload_cmd_done),
+      .tad_opf_bload_psel_valid(tad_opf_bload_psel_valid),
+      .tad_opf_bload_psel(tad_opf_bload_psel),
+      .tad_opf_bload_b_loaded(tad_opf_bload_b_loaded),
+      .tad_opf_bload_p_loaded(tad_opf_bload_p_loaded),
+      .tad_opf_spmb_req(tad_opf_spmb_req),
+      .tad_opf_spmb_addr(tad_opf_spmb_addr),
+      .tad_opf_bload_wr_valid(tad_opf_bload_wr_valid),
+      .tad_opf_bload_wr_half(tad_opf_bload_wr_half),
+      .tad_opf_bload_wr_chan(tad_opf_bload_wr_chan),
+      .tad_opf_param_valid(tad_opf_param_valid),
+      .tad_opf_param_half(tad_opf_param_half),
+      .tad_opf_param_index(tad_opf_param_index),
+      .tad_opf_lane_w_valid(tad_opf_lane_w_valid),
+      .tad_opf_lane_w_half(tad_opf_lane_w_half),
+      .tad_opf_lane_w_ch(tad_opf_lane_w_ch),
+      .tad_opf_lane_w_byte(tad_opf_lane_w_byte),
+      .tad_opf_b_release(tad_opf_b_release),
+      .tad_opf_bload_busy(tad_opf_bload_busy),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip[5]),
+      .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch)
+  );
+
   // Fatal-state burst tracker
   tad_safe_burst u_safe_burst (
       .clk(clk),
@@ -1606,6 +1792,8 @@ module tad_top (
       .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
       .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch),
       .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch),
+      .tad_safe_lock_issue_mismatch(tad_safe_lock_issue_mismatch),
+      .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
       .tad_res_st_filled(tad_res_st_filled),
       .tad_res_st_busy(tad_res_st_busy),
       .tad_res_st_tile_valid(tad_res_st_tile_valid),

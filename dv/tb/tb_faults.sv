@@ -12,6 +12,8 @@
 `define TAD_SITE_DMA_WBEAT tb_top.dut.u_dma.u_data.tad_dma_data_w_beat
 // Address control: A row address, accumulator address, write-back address
 `define TAD_SITE_OPF_A_ADDR tb_top.dut.u_opf.u_agen.tad_opf_spma_addr
+// Row index of the issue control, the accumulator row of each issued row
+`define TAD_SITE_OPF_ISSUE_IDX tb_top.dut.u_opf.u_issue.tad_opf_row_idx
 // `define TAD_SITE_ACC_ADDR
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
@@ -35,8 +37,8 @@ module tb_faults (
   localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
   localparam int SITE_ST_BLIND_DMA = 9, SITE_DMA_WREADY = 10;
-  localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12;
-  localparam int SITES = 13;
+  localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12, SITE_OPF_ISSUE_IDX = 13;
+  localparam int SITES = 14;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -62,6 +64,7 @@ module tb_faults (
       SITE_DMA_WREADY: return "TAD_SITE_DMA_WREADY";
       SITE_ST_BLIND_FP: return "TAD_SITE_ST_BLIND_FP";
       SITE_ST_BLIND_LOCK: return "TAD_SITE_ST_BLIND_LOCK";
+      SITE_OPF_ISSUE_IDX: return "TAD_SITE_OPF_ISSUE_IDX";
       default: return "unknown site";
     endcase
   endfunction
@@ -128,6 +131,9 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_DMA)
 `endif
+`ifdef TAD_SITE_OPF_ISSUE_IDX
+      SITE_OPF_ISSUE_IDX: `TAD_FAULT_FORCE(`TAD_SITE_OPF_ISSUE_IDX)
+`endif
       default: ;
     endcase
   endtask
@@ -173,6 +179,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_DMA)
+`endif
+`ifdef TAD_SITE_OPF_ISSUE_IDX
+      SITE_OPF_ISSUE_IDX: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_ISSUE_IDX)
 `endif
       default: ;
     endcase

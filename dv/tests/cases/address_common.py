@@ -3,16 +3,20 @@ import tad_model as tm
 
 # Causes that an address fault may end the job with
 ADDRESS_CAUSES = ["ECC_UE", "RESIDUE", "TRANSPORT", "LOCKSTEP"]
-ADDRESS_ALARMS = tm.ALM_ECC_UE | tm.ALM_RESIDUE | tm.ALM_TRANSPORT | tm.ALM_LOCKSTEP
 
 
 def run(t, site, bit, rows_before, cycles, tag, mode="flip", reset_before_retry=False,
-        fatal=False):
+        fatal=False, causes=None):
     """Flips one address bit for a window of cycles (or upsets a register
     once) when ROWS reaches rows_before, then runs the job again and checks
     it in full, after a reset where the fault can leave a lockstep pair out
     of step. A fault still held when the abort starts is a mismatch during
-    the abort, which makes the engine fatal, so such a test says so."""
+    the abort, which makes the engine fatal, so such a test says so. A site
+    that one mechanism is meant to cover names it in causes."""
+    causes = causes or ADDRESS_CAUSES
+    alarms = 0
+    for name in causes:
+        alarms |= tm.CAUSE_ALARMS[name]
     t.setup()
     t.memcfg(latency=40, bp_w=32, seed=tag & 0xFF)
     ch = t.channels
@@ -32,11 +36,11 @@ def run(t, site, bit, rows_before, cycles, tag, mode="flip", reset_before_retry=
     t.act("POLL", tm.CSR["STATUS"], tm.ST_HALTED, tm.ST_HALTED, 100000, note="halted")
     t.rd("RING_HEAD", t.head)
     t.rd("LAST_JOB", t.last_job)
-    t.rd_set("LAST_CAUSE", [tm.CAUSE[name] for name in ADDRESS_CAUSES], 0x1F)
-    t.rd_set("ERR_INFO", [tm.CAUSE[name] for name in ADDRESS_CAUSES], 0x1F)
+    t.rd_set("LAST_CAUSE", [tm.CAUSE[name] for name in causes], 0x1F)
+    t.rd_set("ERR_INFO", [tm.CAUSE[name] for name in causes], 0x1F)
     t.rd("ERR_INFO", tm.ERRI_VALID | index << 16, 0xFFFF0100)
     t.rd("ALARM", tm.ALM_UE, tm.ALM_UE)
-    t.act("RDNZ", tm.CSR["ALARM"], ADDRESS_ALARMS, note="mechanism")
+    t.act("RDNZ", tm.CSR["ALARM"], alarms, note="mechanism")
     t.act("ALARMS", 0, 1)
     t.rd("IRQ_STATUS", tm.IRQ_ERROR | tm.IRQ_ALARM_UE, tm.IRQ_ERROR | tm.IRQ_ALARM_UE | tm.IRQ_DONE)
     t.wr("IRQ_STATUS", tm.IRQ_ERROR | tm.IRQ_ALARM_UE, note="clear IRQ_STATUS")

@@ -772,15 +772,16 @@ accumulator read-modify-write residue  the path from the accumulator read throug
 PPU multiplier residue                 the requantization product
 delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their outputs and the
                                        job state of ``tad_cmd``), the A address
-                                       generator of ``tad_opf`` (``tad_opf_agen``), and
-                                       the output buffer pointers, write-back queue and
-                                       write-back row address of ``tad_ppu``
-                                       (``tad_ppu_wb``)
+                                       generator, row issue control and B loader of
+                                       ``tad_opf`` (``tad_opf_agen``, ``tad_opf_issue``,
+                                       ``tad_opf_bload``), and the output buffer
+                                       pointers, write-back queue and write-back row
+                                       address of ``tad_ppu`` (``tad_ppu_wb``)
 burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
 start-up self-test                     the stage, accumulator, PPU and DMA FIFO checkers
-                                       and the three lockstep comparators themselves, after
+                                       and the six lockstep comparators themselves, after
                                        reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
@@ -791,13 +792,13 @@ No mechanism covers, in this release:
   compared output (the lockstep sees only outputs and the job state);
 - the DMA data path beyond the ``wlast`` check: its read beat counter and
   the scratchpad addresses it generates;
-- the issue control of ``tad_opf`` (``tad_opf_issue``: row index, pass and
-  command ends, output tile info), its B and parameter address generation
-  (``tad_opf_bload``), its command queue, the pixel address counters of
+- the command queue of ``tad_opf``, whose fields reach a primary and its
+  copy alike, the pixel address counters of
   ``tad_ppu`` that compute the write-back row address ahead of the output
   buffer, and the address control of ``tad_acc``: a wrong requested address
-  there reads or writes a valid code word. Of the planned lockstep of this
-  logic only ``tad_opf_agen`` and ``tad_ppu_wb`` are built;
+  there reads or writes a valid code word. Of the planned lockstep of the
+  address control, ``tad_opf_agen``, ``tad_opf_issue``, ``tad_opf_bload``
+  and ``tad_ppu_wb`` are built;
 - the data and residue fields of the output buffer, which the write-back
   copy does not hold (the write-back residue check covers them);
 - the PPU shift, rounding, zero point, saturation and activation after the
@@ -816,20 +817,36 @@ No mechanism covers, in this release:
 Delayed lockstep
 ~~~~~~~~~~~~~~~~
 
-``tad_safe_lock_cmd``, ``tad_safe_lock_dma``, ``tad_safe_lock_agen`` and
-``tad_safe_lock_wb`` each hold a second copy of their unit (``tad_cmd``,
-``tad_dma_ctrl``, the A address generator ``tad_opf_agen`` and the output
-buffer and write-back queue ``tad_ppu_wb``) that runs two cycles behind the
-primary. The copy gets every input of the primary through two registers and
+``tad_safe_lock_cmd``, ``tad_safe_lock_dma``, ``tad_safe_lock_agen``,
+``tad_safe_lock_issue``, ``tad_safe_lock_bload`` and ``tad_safe_lock_wb``
+each hold a second copy of their unit (``tad_cmd``, ``tad_dma_ctrl``, the A
+address generator ``tad_opf_agen``, the row issue control ``tad_opf_issue``,
+the B and parameter loader ``tad_opf_bload``, and the output buffer and
+write-back queue ``tad_ppu_wb``) that runs two cycles behind the primary. The copy gets every input of the primary through two registers and
 its reset through its own two-flop release, so in every cycle it holds the
 state the primary held two cycles before and sees the inputs the primary saw
 then. Nothing of the copy is used except by its comparator, and nothing of
 the primary is copied into it. We put the DMA wrapper's control and data path
 signals on ports of ``tad_dma`` so that the copy of ``tad_dma_ctrl`` gets the
 same data path inputs as the primary, and ``tad_opf`` brings out the inputs
-and outputs of ``tad_opf_agen`` in the same way. The copy of ``tad_opf_agen``
-takes the command at the A pointer of the ``tad_opf`` queue, so an upset of
-the queue storage itself reaches both copies and is not caught.
+and outputs of ``tad_opf_agen``, ``tad_opf_issue`` and ``tad_opf_bload`` in
+the same way. These three copies take the command at their own pointer of
+the ``tad_opf`` queue (A, head and B), so an upset of the queue storage
+itself reaches both sides and is not caught.
+
+The issue control and the B loader drive each other (the issue fire, pass
+and command ends against the loaded flags of each half), and each copy takes
+these signals from the other primary, so a fault in one of them shows on
+its own comparator. We build the copy of ``tad_opf_bload`` with the read data
+and residues tied to zero. Its control never looks at the data, and the
+words it loads carry their own residues, so only the B and parameter read
+addresses, requests, half selects, loaded flags, channel and tap indices and
+the lane weight-bus control are compared, never the words or the transport
+alarm. The copy of ``tad_opf_issue`` is compared on the row sideband, the
+issue fire, pass and command ends, the output tile information, its stall
+events and its busy flag. The stage valids and B half selects that the skew
+registers carry from the fire to the array, and the lane bus built from the
+row sideband, are outside the copy.
 
 ``tad_ppu`` brings out the buffer write of its last stage (valid, entry
 count, mask, row address and tile end) and the buffer's empty flag for the
@@ -849,7 +866,9 @@ compared only while its valid is high (a tile command with
 address only on a data beat taken from ``m_axi``), because payload registers
 and FIFO storage are not reset and the two copies start from different
 values there. Every valid, ready, done and status output is compared in every
-cycle.
+cycle. The row index of ``tad_opf_issue`` is compared in every cycle as
+well, because it follows the reset row counter even between rows, while its
+pass select comes from the queue and is compared only with a row.
 
 Both sides are XOR-folded to 32 bits (fold bit i is the parity of output bits
 i, i + 32, i + 64, and so on), so any single differing bit changes exactly one
@@ -859,7 +878,8 @@ copy fold once, and the two registers are compared. The flip input
 ``tad_res_st_lock_flip`` inverts fold bit 0 on the copy side while it is high,
 so the self-test can see each comparator fire (bit 0 of the top-level wire
 for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``, bit 2 for ``tad_opf_agen``, bit 3
-for ``tad_ppu_wb``).
+for ``tad_ppu_wb``, bit 4 for ``tad_opf_issue`` and bit 5 for
+``tad_opf_bload``).
 
 The copy is released from reset two cycles after the primary, and the two
 compared registers are held at zero by the copy's reset, so the comparator is
@@ -889,6 +909,8 @@ register                                                use
                                                         path, checked by the burst tracker
 ``u_opf.u_agen.tad_opf_spma_addr``                      A row address requested from
                                                         the scratchpad
+``u_opf.u_issue.tad_opf_row_idx``                       accumulator row of the issued
+                                                        row
 ======================================================  ==================================
 
 A fault on the write-back row address is best placed on the net
@@ -909,7 +931,13 @@ waits for a response that never comes, the pair stays out of step and the
 engine becomes fatal during the abort. The registers in the table are
 cleared by the abort (the job state, the completion pulse) or checked
 elsewhere (the W beat counter), except ``tad_opf_spma_addr``, whose upset
-can also leave the A address generator out of step with its copy.
+can also leave the A address generator out of step with its copy. The row
+index takes the row counter again in the next cycle, so after its upset the
+pair is back in step at once. In ``addr_fault_issue`` a one-cycle upset of
+bit 0 in mid-job ends the job with LOCKSTEP, and the same job then runs
+again without a reset and passes. With the issue comparator removed from a
+copy of the design, the same upset ended that job as a success with wrong
+output rows.
 
 Burst tracker
 ~~~~~~~~~~~~~
@@ -1032,16 +1060,17 @@ transfer appears on ``m_axi`` or in the done and grant pulses that
 pulse when all four words of the beat failed their check.
 
 Eight cycles after both DMA bits are set (or at the 1,024-cycle limit) the
-sequencer moves on to the lockstep step. It raises all three bits of
+sequencer moves on to the lockstep step. It raises all six bits of
 ``tad_res_st_lock_flip`` for one cycle, which inverts fold bit 0 on the copy
 side of each comparator, so every working comparator shows a mismatch in
 the next cycle. No job runs during the self-test, so the folds agree
 otherwise. The step holds ``tad_res_st_lock_step`` for the flip cycle and
 nine more, and the sequencer takes each comparator's mismatch seen in that
-window as its fired bit. There are only two fired bits for four
+window as its fired bit. There are only two fired bits for six
 comparators, so LOCK_CMD is set only when the ``tad_cmd``, the
-``tad_opf_agen`` and the ``tad_ppu_wb`` comparators all fired, and LOCK_DMA
-comes from the ``tad_dma_ctrl`` comparator.
+``tad_opf_agen``, the ``tad_opf_issue``, the ``tad_opf_bload`` and the
+``tad_ppu_wb`` comparators all fired, and LOCK_DMA comes from the
+``tad_dma_ctrl`` comparator.
 
 The sequence then ends. It sets STATUS.STDONE and STPASS, and on a failure
 raises ``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in

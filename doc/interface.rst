@@ -562,7 +562,7 @@ bit   name        reached      checker
 3     ARRAY_FP    yes          float significand products, every stage of every channel, both passes
 4     DMA_RD      yes          DMA read FIFO transport check at the scratchpad DMA port, all four words of the beat
 5     DMA_WR      yes          DMA write FIFO transport check before W, all four words of the beat
-6     LOCK_CMD    yes          ``tad_cmd``, A address generator and write-back lockstep comparators, all must fire
+6     LOCK_CMD    yes          ``tad_cmd``, A address generator, row issue, B loader and write-back lockstep comparators, all must fire
 7     LOCK_DMA    yes          DMA control lockstep comparator
 ====  ==========  ===========  ==================================================
 

@@ -69,8 +69,8 @@ mutant row m02 and `make synth` the synthesis of both builds.
   significand product, the accumulator read-modify-write and the
   requantization multiply; transport residues on every word in flight and a
   parity check of each stage's A input; delayed lockstep copies of
-  `tad_cmd`, `tad_dma_ctrl`, the A address generator of `tad_opf` and the
-  write-back control of `tad_ppu`; a burst tracker at `m_axi` that completes
+  `tad_cmd`, `tad_dma_ctrl`, the A address generator, row issue control and
+  B loader of `tad_opf` and the write-back control of `tad_ppu`; a burst tracker at `m_axi` that completes
   accepted bursts in the fatal state and reports when the engine can be
   reset alone; a start-up self-test that makes every residue checker and
   lockstep comparator fire; alarms, error log, abort, halt, resume and skip,
@@ -134,9 +134,8 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   13.5%. The share counts the residue, ECC, lockstep, burst tracker and
   self-test modules; residue bits carried in the registers of other units
   (the transport residues beside the A FIFO, for example) are not counted.
-- Address control not under lockstep: the issue control and B loader of
-  `tad_opf`, the accumulator address control and the PPU pixel address
-  counters. `addr_fault_acc` is a listed known failure for that reason. The
+- Address control not under lockstep: the accumulator address control and
+  the PPU pixel address counters. `addr_fault_acc` is a listed known failure for that reason. The
   address folded into the check bits misses about 1 in 128 random wrong
   scratchpad addresses and about 1 in 32 accumulator address differences of
   four bits or more.

@@ -285,9 +285,10 @@ module tad_safe_lock_bload (
       .tad_opf_bload_busy(tad_safe_copy_opf_bload_busy)
   );
 
-  // Compared outputs, the fields of the return registers only while their
-  // valid is high. The alarm is left out, because the copy sees no data and a
-  // transport error is already reported by the primary.
+  // Compared outputs, the read address and the fields of the return
+  // registers only while their valid is high. The alarm is left out, because
+  // the copy sees no data and a transport error is already reported by the
+  // primary.
   assign tad_safe_lock_bload_wr = {tad_opf_bload_wr_half, tad_opf_bload_wr_chan};
   assign tad_safe_lock_bload_param = {tad_opf_param_half, tad_opf_param_index};
   assign tad_safe_lock_bload_lane = {tad_opf_lane_w_half, tad_opf_lane_w_ch, tad_opf_lane_w_byte};
@@ -298,7 +299,7 @@ module tad_safe_lock_bload (
     tad_opf_bload_b_loaded,
     tad_opf_bload_p_loaded,
     tad_opf_spmb_req,
-    tad_opf_spmb_addr,
+    tad_opf_spmb_addr & {TAD_SPM_ROW_AW{tad_opf_spmb_req}},
     tad_opf_bload_wr_valid,
     tad_opf_param_valid,
     tad_opf_lane_w_valid,
@@ -325,7 +326,7 @@ module tad_safe_lock_bload (
     tad_safe_copy_opf_bload_b_loaded,
     tad_safe_copy_opf_bload_p_loaded,
     tad_safe_copy_opf_spmb_req,
-    tad_safe_copy_opf_spmb_addr,
+    tad_safe_copy_opf_spmb_addr & {TAD_SPM_ROW_AW{tad_safe_copy_opf_spmb_req}},
     tad_safe_copy_opf_bload_wr_valid,
     tad_safe_copy_opf_param_valid,
     tad_safe_copy_opf_lane_w_valid,

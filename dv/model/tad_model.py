@@ -103,7 +103,7 @@ SITES = {
     "cmd_state": 0, "dma_state": 1, "dma_wbeat": 2, "opf_a_addr": 3, "acc_addr": 4,
     "wb_addr": 5, "acc_alm_residue": 6, "st_blind": 7, "st_blind_ppu": 8,
     "st_blind_dma": 9, "dma_wready": 10, "st_blind_fp": 11, "st_blind_lock": 12,
-    "opf_issue_idx": 13,
+    "opf_issue_idx": 13, "opf_b_addr": 14,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}

@@ -14,6 +14,8 @@
 `define TAD_SITE_OPF_A_ADDR tb_top.dut.u_opf.u_agen.tad_opf_spma_addr
 // Row index of the issue control, the accumulator row of each issued row
 `define TAD_SITE_OPF_ISSUE_IDX tb_top.dut.u_opf.u_issue.tad_opf_row_idx
+// B row address on its way to the scratchpad and the B loader comparator
+`define TAD_SITE_OPF_B_ADDR tb_top.dut.tad_opf_spmb_addr
 // `define TAD_SITE_ACC_ADDR
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
@@ -38,7 +40,8 @@ module tb_faults (
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
   localparam int SITE_ST_BLIND_DMA = 9, SITE_DMA_WREADY = 10;
   localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12, SITE_OPF_ISSUE_IDX = 13;
-  localparam int SITES = 14;
+  localparam int SITE_OPF_B_ADDR = 14;
+  localparam int SITES = 15;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -65,6 +68,7 @@ module tb_faults (
       SITE_ST_BLIND_FP: return "TAD_SITE_ST_BLIND_FP";
       SITE_ST_BLIND_LOCK: return "TAD_SITE_ST_BLIND_LOCK";
       SITE_OPF_ISSUE_IDX: return "TAD_SITE_OPF_ISSUE_IDX";
+      SITE_OPF_B_ADDR: return "TAD_SITE_OPF_B_ADDR";
       default: return "unknown site";
     endcase
   endfunction
@@ -134,6 +138,9 @@ module tb_faults (
 `ifdef TAD_SITE_OPF_ISSUE_IDX
       SITE_OPF_ISSUE_IDX: `TAD_FAULT_FORCE(`TAD_SITE_OPF_ISSUE_IDX)
 `endif
+`ifdef TAD_SITE_OPF_B_ADDR
+      SITE_OPF_B_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_OPF_B_ADDR)
+`endif
       default: ;
     endcase
   endtask
@@ -182,6 +189,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_OPF_ISSUE_IDX
       SITE_OPF_ISSUE_IDX: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_ISSUE_IDX)
+`endif
+`ifdef TAD_SITE_OPF_B_ADDR
+      SITE_OPF_B_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_B_ADDR)
 `endif
       default: ;
     endcase

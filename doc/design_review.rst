@@ -174,8 +174,8 @@ Second review
        pixel address counters are not under lockstep yet, and the
        specification lists them as uncovered.
      - ``tb_spm`` (wrong line and wrong bank pair), ``addr_fault_a``,
-       ``addr_fault_issue``, ``addr_fault_wb``; ``addr_fault_acc`` is a
-       listed known failure
+       ``addr_fault_issue``, ``addr_fault_b``, ``addr_fault_wb``;
+       ``addr_fault_acc`` is a listed known failure
    * - S2
      - A 3x3 INT8 convolution of 512 channels on the small build needs 72 KiB
        per B group, 144 KiB for two slots in a 128 KiB scratchpad; K cannot

@@ -1,4 +1,4 @@
-# A B row address bit flipped for 64 cycles while the next pass's weights load
+# A B row address bit flipped for one cycle while the next pass's weights load
 import os
 import sys
 
@@ -11,6 +11,9 @@ SEED = 3105
 B_BIT = 0
 
 
+# The flip lands on a B request that is granted in its own cycle on both
+# builds. A request still waiting for its grant would change its address,
+# which the request rule of the scratchpad checker flags on its own.
 def build(t):
-    address_common.run(t, "opf_b_addr", B_BIT, rows_before=300, cycles=64, tag=0x3105,
-                       reset_before_retry=True, causes=["LOCKSTEP"])
+    address_common.run(t, "opf_b_addr", B_BIT, rows_before=370, cycles=1, tag=0x3105,
+                       causes=["LOCKSTEP"])

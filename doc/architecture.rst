@@ -939,9 +939,9 @@ again without a reset and passes. With the issue comparator removed from a
 copy of the design, the same upset ended that job as a success with wrong
 output rows. The B row address is best flipped on the net
 ``tad_opf_spmb_addr`` under ``tad_top``, like the write-back address. In
-``addr_fault_b`` a 64-cycle flip of bit 0 in mid-job ends the job with
-LOCKSTEP without making the engine fatal, and the job passes after a
-reset. Without the B loader comparator the same flip ended that job as a
+``addr_fault_b`` a one-cycle flip of bit 0 on a B request in mid-job ends
+the job with LOCKSTEP, and the same job then runs again without a reset and
+passes. Without the B loader comparator the same flip ended that job as a
 success with no alarm.
 
 Burst tracker

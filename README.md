@@ -84,7 +84,7 @@ mutant row m02 and `make synth` the synthesis of both builds.
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.1% | at least 75% | `make test` (conv_util) |
 | BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.5% | none stated | `make test` (gemm_bf16_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 396 cycles large, 354 small | none stated | `make test` (selftest) |
-| safety logic share of standard-cell area | 13.5% large, 15.2% small (missed) | under 15% | `make synth` |
+| safety logic share of standard-cell area | 13.5% large (before the issue and B loader lockstep copies), 15.4% small (missed) | under 15% | `make synth` |
 | worst raw setup slack at the slow corner, 2.5 ns | -503 ps large, -159 ps small, in the float stage (the layout estimate misses by 111 ps large and meets by 10 ps small) | no negative slack | `make synth` |
 
 Mutants: the table `dv/mutants/mutants.tsv` holds 30 rows, and the rows
@@ -128,10 +128,12 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   alarm. A fault on an integer multiplier's own input pin inside a stage is
   left to the residue check, which misses it when the paired B element is a
   nonzero multiple of 3.
-- The safety logic is 15.2% of the small build's standard-cell area, over
+- The safety logic is 15.4% of the small build's standard-cell area, over
   the 15% target (`make synth-small`); the lockstep copies are the same size
-  in both builds, so they weigh more in the small one. The large build is at
-  13.5%. The share counts the residue, ECC, lockstep, burst tracker and
+  in both builds, so they weigh more in the small one. The copies of the
+  issue control and B loader take 579 um2 of it. The large build was at
+  13.5% before those two copies were added and has not been synthesized
+  since. The share counts the residue, ECC, lockstep, burst tracker and
   self-test modules; residue bits carried in the registers of other units
   (the transport residues beside the A FIFO, for example) are not counted.
 - Address control not under lockstep: the accumulator address control and

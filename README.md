@@ -48,8 +48,14 @@ mutant row m02 and `make synth` the synthesis of both builds.
 
 ## Features that work
 
-- GEMM, 2-D convolution (stride, padding with a pad value, dilation) and
-  COPY jobs from a descriptor ring.
+- GEMM, 2-D convolution (stride, padding with a pad value, dilation),
+  depthwise convolution, element-wise and COPY jobs from a descriptor ring.
+- Depthwise convolution (INT8 x INT8 per channel into INT32, up to 32 taps,
+  the geometry of a 2-D convolution) and element-wise add, subtract,
+  multiply, maximum and minimum of two INT8 tensors with per-source zero
+  points and scales, both in per-channel lanes of the post-processor, with
+  their own residue checks, requantized to INT8, INT4 or INT32. Element-wise
+  output may overwrite input A.
 - INT8 and INT4 operands of either signedness into INT32, with
   requantization (per-channel bias, scale and shift) to INT8 or INT4, or
   INT32 output, ReLU and clamp.
@@ -101,8 +107,6 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
 
 ## Known issues
 
-- Depthwise convolution and element-wise jobs are not built; their
-  descriptors end with UNSUPPORTED.
 - Timing at 400 MHz is not met. After two attempts in this release the raw
   netlist slack at the slow corner is still negative (see the table; the best
   large figure seen was -324 ps, on the tree before the second attempt's

@@ -27,5 +27,3 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_bload.v" -match "*tad_safe_
 // Ports of the depthwise and element-wise lanes, wired ahead of their logic
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_cfg_mode*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_tile_lane_base*"
-// The element lanes' self-test record has no reader until the self-test sends lane rows
-lint_off -rule UNUSEDSIGNAL -file "rtl/tad_top.v" -match "*tad_ppu_st_elem_all*"

@@ -2,8 +2,9 @@
 // while no job runs, it pushes a tile command of its own into tad_opf and
 // holds the invert input of the residue checkers high, so every stage, the
 // accumulator and the post-processor must report a mismatch. The same tile
-// runs again as E4M3 for the float product checks. It then sends one beat
-// through both DMA data FIFOs with their transport checks inverted, and
+// runs again as E4M3 for the float product checks, and then a depthwise row
+// and an element-wise pair go through the element lanes. It then sends one
+// beat through both DMA data FIFOs with their transport checks inverted, and
 // last flips one compared bit of each lockstep copy for a cycle.
 // The all-word pulses of each unit set sticky fired bits, and the self-test
 // passes when every reached checker has fired. Jobs see the scratchpad as
@@ -20,6 +21,7 @@ module tad_res_selftest (
     tad_array_st_column,
     tad_acc_st_all,
     tad_ppu_st_all,
+    tad_ppu_st_elem_all,
     tad_spm_st_dma_all,
     tad_dma_st_w_all,
     tad_safe_lock_cmd_mismatch,
@@ -34,6 +36,15 @@ module tad_res_selftest (
     tad_res_st_invert,
     tad_res_st_inv_fp,
     tad_res_st_fmt,
+    tad_res_st_mode,
+    tad_res_st_a_base,
+    tad_res_st_in_c,
+    tad_res_st_chunks,
+    tad_res_st_passes,
+    tad_res_st_b_ch_stride,
+    tad_res_st_load_params,
+    tad_res_st_first_run,
+    tad_res_st_last_run,
     tad_res_st_dma_go,
     tad_res_st_dma_step,
     tad_res_st_lock_flip,
@@ -60,6 +71,11 @@ module tad_res_selftest (
   localparam [3:0] STATE_LOCK_FLIP = 4'd8;
   localparam [3:0] STATE_LOCK_SETTLE = 4'd9;
 
+  localparam [1:0] STEP_INT = 2'd0;
+  localparam [1:0] STEP_FLOAT = 2'd1;
+  localparam [1:0] STEP_DEPTHWISE = 2'd2;
+  localparam [1:0] STEP_ELEMENT = 2'd3;
+
   localparam TIME_BITS = $clog2(TAD_ST_LIMIT + 1);
   localparam [TIME_BITS-1:0] TIME_LIMIT = TAD_ST_LIMIT;
   localparam [TIME_BITS-1:0] SETTLE_CYCLES = TAD_ST_SETTLE;
@@ -78,6 +94,7 @@ module tad_res_selftest (
   input wire tad_array_st_column;
   input wire tad_acc_st_all;
   input wire tad_ppu_st_all;
+  input wire tad_ppu_st_elem_all;
   input wire tad_spm_st_dma_all;
   input wire tad_dma_st_w_all;
   input wire tad_safe_lock_cmd_mismatch;
@@ -92,6 +109,15 @@ module tad_res_selftest (
   output wire tad_res_st_invert;
   output wire tad_res_st_inv_fp;
   output wire [3:0] tad_res_st_fmt;
+  output wire [1:0] tad_res_st_mode;
+  output wire [19:0] tad_res_st_a_base;
+  output wire [15:0] tad_res_st_in_c;
+  output wire [11:0] tad_res_st_chunks;
+  output wire [15:0] tad_res_st_passes;
+  output wire [19:0] tad_res_st_b_ch_stride;
+  output wire tad_res_st_load_params;
+  output wire tad_res_st_first_run;
+  output wire tad_res_st_last_run;
   output wire tad_res_st_dma_go;
   output wire tad_res_st_dma_step;
   output wire [5:0] tad_res_st_lock_flip;
@@ -106,7 +132,8 @@ module tad_res_selftest (
   reg tad_res_st_startup;
   reg tad_res_st_by_csr;
   reg tad_res_st_worked;
-  reg tad_res_st_float;
+  reg [1:0] tad_res_st_step;
+  reg tad_res_st_second;
   reg [COLUMN_BITS-1:0] tad_res_st_fp_columns;
   reg [TIME_BITS-1:0] tad_res_st_time;
   reg [TIME_BITS-1:0] tad_res_st_settle;
@@ -128,6 +155,10 @@ module tad_res_selftest (
   wire tad_res_st_quiet;
   wire [TAD_ST_BITS-1:0] tad_res_st_fired_next;
   wire tad_res_st_all_fired;
+  wire tad_res_st_float;
+  wire tad_res_st_lane;
+  wire tad_res_st_tile_step;
+  wire tad_res_st_b_command;
 
   // Start after the zero-fill, or on request with no job in the engine
   assign tad_res_st_start = (tad_res_st_state == STATE_IDLE) && tad_spm_filled &&
@@ -141,6 +172,12 @@ module tad_res_selftest (
   assign tad_res_st_timeout = (tad_res_st_time == TIME_LIMIT);
   assign tad_res_st_quiet = tad_opf_idle && tad_ppu_idle;
 
+  assign tad_res_st_float = (tad_res_st_step == STEP_FLOAT);
+  assign tad_res_st_lane = (tad_res_st_step == STEP_DEPTHWISE) || (tad_res_st_step == STEP_ELEMENT);
+  assign tad_res_st_tile_step = (tad_res_st_state == STATE_PUSH) ||
+      (tad_res_st_state == STATE_RUN) || (tad_res_st_state == STATE_SETTLE);
+  assign tad_res_st_b_command = (tad_res_st_step == STEP_ELEMENT) && tad_res_st_second;
+
   // Fired bits
   assign tad_res_st_fired_next[TAD_ST_ARRAY_INT] = (tad_res_st_columns == COLUMN_PULSES);
   assign tad_res_st_fired_next[TAD_ST_ACC] = (tad_res_st_acc_seen == ACC_PULSES);
@@ -152,6 +189,7 @@ module tad_res_selftest (
       tad_res_st_wb_seen && tad_res_st_issue_seen && tad_res_st_bload_seen;
   assign tad_res_st_fired_next[TAD_ST_LOCK_DMA] = tad_res_st_fired_q[TAD_ST_LOCK_DMA] |
       (tad_res_st_lock_step && tad_safe_lock_dma_mismatch);
+  assign tad_res_st_fired_next[TAD_ST_ELEM] = tad_res_st_fired_q[TAD_ST_ELEM] | tad_ppu_st_elem_all;
 
   // Sequence
   always @(posedge clk or negedge rst_n) begin
@@ -160,7 +198,8 @@ module tad_res_selftest (
       tad_res_st_startup <= 1'b1;
       tad_res_st_by_csr <= 1'b0;
       tad_res_st_worked <= 1'b0;
-      tad_res_st_float <= 1'b0;
+      tad_res_st_step <= STEP_INT;
+      tad_res_st_second <= 1'b0;
       tad_res_st_time <= {TIME_BITS{1'b0}};
       tad_res_st_settle <= {TIME_BITS{1'b0}};
     end else begin
@@ -175,14 +214,19 @@ module tad_res_selftest (
             tad_res_st_by_csr <= !tad_res_st_startup;
             tad_res_st_startup <= 1'b0;
             tad_res_st_worked <= 1'b0;
-            tad_res_st_float <= 1'b0;
+            tad_res_st_step <= STEP_INT;
+            tad_res_st_second <= 1'b0;
             tad_res_st_time <= {TIME_BITS{1'b0}};
           end
         end
 
+        // The element-wise pair is two commands, the A pass and the B pass
         STATE_PUSH: begin
           if (tad_res_st_timeout) begin
             tad_res_st_state <= STATE_END;
+          end else if (tad_opf_tile_ready && tad_res_st_step == STEP_ELEMENT &&
+                       !tad_res_st_second) begin
+            tad_res_st_second <= 1'b1;
           end else if (tad_opf_tile_ready) begin
             tad_res_st_state <= STATE_RUN;
           end
@@ -202,12 +246,13 @@ module tad_res_selftest (
           end
         end
 
-        // The integer tile runs once more as the float tile
+        // The integer tile runs once more as the float tile, and then the
+        // depthwise row and the element-wise pair follow
         STATE_SETTLE: begin
           tad_res_st_settle <= tad_res_st_settle + 1'b1;
-          if (tad_res_st_settle == SETTLE_CYCLES && !tad_res_st_float) begin
+          if (tad_res_st_settle == SETTLE_CYCLES && tad_res_st_step != STEP_ELEMENT) begin
             tad_res_st_state  <= STATE_PUSH;
-            tad_res_st_float  <= 1'b1;
+            tad_res_st_step   <= tad_res_st_step + 1'b1;
             tad_res_st_worked <= 1'b0;
           end else if (tad_res_st_settle == SETTLE_CYCLES) begin
             tad_res_st_state <= STATE_DMA_GO;
@@ -275,7 +320,8 @@ module tad_res_selftest (
       tad_res_st_bload_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_state != STATE_IDLE) begin
-      if (tad_array_st_column && !tad_res_st_float && tad_res_st_columns != COLUMN_PULSES) begin
+      if (tad_array_st_column && tad_res_st_step == STEP_INT &&
+          tad_res_st_columns != COLUMN_PULSES) begin
         tad_res_st_columns <= tad_res_st_columns + 1'b1;
       end
       if (tad_array_st_column && tad_res_st_float && tad_res_st_fp_columns != COLUMN_PULSES) begin
@@ -330,9 +376,21 @@ module tad_res_selftest (
   assign tad_res_st_busy = (tad_res_st_state != STATE_IDLE);
   assign tad_res_st_tile_valid = (tad_res_st_state == STATE_PUSH) && !tad_res_st_timeout;
   assign tad_res_st_invert = tad_res_st_busy;
-  assign tad_res_st_inv_fp = tad_res_st_float && (tad_res_st_state == STATE_PUSH ||
-      tad_res_st_state == STATE_RUN || tad_res_st_state == STATE_SETTLE);
+  assign tad_res_st_inv_fp = tad_res_st_float && tad_res_st_tile_step;
   assign tad_res_st_fmt = tad_res_st_float ? TAD_FMT_E4M3 : TAD_FMT_INT8;
+
+  // Tile command of the current step
+  assign tad_res_st_mode = !tad_res_st_tile_step ? TAD_MODE_ARRAY
+      : (tad_res_st_step == STEP_DEPTHWISE) ? TAD_MODE_DW
+      : (tad_res_st_step == STEP_ELEMENT) ? TAD_MODE_EW : TAD_MODE_ARRAY;
+  assign tad_res_st_a_base = tad_res_st_b_command ? TAD_ST_EW_B_BASE : TAD_ST_A_BASE;
+  assign tad_res_st_in_c = tad_res_st_lane ? TAD_ST_LANE_IN_C : TAD_ST_IN_C;
+  assign tad_res_st_chunks = tad_res_st_lane ? TAD_ST_LANE_CHUNKS : TAD_ST_CHUNKS;
+  assign tad_res_st_passes = tad_res_st_lane ? TAD_ST_LANE_PASSES : TAD_ST_PASSES;
+  assign tad_res_st_b_ch_stride = tad_res_st_lane ? TAD_ST_LANE_CH_STRIDE : TAD_ST_B_CH_STRIDE;
+  assign tad_res_st_load_params = (tad_res_st_step != STEP_ELEMENT);
+  assign tad_res_st_first_run = !tad_res_st_b_command;
+  assign tad_res_st_last_run = (tad_res_st_step != STEP_ELEMENT) || tad_res_st_second;
   assign tad_res_st_dma_go = (tad_res_st_state == STATE_DMA_GO);
   assign tad_res_st_dma_step = (tad_res_st_state == STATE_DMA_GO) || (tad_res_st_state == STATE_DMA_WAIT)
                              || (tad_res_st_state == STATE_DMA_SETTLE);

@@ -145,9 +145,10 @@
 #define TAD_ST_DMA_WR     5
 #define TAD_ST_LOCK_CMD   6
 #define TAD_ST_LOCK_DMA   7
-#define TAD_ST_BITS       8
+#define TAD_ST_ELEM       8
+#define TAD_ST_BITS       9
 /* Checkers reached in this release; a pass needs every one of them */
-#define TAD_ST_REACHED    0xFFu
+#define TAD_ST_REACHED    0x1FFu
 
 /* INJ_CTRL */
 #define TAD_INJ_ARM      0

@@ -81,9 +81,10 @@ localparam TAD_ST_DMA_RD     = 4;
 localparam TAD_ST_DMA_WR     = 5;
 localparam TAD_ST_LOCK_CMD   = 6;
 localparam TAD_ST_LOCK_DMA   = 7;
-localparam TAD_ST_BITS       = 8;
+localparam TAD_ST_ELEM       = 8;
+localparam TAD_ST_BITS       = 9;
 // Checkers the sequence reaches in this release; the others read zero
-localparam [TAD_ST_BITS-1:0] TAD_ST_REACHED = 8'b1111_1111;
+localparam [TAD_ST_BITS-1:0] TAD_ST_REACHED = 9'b1_1111_1111;
 
 // INJ_CTRL
 localparam TAD_INJ_ARM        = 0;

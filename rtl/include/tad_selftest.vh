@@ -15,6 +15,20 @@ localparam [11:0] TAD_ST_CHUNKS      = 12'd2;
 localparam [TAD_CH_BITS:0] TAD_ST_NVALID = TAD_CHANNELS;
 localparam [15:0] TAD_ST_PASSES      = 16'd2;
 
+// Lane rows: one pass over one chunk, taps at 32 bytes per channel, and the
+// element-wise B operand in the second chunk of A
+localparam [19:0] TAD_ST_EW_B_BASE      = TAD_ST_A_BASE + 20'd32;
+localparam [19:0] TAD_ST_LANE_CH_STRIDE = 20'd32;
+localparam [15:0] TAD_ST_LANE_IN_C      = 16'd32;
+localparam [11:0] TAD_ST_LANE_CHUNKS    = 12'd1;
+localparam [15:0] TAD_ST_LANE_PASSES    = 16'd1;
+
+// Element-wise constants of the lane step
+localparam [2:0] TAD_ST_EW_OP     = TAD_EW_MAX;
+localparam [15:0] TAD_ST_EW_SCALE = 16'd1;
+localparam [7:0] TAD_ST_EW_ZERO   = 8'd0;
+localparam [5:0] TAD_ST_EW_SHIFT  = 6'd0;
+
 // Sequence timing, in cycles
 localparam TAD_ST_LIMIT = 1024;
 localparam TAD_ST_SETTLE = 8;

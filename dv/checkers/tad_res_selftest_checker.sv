@@ -8,6 +8,8 @@ module tad_res_selftest_checker (
     tad_res_st_filled,
     tad_res_st_busy,
     tad_res_st_tile_valid,
+    tad_res_st_first_run,
+    tad_res_st_last_run,
     tad_res_st_invert,
     tad_res_st_done,
     tad_res_st_pass,
@@ -30,6 +32,8 @@ module tad_res_selftest_checker (
   input wire tad_res_st_filled;
   input wire tad_res_st_busy;
   input wire tad_res_st_tile_valid;
+  input wire tad_res_st_first_run;
+  input wire tad_res_st_last_run;
   input wire tad_res_st_invert;
   input wire tad_res_st_done;
   input wire tad_res_st_pass;
@@ -48,11 +52,16 @@ module tad_res_selftest_checker (
   assert property (!tad_spm_filled |-> !tad_res_st_busy)
   else $error("self-test before the zero-fill ended");
 
-  // Tile push holds until tad_opf takes it, and happens once per run
+  // Tile push holds until tad_opf takes it, and happens once per run. Only
+  // the A command of the element-wise pair is followed by another push.
   assert property (tad_res_st_tile_valid && !tad_opf_tile_ready |=> tad_res_st_tile_valid)
   else $error("self-test tile dropped before it was taken");
-  assert property (tad_res_st_tile_valid && tad_opf_tile_ready |=> !tad_res_st_tile_valid)
+  assert property (tad_res_st_tile_valid && tad_opf_tile_ready && tad_res_st_last_run
+                   |=> !tad_res_st_tile_valid)
   else $error("self-test tile pushed twice");
+  assert property (tad_res_st_tile_valid && tad_opf_tile_ready && !tad_res_st_last_run
+                   |=> tad_res_st_tile_valid && !tad_res_st_first_run && tad_res_st_last_run)
+  else $error("element-wise pair of the self-test not pushed as A then B");
   assert property (tad_res_st_tile_valid |-> tad_res_st_busy && tad_res_st_invert)
   else $error("self-test tile outside the self-test");
 

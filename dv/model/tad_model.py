@@ -78,9 +78,9 @@ ERRI_VALID, ERRI_OVERFLOW = 1 << 8, 1 << 9
 
 # SELFTEST_FIRED bits, and those the self-test reaches in this release
 FIRED = {"ARRAY_INT": 1, "ACC": 2, "PPU": 4, "ARRAY_FP": 8, "DMA_RD": 16, "DMA_WR": 32,
-         "LOCK_CMD": 64, "LOCK_DMA": 128}
+         "LOCK_CMD": 64, "LOCK_DMA": 128, "ELEM": 256}
 FIRED_REACHED = (FIRED["ARRAY_INT"] | FIRED["ACC"] | FIRED["PPU"] | FIRED["ARRAY_FP"]
-                 | FIRED["DMA_RD"] | FIRED["DMA_WR"] | FIRED["LOCK_CMD"] | FIRED["LOCK_DMA"])
+                 | FIRED["DMA_RD"] | FIRED["DMA_WR"] | FIRED["LOCK_CMD"] | FIRED["LOCK_DMA"] | FIRED["ELEM"])
 COUNTERS = [
     "BUSY", "ROWS", "MAC_ACTIVE", "STALL_A", "STALL_B", "STALL_PARAM",
     "STALL_SPACING", "STALL_CREDIT", "DMA_RD_BYTES", "DMA_WR_BYTES", "JOBS",
@@ -104,7 +104,7 @@ SITES = {
     "wb_addr": 5, "acc_alm_residue": 6, "st_blind": 7, "st_blind_ppu": 8,
     "st_blind_dma": 9, "dma_wready": 10, "st_blind_fp": 11, "st_blind_lock": 12,
     "elem_prod": 13, "lane_wr_word": 14,
-    "opf_issue_idx": 15, "opf_b_addr": 16,
+    "opf_issue_idx": 15, "opf_b_addr": 16, "st_blind_elem": 17,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}

@@ -29,6 +29,8 @@
 `define TAD_SITE_ST_BLIND_DMA tb_top.dut.u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[2]
 // The A address generator comparator, which shares LOCK_CMD with tad_cmd
 `define TAD_SITE_ST_BLIND_LOCK tb_top.dut.u_safe_lock_agen.tad_safe_lock_agen_mismatch
+// Product residue comparator of element lane 3
+`define TAD_SITE_ST_BLIND_ELEM tb_top.dut.u_ppu.g_elem[3].u_elem.tad_ppu_elem_prod_bad_q_s4
 // Product register of element lane 3 in tad_ppu
 `define TAD_SITE_ELEM_PROD tb_top.dut.u_ppu.g_elem[3].u_elem.tad_ppu_elem_prod_s3
 // Channel 1's word of the lane write into tad_acc
@@ -47,7 +49,8 @@ module tb_faults (
   localparam int SITE_LANE_WR_WORD = 14;
   localparam int SITE_OPF_ISSUE_IDX = 15;
   localparam int SITE_OPF_B_ADDR = 16;
-  localparam int SITES = 17;
+  localparam int SITE_ST_BLIND_ELEM = 17;
+  localparam int SITES = 18;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -77,6 +80,7 @@ module tb_faults (
       SITE_LANE_WR_WORD: return "TAD_SITE_LANE_WR_WORD";
       SITE_OPF_ISSUE_IDX: return "TAD_SITE_OPF_ISSUE_IDX";
       SITE_OPF_B_ADDR: return "TAD_SITE_OPF_B_ADDR";
+      SITE_ST_BLIND_ELEM: return "TAD_SITE_ST_BLIND_ELEM";
       default: return "unknown site";
     endcase
   endfunction
@@ -155,6 +159,9 @@ module tb_faults (
 `ifdef TAD_SITE_OPF_B_ADDR
       SITE_OPF_B_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_OPF_B_ADDR)
 `endif
+`ifdef TAD_SITE_ST_BLIND_ELEM
+      SITE_ST_BLIND_ELEM: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_ELEM)
+`endif
       default: ;
     endcase
   endtask
@@ -212,6 +219,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_OPF_B_ADDR
       SITE_OPF_B_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_B_ADDR)
+`endif
+`ifdef TAD_SITE_ST_BLIND_ELEM
+      SITE_ST_BLIND_ELEM: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_ELEM)
 `endif
       default: ;
     endcase

@@ -796,8 +796,8 @@ delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their o
 burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
-start-up self-test                     the stage, accumulator, PPU and DMA FIFO checkers
-                                       and the six lockstep comparators themselves, after
+start-up self-test                     the stage, accumulator, PPU, element lane and DMA
+                                       FIFO checkers and the six lockstep comparators, after
                                        reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
@@ -1085,7 +1085,28 @@ the RAM) and the PPU multiplier check. Once ``tad_opf`` and ``tad_ppu`` are
 idle again and eight more cycles have passed for the last alarm, the same
 command runs a second time with E4M3 operands and output and with
 ``tad_res_st_inv_fp`` high, which reaches the float significand product
-check of every stage. The operands come from a fixed
+check of every stage.
+
+Two lane steps follow, each after the same wait for idle and eight cycles.
+The sequencer switches ``cfg_mode`` to 1 and pushes a one-pass DWCONV
+command of one pixel and one chunk, with ``lane_base`` 0. It loads its
+parameters, and ``tad_opf`` reads one weight row per channel from the B
+area with a stride of 32 and sends byte 0 of each on the lane weight bus, so
+every lane forms ``bias + w x a`` and hands it to the requantizer. It then
+switches ``cfg_mode`` to 2 and pushes an element-wise pair: an A command
+that is a first run and not a last run, which stores ``a`` to accumulator
+row 0, and a B command that is a last run and not a first run, which reads
+its operand from the second chunk of the A area and takes the maximum with
+row 0. For these two steps the element-wise constants are replaced by a
+maximum with scales of 1, zero points of 0 and a shift of 0. Between them
+the two steps drive each lane's product check three times, its result check
+through the add, the pass and the maximum, and the difference check of the
+maximum. The subtract, minimum and multiply select other predictions into
+the same two comparators and are not run. The difference check shares a
+fired flag with the result check, so a blind difference comparator on its
+own is not seen.
+
+The operands come from a fixed
 region, the top 4 KiB of the scratchpad, which the zero-fill has just
 cleared, and the output row goes back into the same region:
 
@@ -1093,8 +1114,10 @@ cleared, and the output row goes back into the same region:
 data                       scratchpad byte address          size
 =========================  ===============================  =============
 A, chunks 0 and 1          ``TAD_SPM_BYTES - 4096``          64 bytes
+element-wise B operand     ``TAD_SPM_BYTES - 4096 + 32``     32 bytes (chunk 1 of A)
 output row                 ``TAD_SPM_BYTES - 4096 + 64``     32 bytes
 B, 64 bytes per channel    ``TAD_SPM_BYTES - 4096 + 1024``   64 x channels
+depthwise weight rows      ``TAD_SPM_BYTES - 4096 + 1024``   32 x channels (inside B)
 parameters                 ``TAD_SPM_BYTES - 4096 + 3072``   8 x channels
 =========================  ===============================  =============
 
@@ -1117,8 +1140,12 @@ copies next to the usual OR:
   count can only come from its own checker.
 - ``tad_acc`` and ``tad_ppu`` pulse ``tad_acc_st_all`` and
   ``tad_ppu_st_all`` when every channel fired in the same cycle.
+- ``tad_ppu`` keeps a fired flag for the product check and one for the
+  result check of every lane, set while ``tad_res_st_invert`` is high and
+  cleared while it is low, and raises ``tad_ppu_st_elem_all`` once all of
+  them are set. The sequencer takes that as ELEM.
 
-After the float tile has settled in the same way, the sequencer pulses
+After the element-wise pair has settled in the same way, the sequencer pulses
 ``tad_res_st_dma_go`` and
 holds ``tad_res_st_dma_step`` for the DMA step. ``tad_dma_data`` then takes
 a zero beat into the R FIFO in place of an R beat, through the same residue
@@ -1147,9 +1174,9 @@ The sequence then ends. It sets STATUS.STDONE and STPASS, and on a failure
 raises ``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in
 the tile step leaves the datapath in an unknown state until reset.
 
-Depthwise and element-wise lanes join the sequence when they are built.
 Apart from the two DMA FIFO checks, the transport checks are not part of
-the self-test.
+the self-test. This includes those of the lanes (the row word, the selected
+byte, the stored weight and the seed), which have no invert input.
 
 While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
 array, the accumulator and the post-processor away from ``tad_safe`` and
@@ -1176,6 +1203,7 @@ force to 0 (under ``tad_top``)                                       bit clear
 ``u_array.g_channel[n].g_stage[s].u_mac.u_res.tad_res_fp_bad_s5``    ARRAY_FP
 ``u_acc.tad_acc_cap_bad[n]``                                         ACC
 ``u_ppu.g_lane[n].u_lane.tad_ppu_lane_mul_bad_q_s4``                 PPU
+``u_ppu.g_elem[n].u_elem.tad_ppu_elem_prod_bad_q_s4``                ELEM
 ``u_spm.u_dma_res_chk.tad_spm_chk_bad[w]``                           DMA_RD
 ``u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[w]``            DMA_WR
 ===================================================================  ===========

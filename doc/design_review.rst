@@ -352,7 +352,8 @@ requirements and the plan, before their RTL was written.
        element-wise pair with each lane prediction advanced by one. A new
        fired bit needs every lane's product, sum and transport checks, as an
        AND over the lanes like the PPU bit.
-     - ``selftest_lane_fail`` (planned), one lane check blinded
+     - ``selftest_fail`` (lane 3's product check blinded); the lane
+       transport checks have no invert input and are not reached
    * - L9
      - Software writes ``CTRL.SELFTEST`` after a DWCONV job. The self-test
        replaces only the formats of the configuration, so

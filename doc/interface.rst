@@ -527,7 +527,8 @@ Self-test
 ---------
 
 The self-test runs a tile of its own through the array, the accumulator
-and the post-processor, once as INT8 and once as E4M3, and one beat through
+and the post-processor, once as INT8 and once as E4M3, then a depthwise row
+and an element-wise pair through the element lanes, and one beat through
 both DMA data FIFOs, with the
 prediction of each checker inverted, and then flips one compared bit of
 every lockstep comparator. It expects every one of them to raise
@@ -536,8 +537,8 @@ described in the microarchitecture document. It starts in the cycle after
 the zero-fill ends, and again when software writes ``CTRL.SELFTEST`` while
 no job is being fetched, running or aborting. It fails if it has not
 ended within 1,024 cycles. From a ``CTRL.SELFTEST`` write to the STDONE
-interrupt it takes 396 cycles on the large build and 354 on the small, and
-STDONE is first set about 2,450 cycles (large) or 870 cycles (small) after
+interrupt it takes 650 cycles on the large build and 588 on the small, and
+STDONE is first set about 2,700 cycles (large) or 1,110 cycles (small) after
 the reset release, zero-fill included (``make test``, test ``selftest``).
 
 While it runs, STATUS.STDONE is low, a doorbell waits, and a job starts
@@ -567,6 +568,7 @@ bit   name        reached      checker
 5     DMA_WR      yes          DMA write FIFO transport check before W, all four words of the beat
 6     LOCK_CMD    yes          ``tad_cmd``, A address generator, row issue, B loader and write-back lockstep comparators, all must fire
 7     LOCK_DMA    yes          DMA control lockstep comparator
+8     ELEM        yes          element lane product and result residue checks, every lane
 ====  ==========  ===========  ==================================================
 
 Bits not reached read as zero. A failure sets ALARM.SELFTEST and ALARM.UE,

@@ -89,7 +89,7 @@ mutant row m02 and `make synth` the synthesis of both builds.
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.4% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.1% | at least 75% | `make test` (conv_util) |
 | BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.5% | none stated | `make test` (gemm_bf16_util) |
-| self-test length, from a CTRL.SELFTEST write to its interrupt | 396 cycles large, 354 small | none stated | `make test` (selftest) |
+| self-test length, from a CTRL.SELFTEST write to its interrupt | 650 cycles large, 588 small | none stated | `make test` (selftest) |
 | safety logic share of standard-cell area | 13.5% large (before the issue and B loader lockstep copies), 15.4% small (missed) | under 15% | `make synth` |
 | worst raw setup slack at the slow corner, 2.5 ns | -503 ps large, -159 ps small, in the float stage (the layout estimate misses by 111 ps large and meets by 10 ps small) | no negative slack | `make synth` |
 

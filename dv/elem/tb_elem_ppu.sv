@@ -152,7 +152,13 @@ module tb_elem_ppu (
 
   // Accumulator writes and write-back entries in the order they come out
   always @(negedge clk) begin
-    if (rst_n && tad_ppu_lane_wr_valid && flush_test && cycle > flush_cycle) writes_after_flush++;
+    if (rst_n && tad_ppu_lane_wr_valid && flush_test && cycle > flush_cycle) begin
+      check(tad_ppu_lane_wr_idx === 8'(writes_after_flush + 1), $sformatf(
+            "row %0d written after the flush out of order", tad_ppu_lane_wr_idx));
+      check(cycle == flush_cycle + writes_after_flush + 1, $sformatf(
+            "row %0d written after the flush off the timeline", tad_ppu_lane_wr_idx));
+      writes_after_flush++;
+    end
     if (rst_n && tad_ppu_lane_wr_valid && !flush_test) begin
       logic [31:0] want;
       check(lane_expect_idx.size() > 0, "accumulator write with none expected");
@@ -481,18 +487,19 @@ module tb_elem_ppu (
     check(tad_ppu_idle === 1'b1, $sformatf("job %0d: post-processor not idle", job));
   endtask
 
-  // Rows in the lanes when the flush rises, and rows that arrive in the
-  // window after it, never reach the accumulator
+  // Middle-pass rows in the lanes when the flush rises still write the
+  // accumulator on the timeline, as array rows do. The flush stops issue, so
+  // no row follows it.
   task automatic run_flush();
     @(negedge clk);
     tad_cmd_cfg_mode = TAD_MODE_DW;
     flush_test = 1'b1;
-    for (int q = 0; q < 2 * TAD_ELEM_LAT; q++) begin
+    for (int q = 0; q <= TAD_ELEM_LAT; q++) begin
       if (q == TAD_ELEM_LAT) begin
         tad_cmd_flush = 1'b1;
         flush_cycle   = cycle;
       end
-      tad_opf_lane_valid = 1'b1;
+      tad_opf_lane_valid = q < TAD_ELEM_LAT;
       tad_opf_lane_first = 1'b1;
       tad_opf_lane_last  = 1'b0;
       tad_opf_lane_idx   = 8'(q);
@@ -502,8 +509,10 @@ module tb_elem_ppu (
     end
     tad_opf_lane_valid = 1'b0;
     repeat (TAD_PASS_SPACING + 4) @(negedge clk);
-    check(writes_after_flush == 0, $sformatf(
-          "%0d accumulator writes after the flush", writes_after_flush));
+    check(
+        writes_after_flush == TAD_ELEM_LAT - 1, $sformatf(
+        "%0d accumulator writes after the flush, expected %0d", writes_after_flush, TAD_ELEM_LAT - 1
+        ));
     check(tad_ppu_idle === 1'b1, "post-processor not idle after the flush");
     flush_test = 1'b0;
   endtask

@@ -477,9 +477,9 @@ module tad_ppu (
   wire [TAD_CHANNELS-1:0] tad_ppu_elem_transport_bad_s2;
   wire [TAD_CHANNELS-1:0] tad_ppu_elem_prod_bad_s4;
   wire [TAD_CHANNELS-1:0] tad_ppu_elem_seed_bad_s4;
-  wire [TAD_CHANNELS-1:0] tad_ppu_elem_sum_bad_s6;
-  wire [TAD_CHANNELS*32-1:0] tad_ppu_elem_y_s6;
-  wire [TAD_CHANNELS*2-1:0] tad_ppu_elem_y_res_s6;
+  wire [TAD_CHANNELS-1:0] tad_ppu_elem_sum_bad_s7;
+  wire [TAD_CHANNELS*32-1:0] tad_ppu_elem_y_s7;
+  wire [TAD_CHANNELS*2-1:0] tad_ppu_elem_y_res_s7;
 
   genvar n;
   generate
@@ -515,16 +515,16 @@ module tad_ppu (
           .tad_ppu_elem_transport_bad_s2(tad_ppu_elem_transport_bad_s2[n]),
           .tad_ppu_elem_prod_bad_s4     (tad_ppu_elem_prod_bad_s4[n]),
           .tad_ppu_elem_seed_bad_s4     (tad_ppu_elem_seed_bad_s4[n]),
-          .tad_ppu_elem_sum_bad_s6      (tad_ppu_elem_sum_bad_s6[n]),
-          .tad_ppu_elem_y_s6            (tad_ppu_elem_y_s6[n*32+:32]),
-          .tad_ppu_elem_y_res_s6        (tad_ppu_elem_y_res_s6[n*2+:2])
+          .tad_ppu_elem_sum_bad_s7      (tad_ppu_elem_sum_bad_s7[n]),
+          .tad_ppu_elem_y_s7            (tad_ppu_elem_y_s7[n*32+:32]),
+          .tad_ppu_elem_y_res_s7        (tad_ppu_elem_y_res_s7[n*2+:2])
       );
     end
   endgenerate
 
   // A lane result of a middle pass goes back to the accumulator, and one of
   // a last pass takes the requantizer input in place of an accumulator row
-  wire tad_ppu_elem_last_s6;
+  wire tad_ppu_elem_last_s7;
   wire tad_ppu_in_valid;
   wire [TAD_CHANNELS*32-1:0] tad_ppu_in_data;
   wire [TAD_CHANNELS*2-1:0] tad_ppu_in_res;
@@ -534,24 +534,24 @@ module tad_ppu (
   assign tad_ppu_lane_wr_valid = tad_ppu_elem_valid_pipe[TAD_ELEM_LAT]
       && !tad_ppu_elem_last_pipe[TAD_ELEM_LAT];
   assign tad_ppu_lane_wr_idx = tad_ppu_elem_idx_pipe[TAD_ELEM_LAT];
-  assign tad_ppu_lane_wr_data = tad_ppu_elem_y_s6;
-  assign tad_ppu_lane_wr_res = tad_ppu_elem_y_res_s6;
+  assign tad_ppu_lane_wr_data = tad_ppu_elem_y_s7;
+  assign tad_ppu_lane_wr_res = tad_ppu_elem_y_res_s7;
 
-  assign tad_ppu_elem_last_s6 = tad_ppu_elem_valid_pipe[TAD_ELEM_LAT]
+  assign tad_ppu_elem_last_s7 = tad_ppu_elem_valid_pipe[TAD_ELEM_LAT]
       && tad_ppu_elem_last_pipe[TAD_ELEM_LAT];
-  assign tad_ppu_in_valid = tad_acc_ppu_valid || tad_ppu_elem_last_s6;
-  assign tad_ppu_in_data = tad_ppu_elem_last_s6 ? tad_ppu_elem_y_s6 : tad_acc_ppu_data;
-  assign tad_ppu_in_res = tad_ppu_elem_last_s6 ? tad_ppu_elem_y_res_s6 : tad_acc_ppu_res;
-  assign tad_ppu_in_psel = tad_ppu_elem_last_s6 ? tad_ppu_elem_psel_pipe[TAD_ELEM_LAT]
+  assign tad_ppu_in_valid = tad_acc_ppu_valid || tad_ppu_elem_last_s7;
+  assign tad_ppu_in_data = tad_ppu_elem_last_s7 ? tad_ppu_elem_y_s7 : tad_acc_ppu_data;
+  assign tad_ppu_in_res = tad_ppu_elem_last_s7 ? tad_ppu_elem_y_res_s7 : tad_acc_ppu_res;
+  assign tad_ppu_in_psel = tad_ppu_elem_last_s7 ? tad_ppu_elem_psel_pipe[TAD_ELEM_LAT]
                                                 : tad_acc_ppu_psel;
-  assign tad_ppu_in_end = tad_ppu_elem_last_s6 ? tad_ppu_elem_end_pipe[TAD_ELEM_LAT]
+  assign tad_ppu_in_end = tad_ppu_elem_last_s7 ? tad_ppu_elem_end_pipe[TAD_ELEM_LAT]
                                                : tad_acc_ppu_end;
 
   // element lane alarms and the self-test record of every lane's checks
   reg tad_ppu_elem_alm_transport_s3;
   reg tad_ppu_elem_alm_seed_s5;
   reg tad_ppu_elem_alm_prod_s5;
-  reg tad_ppu_elem_alm_sum_s7;
+  reg tad_ppu_elem_alm_sum_s8;
   reg [TAD_CHANNELS-1:0] tad_ppu_elem_prod_fired;
   reg [TAD_CHANNELS-1:0] tad_ppu_elem_sum_fired;
   reg tad_ppu_st_elem_all_q;
@@ -561,13 +561,13 @@ module tad_ppu (
       tad_ppu_elem_alm_transport_s3 <= 1'b0;
       tad_ppu_elem_alm_seed_s5 <= 1'b0;
       tad_ppu_elem_alm_prod_s5 <= 1'b0;
-      tad_ppu_elem_alm_sum_s7 <= 1'b0;
+      tad_ppu_elem_alm_sum_s8 <= 1'b0;
     end else begin
       tad_ppu_elem_alm_transport_s3 <= tad_ppu_elem_valid_pipe[2]
           && (|tad_ppu_elem_transport_bad_s2);
       tad_ppu_elem_alm_seed_s5 <= tad_ppu_elem_valid_pipe[4] && (|tad_ppu_elem_seed_bad_s4);
       tad_ppu_elem_alm_prod_s5 <= tad_ppu_elem_valid_pipe[4] && (|tad_ppu_elem_prod_bad_s4);
-      tad_ppu_elem_alm_sum_s7 <= tad_ppu_elem_valid_pipe[6] && (|tad_ppu_elem_sum_bad_s6);
+      tad_ppu_elem_alm_sum_s8 <= tad_ppu_elem_valid_pipe[TAD_ELEM_LAT] && (|tad_ppu_elem_sum_bad_s7);
     end
   end
 
@@ -584,7 +584,7 @@ module tad_ppu (
       tad_ppu_elem_prod_fired <= tad_ppu_elem_prod_fired
           | (tad_ppu_elem_prod_bad_s4 & {TAD_CHANNELS{tad_ppu_elem_valid_pipe[4]}});
       tad_ppu_elem_sum_fired <= tad_ppu_elem_sum_fired
-          | (tad_ppu_elem_sum_bad_s6 & {TAD_CHANNELS{tad_ppu_elem_valid_pipe[6]}});
+          | (tad_ppu_elem_sum_bad_s7 & {TAD_CHANNELS{tad_ppu_elem_valid_pipe[TAD_ELEM_LAT]}});
       tad_ppu_st_elem_all_q <= (&tad_ppu_elem_prod_fired) && (&tad_ppu_elem_sum_fired);
     end
   end
@@ -792,7 +792,7 @@ module tad_ppu (
   assign tad_ppu_alm_transport = tad_ppu_alm_transport_s2 || tad_ppu_param_alm_transport
       || tad_ppu_weight_alm_transport || tad_ppu_elem_alm_transport_s3 || tad_ppu_elem_alm_seed_s5;
   assign tad_ppu_alm_residue = tad_ppu_alm_residue_s5 || tad_ppu_elem_alm_prod_s5
-      || tad_ppu_elem_alm_sum_s7;
+      || tad_ppu_elem_alm_sum_s8;
   assign tad_ppu_st_all = tad_ppu_st_all_s5;
 
   // pack the row into buffer entries

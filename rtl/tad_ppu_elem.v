@@ -1,10 +1,11 @@
 // One element lane of the post-processor for depthwise and element-wise rows.
 // The lane takes its byte of the row, forms m = c x d in a 17 x 10 multiplier
 // and combines m with the seed by an add, a subtract, a maximum, a minimum or
-// a pass of m alone. The element-wise product is three partial products of
-// the seed and slices of m, added in the next cycle. Every step is checked
-// against a mod-3 prediction built from operand residues, and the predicted
-// residue of the result goes with it to the accumulator or the requantizer.
+// a pass of m alone. The element-wise product is four partial products of
+// the halves of the seed and m, added in pairs in the next cycle and whole in
+// the one after. Every step is checked against a mod-3 prediction built from
+// operand residues, and the predicted residue of the result goes with it to
+// the accumulator or the requantizer.
 module tad_ppu_elem (
     clk,
     tad_ppu_cfg_ew,
@@ -34,9 +35,9 @@ module tad_ppu_elem (
     tad_ppu_elem_transport_bad_s2,
     tad_ppu_elem_prod_bad_s4,
     tad_ppu_elem_seed_bad_s4,
-    tad_ppu_elem_sum_bad_s6,
-    tad_ppu_elem_y_s6,
-    tad_ppu_elem_y_res_s6
+    tad_ppu_elem_sum_bad_s7,
+    tad_ppu_elem_y_s7,
+    tad_ppu_elem_y_res_s7
 );
 
   `include "tad_defs.vh"
@@ -48,9 +49,16 @@ module tad_ppu_elem (
   localparam PROD_BITS = 27;
   localparam SEED_BITS = 27;
   localparam M_BITS = 26;
-  localparam SPLIT_BITS = 9;
-  localparam PART_BITS = SEED_BITS + SPLIT_BITS + 1;
-  localparam PART_TOP_BITS = SEED_BITS + M_BITS - 2 * SPLIT_BITS;
+  localparam SEED_LOW_BITS = 14;
+  localparam SEED_HIGH_BITS = SEED_BITS - SEED_LOW_BITS;
+  localparam M_LOW_BITS = 13;
+  localparam M_HIGH_BITS = M_BITS - M_LOW_BITS;
+  localparam PART0_BITS = SEED_LOW_BITS + M_LOW_BITS + 2;
+  localparam PART1_BITS = SEED_LOW_BITS + M_HIGH_BITS + 1;
+  localparam PART2_BITS = SEED_HIGH_BITS + M_LOW_BITS + 1;
+  localparam PART3_BITS = SEED_HIGH_BITS + M_HIGH_BITS;
+  localparam LOW_BITS = SEED_LOW_BITS + 1 + M_BITS;
+  localparam HIGH_BITS = SEED_HIGH_BITS + M_BITS;
   localparam WHOLE_BITS = SEED_BITS + M_BITS;
   localparam SUM_BITS = 34;
   localparam ELEM_RES_BITS = 16;
@@ -97,9 +105,9 @@ module tad_ppu_elem (
   output wire tad_ppu_elem_transport_bad_s2;
   output wire tad_ppu_elem_prod_bad_s4;
   output wire tad_ppu_elem_seed_bad_s4;
-  output wire tad_ppu_elem_sum_bad_s6;
-  output wire [31:0] tad_ppu_elem_y_s6;
-  output wire [1:0] tad_ppu_elem_y_res_s6;
+  output wire tad_ppu_elem_sum_bad_s7;
+  output wire [31:0] tad_ppu_elem_y_s7;
+  output wire [1:0] tad_ppu_elem_y_res_s7;
 
   // residue arithmetic, a code of 3 counts as 0
   function [1:0] mod3_add;
@@ -274,12 +282,29 @@ module tad_ppu_elem (
 
   assign tad_ppu_elem_transport_bad_s2 = tad_ppu_elem_transport_bad_q_s2;
 
-  // s3 product
+  // s3 product, and the seed as the adder of step 4 takes it
+  // A subtract is formed as ~(~seed + m). The seed is inverted here, a cycle
+  // ahead, because the operation is a job constant that every lane shares
+  // and its wide fan-out would otherwise start the carry chain late.
+  wire tad_ppu_elem_minus;
+  wire [SUM_BITS-1:0] tad_ppu_elem_seed_wide;
+
+  assign tad_ppu_elem_minus = tad_ppu_elem_kind_s2 != ELEM_ADD;
+  assign tad_ppu_elem_seed_wide = {
+    {(SUM_BITS - 32) {
+      ((tad_ppu_elem_kind_s2 == ELEM_MAX) || (tad_ppu_elem_kind_s2 == ELEM_MIN))
+          & tad_ppu_elem_seed_s2[31]
+    }},
+    tad_ppu_elem_seed_s2
+  };
+
   reg [PROD_BITS-1:0] tad_ppu_elem_prod_s3;
   reg [1:0] tad_ppu_elem_pred_s3;
   reg [2:0] tad_ppu_elem_kind_s3;
   reg [31:0] tad_ppu_elem_seed_s3;
   reg [1:0] tad_ppu_elem_seed_res_s3;
+  reg [SUM_BITS-1:0] tad_ppu_elem_seed_addend_s3;
+  reg tad_ppu_elem_minus_s3;
 
   always @(posedge clk) begin
     tad_ppu_elem_prod_s3 <= $signed(tad_ppu_elem_c_s2) * $signed(tad_ppu_elem_d_s2);
@@ -287,6 +312,9 @@ module tad_ppu_elem (
     tad_ppu_elem_kind_s3 <= tad_ppu_elem_kind_s2;
     tad_ppu_elem_seed_s3 <= tad_ppu_elem_seed_s2;
     tad_ppu_elem_seed_res_s3 <= tad_ppu_elem_seed_res_s2;
+    tad_ppu_elem_seed_addend_s3 <= tad_ppu_elem_minus ? ~tad_ppu_elem_seed_wide
+        : tad_ppu_elem_seed_wide;
+    tad_ppu_elem_minus_s3 <= tad_ppu_elem_minus;
   end
 
   // product residue check
@@ -328,15 +356,15 @@ module tad_ppu_elem (
   // s4 add, subtract, maximum, minimum or pass, or the partial products
   wire [31:0] tad_ppu_elem_m;
   wire tad_ppu_elem_compare;
-  wire [SUM_BITS-33:0] tad_ppu_elem_seed_top;
+  wire [SUM_BITS-1:0] tad_ppu_elem_sum_raw;
   wire [SUM_BITS-1:0] tad_ppu_elem_sum;
   wire tad_ppu_elem_seed_greater;
   wire tad_ppu_elem_take_m;
   wire [31:0] tad_ppu_elem_result;
-  wire signed [SEED_BITS-1:0] tad_ppu_elem_seed_short;
-  wire signed [SPLIT_BITS:0] tad_ppu_elem_m_low;
-  wire signed [SPLIT_BITS:0] tad_ppu_elem_m_middle;
-  wire signed [M_BITS-2*SPLIT_BITS-1:0] tad_ppu_elem_m_top;
+  wire signed [SEED_LOW_BITS:0] tad_ppu_elem_seed_low;
+  wire signed [SEED_HIGH_BITS-1:0] tad_ppu_elem_seed_high;
+  wire signed [M_LOW_BITS:0] tad_ppu_elem_m_low;
+  wire signed [M_HIGH_BITS-1:0] tad_ppu_elem_m_high;
 
   assign tad_ppu_elem_m = {
     {(32 - PROD_BITS) {tad_ppu_elem_prod_s3[PROD_BITS-1]}}, tad_ppu_elem_prod_s3
@@ -346,12 +374,9 @@ module tad_ppu_elem (
   // and the sign of that checked difference must agree with the select
   assign tad_ppu_elem_compare = (tad_ppu_elem_kind_s3 == ELEM_MAX)
       || (tad_ppu_elem_kind_s3 == ELEM_MIN);
-  assign tad_ppu_elem_seed_top = {(SUM_BITS - 32) {tad_ppu_elem_compare & tad_ppu_elem_seed_s3[31]}};
-  assign tad_ppu_elem_sum = (tad_ppu_elem_kind_s3 == ELEM_ADD)
-      ? {tad_ppu_elem_seed_top, tad_ppu_elem_seed_s3}
-        + {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m}
-      : {tad_ppu_elem_seed_top, tad_ppu_elem_seed_s3}
-        - {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m};
+  assign tad_ppu_elem_sum_raw = tad_ppu_elem_seed_addend_s3
+      + {{(SUM_BITS - 32) {tad_ppu_elem_m[31]}}, tad_ppu_elem_m};
+  assign tad_ppu_elem_sum = tad_ppu_elem_minus_s3 ? ~tad_ppu_elem_sum_raw : tad_ppu_elem_sum_raw;
   assign tad_ppu_elem_seed_greater = $signed(tad_ppu_elem_seed_s3) > $signed(tad_ppu_elem_m);
   assign tad_ppu_elem_take_m = (tad_ppu_elem_kind_s3 == ELEM_PASS)
       || ((tad_ppu_elem_kind_s3 == ELEM_MAX) && !tad_ppu_elem_seed_greater)
@@ -360,18 +385,21 @@ module tad_ppu_elem (
 
   // The element-wise product takes the seed as 27 bits and m as 26. Both
   // fit on any row of a real job, and a seed or m that does not fit makes the
-  // whole product miss its prediction.
-  assign tad_ppu_elem_seed_short = tad_ppu_elem_seed_s3[SEED_BITS-1:0];
-  assign tad_ppu_elem_m_low = {1'b0, tad_ppu_elem_prod_s3[SPLIT_BITS-1:0]};
-  assign tad_ppu_elem_m_middle = {1'b0, tad_ppu_elem_prod_s3[2*SPLIT_BITS-1:SPLIT_BITS]};
-  assign tad_ppu_elem_m_top = tad_ppu_elem_prod_s3[M_BITS-1:2*SPLIT_BITS];
+  // whole product miss its prediction. Each is split into an unsigned low
+  // half and a signed high half, which keeps every multiplier near 14 x 14
+  // bits and its carry chain short.
+  assign tad_ppu_elem_seed_low = {1'b0, tad_ppu_elem_seed_s3[SEED_LOW_BITS-1:0]};
+  assign tad_ppu_elem_seed_high = tad_ppu_elem_seed_s3[SEED_BITS-1:SEED_LOW_BITS];
+  assign tad_ppu_elem_m_low = {1'b0, tad_ppu_elem_prod_s3[M_LOW_BITS-1:0]};
+  assign tad_ppu_elem_m_high = tad_ppu_elem_prod_s3[M_BITS-1:M_LOW_BITS];
 
   reg [31:0] tad_ppu_elem_result_s4;
   reg [31:0] tad_ppu_elem_sum_s4;
   reg tad_ppu_elem_compare_s4;
-  reg signed [PART_BITS-1:0] tad_ppu_elem_part_lo_s4;
-  reg signed [PART_BITS-1:0] tad_ppu_elem_part_mid_s4;
-  reg signed [PART_TOP_BITS-1:0] tad_ppu_elem_part_hi_s4;
+  reg signed [PART0_BITS-1:0] tad_ppu_elem_part0_s4;
+  reg signed [PART1_BITS-1:0] tad_ppu_elem_part1_s4;
+  reg signed [PART2_BITS-1:0] tad_ppu_elem_part2_s4;
+  reg signed [PART3_BITS-1:0] tad_ppu_elem_part3_s4;
   reg [1:0] tad_ppu_elem_wrap_s4;
   reg tad_ppu_elem_take_m_s4;
   reg tad_ppu_elem_m_neg_s4;
@@ -385,9 +413,10 @@ module tad_ppu_elem (
     tad_ppu_elem_result_s4 <= tad_ppu_elem_result;
     tad_ppu_elem_sum_s4 <= tad_ppu_elem_sum[31:0];
     tad_ppu_elem_compare_s4 <= tad_ppu_elem_compare;
-    tad_ppu_elem_part_lo_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_low;
-    tad_ppu_elem_part_mid_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_middle;
-    tad_ppu_elem_part_hi_s4 <= tad_ppu_elem_seed_short * tad_ppu_elem_m_top;
+    tad_ppu_elem_part0_s4 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_low;
+    tad_ppu_elem_part1_s4 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_high;
+    tad_ppu_elem_part2_s4 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_low;
+    tad_ppu_elem_part3_s4 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_high;
     tad_ppu_elem_wrap_s4 <= tad_ppu_elem_sum[SUM_BITS-1:32];
     tad_ppu_elem_take_m_s4 <= tad_ppu_elem_take_m;
     tad_ppu_elem_m_neg_s4 <= tad_ppu_elem_prod_s3[PROD_BITS-1];
@@ -400,7 +429,7 @@ module tad_ppu_elem (
 
   assign tad_ppu_elem_prod_bad_s4 = tad_ppu_elem_prod_bad_q_s4;
 
-  // s5 whole product and the residue prediction
+  // s5 partial products in pairs, the seed halves times m, and the residue prediction
   // A word that wrapped past 2^32 lost 2^32, which is 1 mod 3, and one that
   // went below zero gained it. A negative m or seed read as a word is 2^32
   // above its value.
@@ -410,10 +439,8 @@ module tad_ppu_elem (
   wire [1:0] tad_ppu_elem_pred_add;
   wire [1:0] tad_ppu_elem_pred_sub;
   reg [1:0] tad_ppu_elem_pred;
-  wire [WHOLE_BITS-1:0] tad_ppu_elem_low_term;
-  wire [WHOLE_BITS-1:0] tad_ppu_elem_middle_term;
-  wire [WHOLE_BITS-1:0] tad_ppu_elem_top_term;
-  wire [WHOLE_BITS-1:0] tad_ppu_elem_whole;
+  wire [LOW_BITS-1:0] tad_ppu_elem_low;
+  wire [HIGH_BITS-1:0] tad_ppu_elem_high;
 
   assign tad_ppu_elem_m_word_res = mod3_add(tad_ppu_elem_pred_s4, {1'b0, tad_ppu_elem_m_neg_s4});
   assign tad_ppu_elem_seed_value_res = mod3_add(
@@ -434,17 +461,12 @@ module tad_ppu_elem (
     endcase
   end
 
-  assign tad_ppu_elem_low_term = {
-    {(WHOLE_BITS - PART_BITS) {tad_ppu_elem_part_lo_s4[PART_BITS-1]}}, tad_ppu_elem_part_lo_s4
-  };
-  assign tad_ppu_elem_middle_term = {
-    {(WHOLE_BITS - PART_BITS - SPLIT_BITS) {tad_ppu_elem_part_mid_s4[PART_BITS-1]}},
-    tad_ppu_elem_part_mid_s4,
-    {SPLIT_BITS{1'b0}}
-  };
-  assign tad_ppu_elem_top_term = {tad_ppu_elem_part_hi_s4, {(2 * SPLIT_BITS) {1'b0}}};
-  assign tad_ppu_elem_whole = tad_ppu_elem_low_term + tad_ppu_elem_middle_term
-      + tad_ppu_elem_top_term;
+  assign tad_ppu_elem_low = {
+    {(LOW_BITS - PART0_BITS) {tad_ppu_elem_part0_s4[PART0_BITS-1]}}, tad_ppu_elem_part0_s4
+  } + {tad_ppu_elem_part1_s4, {M_LOW_BITS{1'b0}}};
+  assign tad_ppu_elem_high = {
+    {(HIGH_BITS - PART2_BITS) {tad_ppu_elem_part2_s4[PART2_BITS-1]}}, tad_ppu_elem_part2_s4
+  } + {tad_ppu_elem_part3_s4, {M_LOW_BITS{1'b0}}};
 
   // difference check of a maximum or minimum
   wire [1:0] tad_ppu_elem_diff_gen;
@@ -470,20 +492,45 @@ module tad_ppu_elem (
       ? (tad_ppu_elem_take_m_s4 == tad_ppu_elem_diff_positive)
       : (tad_ppu_elem_take_m_s4 != tad_ppu_elem_diff_positive);
 
-  reg [WHOLE_BITS-1:0] tad_ppu_elem_value_s5;
+  // Any other operation rides through the whole-product adder as a low word
+  // with no high part, so the result check covers that adder on every row.
+  reg [LOW_BITS-1:0] tad_ppu_elem_low_s5;
+  reg [HIGH_BITS-1:0] tad_ppu_elem_high_s5;
   reg tad_ppu_elem_diff_bad_s5;
   reg [1:0] tad_ppu_elem_pred_s5;
   reg tad_ppu_elem_mul_s5;
 
   always @(posedge clk) begin
-    tad_ppu_elem_value_s5 <= (tad_ppu_elem_kind_s4 == ELEM_MUL) ? tad_ppu_elem_whole
+    tad_ppu_elem_low_s5 <= (tad_ppu_elem_kind_s4 == ELEM_MUL) ? tad_ppu_elem_low
         : ((tad_ppu_elem_kind_s4 == ELEM_ADD) || (tad_ppu_elem_kind_s4 == ELEM_SUB))
-        ? {{(WHOLE_BITS - 32) {1'b0}}, tad_ppu_elem_sum_s4}
-        : {{(WHOLE_BITS - 32) {1'b0}}, tad_ppu_elem_result_s4};
+        ? {{(LOW_BITS - 32) {1'b0}}, tad_ppu_elem_sum_s4}
+        : {{(LOW_BITS - 32) {1'b0}}, tad_ppu_elem_result_s4};
+    tad_ppu_elem_high_s5 <= (tad_ppu_elem_kind_s4 == ELEM_MUL) ? tad_ppu_elem_high
+        : {HIGH_BITS{1'b0}};
     tad_ppu_elem_pred_s5 <= tad_ppu_elem_pred;
     tad_ppu_elem_mul_s5 <= tad_ppu_elem_kind_s4 == ELEM_MUL;
     tad_ppu_elem_diff_bad_s5 <= tad_ppu_elem_compare_s4
         && ((tad_ppu_elem_diff_gen != tad_ppu_elem_diff_expect) || tad_ppu_elem_select_bad);
+  end
+
+  // s6 whole product
+  wire [WHOLE_BITS-1:0] tad_ppu_elem_whole;
+
+  assign tad_ppu_elem_whole = {
+    {(WHOLE_BITS - LOW_BITS) {tad_ppu_elem_low_s5[LOW_BITS-1]}},
+    tad_ppu_elem_low_s5
+  } + {tad_ppu_elem_high_s5, {SEED_LOW_BITS{1'b0}}};
+
+  reg [WHOLE_BITS-1:0] tad_ppu_elem_value_s6;
+  reg tad_ppu_elem_diff_bad_s6;
+  reg [1:0] tad_ppu_elem_pred_s6;
+  reg tad_ppu_elem_mul_s6;
+
+  always @(posedge clk) begin
+    tad_ppu_elem_value_s6 <= tad_ppu_elem_whole;
+    tad_ppu_elem_pred_s6 <= tad_ppu_elem_pred_s5;
+    tad_ppu_elem_mul_s6 <= tad_ppu_elem_mul_s5;
+    tad_ppu_elem_diff_bad_s6 <= tad_ppu_elem_diff_bad_s5;
   end
 
   // result residue check
@@ -499,38 +546,38 @@ module tad_ppu_elem (
   wire [1:0] tad_ppu_elem_upper_res;
 
   tad_res_gen u_low_res (
-      .tad_res_word   (tad_ppu_elem_value_s5[31:0]),
+      .tad_res_word   (tad_ppu_elem_value_s6[31:0]),
       .tad_res_gen_res(tad_ppu_elem_low_res)
   );
 
   tad_res_gen u_high_res (
-      .tad_res_word   ({{(64 - WHOLE_BITS) {1'b0}}, tad_ppu_elem_value_s5[WHOLE_BITS-1:32]}),
+      .tad_res_word   ({{(64 - WHOLE_BITS) {1'b0}}, tad_ppu_elem_value_s6[WHOLE_BITS-1:32]}),
       .tad_res_gen_res(tad_ppu_elem_high_res)
   );
 
-  assign tad_ppu_elem_whole_neg = tad_ppu_elem_mul_s5 && tad_ppu_elem_value_s5[WHOLE_BITS-1];
+  assign tad_ppu_elem_whole_neg = tad_ppu_elem_mul_s6 && tad_ppu_elem_value_s6[WHOLE_BITS-1];
   assign tad_ppu_elem_value_res = mod3_add(
       mod3_add(tad_ppu_elem_low_res, tad_ppu_elem_high_res), {1'b0, tad_ppu_elem_whole_neg}
   );
   assign tad_ppu_elem_sum_expect = tad_res_st_invert ? mod3_add(
-      tad_ppu_elem_pred_s5, 2'd1
-  ) : tad_ppu_elem_pred_s5;
+      tad_ppu_elem_pred_s6, 2'd1
+  ) : tad_ppu_elem_pred_s6;
   assign tad_ppu_elem_upper_res = mod3_add(tad_ppu_elem_high_res, {1'b0, tad_ppu_elem_whole_neg});
 
-  // s6 lane output
-  reg [31:0] tad_ppu_elem_y_q_s6;
-  reg [1:0] tad_ppu_elem_y_res_q_s6;
-  reg tad_ppu_elem_sum_bad_q_s6;
+  // s7 lane output
+  reg [31:0] tad_ppu_elem_y_q_s7;
+  reg [1:0] tad_ppu_elem_y_res_q_s7;
+  reg tad_ppu_elem_sum_bad_q_s7;
 
   always @(posedge clk) begin
-    tad_ppu_elem_y_q_s6 <= tad_ppu_elem_value_s5[31:0];
-    tad_ppu_elem_y_res_q_s6 <= mod3_add(tad_ppu_elem_pred_s5, mod3_neg(tad_ppu_elem_upper_res));
-    tad_ppu_elem_sum_bad_q_s6 <= (tad_ppu_elem_value_res != tad_ppu_elem_sum_expect)
-        || tad_ppu_elem_diff_bad_s5;
+    tad_ppu_elem_y_q_s7 <= tad_ppu_elem_value_s6[31:0];
+    tad_ppu_elem_y_res_q_s7 <= mod3_add(tad_ppu_elem_pred_s6, mod3_neg(tad_ppu_elem_upper_res));
+    tad_ppu_elem_sum_bad_q_s7 <= (tad_ppu_elem_value_res != tad_ppu_elem_sum_expect)
+        || tad_ppu_elem_diff_bad_s6;
   end
 
-  assign tad_ppu_elem_y_s6 = tad_ppu_elem_y_q_s6;
-  assign tad_ppu_elem_y_res_s6 = tad_ppu_elem_y_res_q_s6;
-  assign tad_ppu_elem_sum_bad_s6 = tad_ppu_elem_sum_bad_q_s6;
+  assign tad_ppu_elem_y_s7 = tad_ppu_elem_y_q_s7;
+  assign tad_ppu_elem_y_res_s7 = tad_ppu_elem_y_res_q_s7;
+  assign tad_ppu_elem_sum_bad_s7 = tad_ppu_elem_sum_bad_q_s7;
 
 endmodule

@@ -10,7 +10,7 @@ module tad_ppu_checker (
     tad_ppu_row_take,
     tad_ppu_in_end,
     tad_acc_ppu_valid,
-    tad_ppu_elem_last_s6,
+    tad_ppu_elem_last_s7,
     tad_ppu_wr_valid_s7,
     tad_ppu_cfg_entries,
     tad_ppu_obuf_count,
@@ -40,7 +40,7 @@ module tad_ppu_checker (
   input wire tad_ppu_row_take;
   input wire tad_ppu_in_end;
   input wire tad_acc_ppu_valid;
-  input wire tad_ppu_elem_last_s6;
+  input wire tad_ppu_elem_last_s7;
   input wire tad_ppu_wr_valid_s7;
   input wire [BANK_BITS:0] tad_ppu_cfg_entries;
   input wire [TAD_OBUF_AW:0] tad_ppu_obuf_count;
@@ -125,7 +125,7 @@ module tad_ppu_checker (
 
   // a lane row never meets an accumulator row at the requantizer input
   a_input_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tad_acc_ppu_valid && tad_ppu_elem_last_s6));
+  assert property (@(posedge clk) disable iff (!rst_n) !(tad_acc_ppu_valid && tad_ppu_elem_last_s7));
 
   a_tile_rows :
   assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_flush)
@@ -144,7 +144,7 @@ bind tad_ppu tad_ppu_checker u_tad_ppu_checker (
     .tad_ppu_row_take    (tad_ppu_row_take),
     .tad_ppu_in_end      (tad_ppu_in_end),
     .tad_acc_ppu_valid   (tad_acc_ppu_valid),
-    .tad_ppu_elem_last_s6(tad_ppu_elem_last_s6),
+    .tad_ppu_elem_last_s7(tad_ppu_elem_last_s7),
     .tad_ppu_wr_valid_s7 (tad_ppu_wr_valid_s7),
     .tad_ppu_cfg_entries (tad_ppu_cfg_entries),
     .tad_ppu_obuf_count  (u_wb.tad_ppu_wb_count),

@@ -113,9 +113,9 @@ module tb_elem;
   wire tad_ppu_elem_transport_bad_s2;
   wire tad_ppu_elem_prod_bad_s4;
   wire tad_ppu_elem_seed_bad_s4;
-  wire tad_ppu_elem_sum_bad_s6;
-  wire [31:0] tad_ppu_elem_y_s6;
-  wire [1:0] tad_ppu_elem_y_res_s6;
+  wire tad_ppu_elem_sum_bad_s7;
+  wire [31:0] tad_ppu_elem_y_s7;
+  wire [1:0] tad_ppu_elem_y_res_s7;
 
   tad_ppu_elem #(
       .LANE(Lane)
@@ -148,9 +148,9 @@ module tb_elem;
       .tad_ppu_elem_transport_bad_s2(tad_ppu_elem_transport_bad_s2),
       .tad_ppu_elem_prod_bad_s4     (tad_ppu_elem_prod_bad_s4),
       .tad_ppu_elem_seed_bad_s4     (tad_ppu_elem_seed_bad_s4),
-      .tad_ppu_elem_sum_bad_s6      (tad_ppu_elem_sum_bad_s6),
-      .tad_ppu_elem_y_s6            (tad_ppu_elem_y_s6),
-      .tad_ppu_elem_y_res_s6        (tad_ppu_elem_y_res_s6)
+      .tad_ppu_elem_sum_bad_s7      (tad_ppu_elem_sum_bad_s7),
+      .tad_ppu_elem_y_s7            (tad_ppu_elem_y_s7),
+      .tad_ppu_elem_y_res_s7        (tad_ppu_elem_y_res_s7)
   );
 
   // Reference arithmetic, straight from the formulas of the job types
@@ -269,7 +269,7 @@ module tb_elem;
         FaultWeight, FaultByte: r.fault_bit = $urandom_range(0, 7);
         FaultSeed: r.fault_bit = $urandom_range(0, 31);
         FaultProd: r.fault_bit = $urandom_range(0, 26);
-        FaultWhole: r.fault_bit = $urandom_range(0, 3 * 35 - 1);
+        FaultWhole: r.fault_bit = $urandom_range(0, 29 + 28 + 27 + 26 + 41 + 39 - 1);
         FaultValue: r.fault_bit = $urandom_range(0, 52);
         default: r.fault_bit = 0;
       endcase
@@ -355,20 +355,29 @@ module tb_elem;
       if (r.fault == FaultChoice) begin
         u_dut.tad_ppu_elem_result_s4 = (r.y == r.seed) ? r.m : r.seed;
       end
-      // a bit of one of the three partial products, each at least 35 bits wide
-      if (r.fault == FaultWhole && r.fault_bit < 35) begin
-        u_dut.tad_ppu_elem_part_lo_s4[r.fault_bit] = ~u_dut.tad_ppu_elem_part_lo_s4[r.fault_bit];
-      end else if (r.fault == FaultWhole && r.fault_bit < 70) begin
-        u_dut.tad_ppu_elem_part_mid_s4[r.fault_bit-35] =
-            ~u_dut.tad_ppu_elem_part_mid_s4[r.fault_bit-35];
-      end else if (r.fault == FaultWhole) begin
-        u_dut.tad_ppu_elem_part_hi_s4[r.fault_bit-70] =
-            ~u_dut.tad_ppu_elem_part_hi_s4[r.fault_bit-70];
+      // a bit of one of the four partial products, 29, 28, 27 and 26 bits wide
+      if (r.fault == FaultWhole && r.fault_bit < 29) begin
+        u_dut.tad_ppu_elem_part0_s4[r.fault_bit] = ~u_dut.tad_ppu_elem_part0_s4[r.fault_bit];
+      end else if (r.fault == FaultWhole && r.fault_bit < 57) begin
+        u_dut.tad_ppu_elem_part1_s4[r.fault_bit-29] = ~u_dut.tad_ppu_elem_part1_s4[r.fault_bit-29];
+      end else if (r.fault == FaultWhole && r.fault_bit < 84) begin
+        u_dut.tad_ppu_elem_part2_s4[r.fault_bit-57] = ~u_dut.tad_ppu_elem_part2_s4[r.fault_bit-57];
+      end else if (r.fault == FaultWhole && r.fault_bit < 110) begin
+        u_dut.tad_ppu_elem_part3_s4[r.fault_bit-84] = ~u_dut.tad_ppu_elem_part3_s4[r.fault_bit-84];
       end
     end
-    if (now >= 5 && now - 5 < Rows && rows[now-5].fault == FaultValue) begin
+    // or a bit of one of the two pair sums, 41 and 39 bits wide
+    if (now >= 5 && now - 5 < Rows && rows[now-5].fault == FaultWhole) begin
       r = rows[now-5];
-      u_dut.tad_ppu_elem_value_s5[r.fault_bit] = ~u_dut.tad_ppu_elem_value_s5[r.fault_bit];
+      if (r.fault_bit >= 110 && r.fault_bit < 151) begin
+        u_dut.tad_ppu_elem_low_s5[r.fault_bit-110] = ~u_dut.tad_ppu_elem_low_s5[r.fault_bit-110];
+      end else if (r.fault_bit >= 151) begin
+        u_dut.tad_ppu_elem_high_s5[r.fault_bit-151] = ~u_dut.tad_ppu_elem_high_s5[r.fault_bit-151];
+      end
+    end
+    if (now >= 6 && now - 6 < Rows && rows[now-6].fault == FaultValue) begin
+      r = rows[now-6];
+      u_dut.tad_ppu_elem_value_s6[r.fault_bit] = ~u_dut.tad_ppu_elem_value_s6[r.fault_bit];
     end
   endtask
 
@@ -406,33 +415,35 @@ module tb_elem;
               ));
       end
     end
-    if (now >= 6 && now - 6 < Rows) begin
-      r = rows[now-6];
-      // the difference of a maximum or minimum is compared a cycle earlier
+    if (now >= TAD_ELEM_LAT && now - TAD_ELEM_LAT < Rows) begin
+      r = rows[now-TAD_ELEM_LAT];
+      // the difference of a maximum or minimum is compared two cycles earlier
       expect_bad = invert_at[now-1] || (r.fault inside {FaultSum, FaultChoice, FaultWhole,
                                                         FaultValue, FaultSeedRes, FaultSelect});
-      if (r.ew && !r.first && r.op inside {TAD_EW_MAX, TAD_EW_MIN} && invert_at[now-2]) begin
+      if (r.ew && !r.first && r.op inside {TAD_EW_MAX, TAD_EW_MIN} && invert_at[now-3]) begin
         expect_bad = 1'b1;
       end
       if (expect_bad) begin
-        check(tad_ppu_elem_sum_bad_s6 === 1'b1, $sformatf(
-              "row %0d: result check silent on %s", now - 6, r.fault.name()));
-        if (r.fault != FaultNone && tad_ppu_elem_sum_bad_s6 === 1'b1) caught[r.fault]++;
+        check(tad_ppu_elem_sum_bad_s7 === 1'b1, $sformatf(
+              "row %0d: result check silent on %s", now - TAD_ELEM_LAT, r.fault.name()));
+        if (r.fault != FaultNone && tad_ppu_elem_sum_bad_s7 === 1'b1) caught[r.fault]++;
       end else if (r.fault == FaultNone) begin
-        check(tad_ppu_elem_sum_bad_s6 === 1'b0, $sformatf("row %0d: result check fired", now - 6));
+        check(tad_ppu_elem_sum_bad_s7 === 1'b0, $sformatf(
+              "row %0d: result check fired", now - TAD_ELEM_LAT));
       end
       if (r.fault == FaultNone) begin
-        check(tad_ppu_elem_y_s6 === r.y, $sformatf(
+        check(tad_ppu_elem_y_s7 === r.y, $sformatf(
               "row %0d (ew %0d first %0d op %0d): result %08x, expected %08x",
-              now - 6,
+              now - TAD_ELEM_LAT,
               r.ew,
               r.first,
               r.op,
-              tad_ppu_elem_y_s6,
+              tad_ppu_elem_y_s7,
               r.y
               ));
-        check(tad_ppu_elem_y_res_s6 === residue(longint'(r.y)), $sformatf(
-              "row %0d: carried residue %0d of %08x", now - 6, tad_ppu_elem_y_res_s6, r.y));
+        check(tad_ppu_elem_y_res_s7 === residue(longint'(r.y)), $sformatf(
+              "row %0d: carried residue %0d of %08x", now - TAD_ELEM_LAT, tad_ppu_elem_y_res_s7, r.y
+              ));
       end
     end
   endtask

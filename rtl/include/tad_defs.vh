@@ -23,7 +23,7 @@ localparam TAD_ACC_WR_LAT  = TAD_ARRAY_OUT + 2;
 localparam TAD_PASS_SPACING = TAD_ARRAY_OUT + 4;
 localparam TAD_PPU_LAT     = 6;
 localparam TAD_PPU_OUT     = TAD_ARRAY_OUT + TAD_PPU_LAT;
-localparam TAD_ELEM_LAT    = 6;
+localparam TAD_ELEM_LAT    = 7;
 localparam TAD_ELEM_WR_LAT = TAD_SEED_LAT + TAD_ELEM_LAT;
 
 // Accumulator buffer and output buffer

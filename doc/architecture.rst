@@ -624,17 +624,17 @@ cycle  lane step, after the lane bus and the seed arrive together at ``t + TAD_S
 1      input registers, byte select, weight read, transport checks of the row and weight words
 2      ``d`` and ``c`` formed, operand residues
 3      product ``m`` (``tad_ppu_elem_prod_s3``, 27 bits), product residue check
-4      add, subtract, maximum, minimum or pass, or the four partial products
-5      partial products added in pairs, difference check of a maximum or minimum
+4      add, subtract, maximum, minimum or pass, or the six partial products
+5      partial products added per seed half, difference check of a maximum or minimum
 6      whole product, or the result of step 4 passed through the same adder
 7      result residue check, result at the lane output (``TAD_ELEM_LAT`` = 7)
 =====  ========================================================================
 
 The element-wise product is spread over three cycles. Cycle 4 multiplies the
-halves of the seed (14 and 13 bits) by the halves of ``m`` (13 and 13 bits)
-in four small multipliers, cycle 5 adds them in pairs into the low and high
-half of the seed times ``m``, and cycle 6 adds those two. Each cycle thus
-holds a single carry chain of at most about 40 bits.
+halves of the seed (14 and 13 bits) by the thirds of ``m`` (9, 9 and 8 bits)
+in six small multipliers, cycle 5 adds them into the low and the high half
+of the seed times ``m``, and cycle 6 adds those two. Each cycle thus holds a
+single carry chain of at most about 40 bits.
 
 A lane result goes to the accumulator at ``t + TAD_SEED_LAT + TAD_ELEM_LAT``
 on ``tad_ppu_lane_wr_*``, or into the requantizer pipeline in the same cycle.

@@ -1,11 +1,11 @@
 // One element lane of the post-processor for depthwise and element-wise rows.
 // The lane takes its byte of the row, forms m = c x d in a 17 x 10 multiplier
 // and combines m with the seed by an add, a subtract, a maximum, a minimum or
-// a pass of m alone. The element-wise product is four partial products of
-// the halves of the seed and m, added in pairs in the next cycle and whole in
-// the one after. Every step is checked against a mod-3 prediction built from
-// operand residues, and the predicted residue of the result goes with it to
-// the accumulator or the requantizer.
+// a pass of m alone. The element-wise product is six partial products of the
+// halves of the seed and the thirds of m, added per seed half in the next
+// cycle and whole in the one after. Every step is checked against a mod-3
+// prediction built from operand residues, and the predicted residue of the
+// result goes with it to the accumulator or the requantizer.
 module tad_ppu_elem (
     clk,
     tad_ppu_cfg_ew,
@@ -51,12 +51,12 @@ module tad_ppu_elem (
   localparam M_BITS = 26;
   localparam SEED_LOW_BITS = 14;
   localparam SEED_HIGH_BITS = SEED_BITS - SEED_LOW_BITS;
-  localparam M_LOW_BITS = 13;
-  localparam M_HIGH_BITS = M_BITS - M_LOW_BITS;
-  localparam PART0_BITS = SEED_LOW_BITS + M_LOW_BITS + 2;
-  localparam PART1_BITS = SEED_LOW_BITS + M_HIGH_BITS + 1;
-  localparam PART2_BITS = SEED_HIGH_BITS + M_LOW_BITS + 1;
-  localparam PART3_BITS = SEED_HIGH_BITS + M_HIGH_BITS;
+  localparam M_THIRD_BITS = 9;
+  localparam M_TOP_BITS = M_BITS - 2 * M_THIRD_BITS;
+  localparam PART_LOW_BITS = SEED_LOW_BITS + M_THIRD_BITS + 2;
+  localparam PART_LOW_TOP_BITS = SEED_LOW_BITS + M_TOP_BITS + 1;
+  localparam PART_HIGH_BITS = SEED_HIGH_BITS + M_THIRD_BITS + 1;
+  localparam PART_HIGH_TOP_BITS = SEED_HIGH_BITS + M_TOP_BITS;
   localparam LOW_BITS = SEED_LOW_BITS + 1 + M_BITS;
   localparam HIGH_BITS = SEED_HIGH_BITS + M_BITS;
   localparam WHOLE_BITS = SEED_BITS + M_BITS;
@@ -363,8 +363,9 @@ module tad_ppu_elem (
   wire [31:0] tad_ppu_elem_result;
   wire signed [SEED_LOW_BITS:0] tad_ppu_elem_seed_low;
   wire signed [SEED_HIGH_BITS-1:0] tad_ppu_elem_seed_high;
-  wire signed [M_LOW_BITS:0] tad_ppu_elem_m_low;
-  wire signed [M_HIGH_BITS-1:0] tad_ppu_elem_m_high;
+  wire signed [M_THIRD_BITS:0] tad_ppu_elem_m_low;
+  wire signed [M_THIRD_BITS:0] tad_ppu_elem_m_middle;
+  wire signed [M_TOP_BITS-1:0] tad_ppu_elem_m_high;
 
   assign tad_ppu_elem_m = {
     {(32 - PROD_BITS) {tad_ppu_elem_prod_s3[PROD_BITS-1]}}, tad_ppu_elem_prod_s3
@@ -385,21 +386,24 @@ module tad_ppu_elem (
 
   // The element-wise product takes the seed as 27 bits and m as 26. Both
   // fit on any row of a real job, and a seed or m that does not fit makes the
-  // whole product miss its prediction. Each is split into an unsigned low
-  // half and a signed high half, which keeps every multiplier near 14 x 14
-  // bits and its carry chain short.
+  // whole product miss its prediction. The seed is split into halves and m
+  // into thirds, unsigned but for the top part, which keeps every multiplier
+  // near 14 x 9 bits and its carry chain short.
   assign tad_ppu_elem_seed_low = {1'b0, tad_ppu_elem_seed_s3[SEED_LOW_BITS-1:0]};
   assign tad_ppu_elem_seed_high = tad_ppu_elem_seed_s3[SEED_BITS-1:SEED_LOW_BITS];
-  assign tad_ppu_elem_m_low = {1'b0, tad_ppu_elem_prod_s3[M_LOW_BITS-1:0]};
-  assign tad_ppu_elem_m_high = tad_ppu_elem_prod_s3[M_BITS-1:M_LOW_BITS];
+  assign tad_ppu_elem_m_low = {1'b0, tad_ppu_elem_prod_s3[M_THIRD_BITS-1:0]};
+  assign tad_ppu_elem_m_middle = {1'b0, tad_ppu_elem_prod_s3[2*M_THIRD_BITS-1:M_THIRD_BITS]};
+  assign tad_ppu_elem_m_high = tad_ppu_elem_prod_s3[M_BITS-1:2*M_THIRD_BITS];
 
   reg [31:0] tad_ppu_elem_result_s4;
   reg [31:0] tad_ppu_elem_sum_s4;
   reg tad_ppu_elem_compare_s4;
-  reg signed [PART0_BITS-1:0] tad_ppu_elem_part0_s4;
-  reg signed [PART1_BITS-1:0] tad_ppu_elem_part1_s4;
-  reg signed [PART2_BITS-1:0] tad_ppu_elem_part2_s4;
-  reg signed [PART3_BITS-1:0] tad_ppu_elem_part3_s4;
+  reg signed [PART_LOW_BITS-1:0] tad_ppu_elem_part0_s4;
+  reg signed [PART_LOW_BITS-1:0] tad_ppu_elem_part1_s4;
+  reg signed [PART_LOW_TOP_BITS-1:0] tad_ppu_elem_part2_s4;
+  reg signed [PART_HIGH_BITS-1:0] tad_ppu_elem_part3_s4;
+  reg signed [PART_HIGH_BITS-1:0] tad_ppu_elem_part4_s4;
+  reg signed [PART_HIGH_TOP_BITS-1:0] tad_ppu_elem_part5_s4;
   reg [1:0] tad_ppu_elem_wrap_s4;
   reg tad_ppu_elem_take_m_s4;
   reg tad_ppu_elem_m_neg_s4;
@@ -414,9 +418,11 @@ module tad_ppu_elem (
     tad_ppu_elem_sum_s4 <= tad_ppu_elem_sum[31:0];
     tad_ppu_elem_compare_s4 <= tad_ppu_elem_compare;
     tad_ppu_elem_part0_s4 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_low;
-    tad_ppu_elem_part1_s4 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_high;
-    tad_ppu_elem_part2_s4 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_low;
-    tad_ppu_elem_part3_s4 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_high;
+    tad_ppu_elem_part1_s4 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_middle;
+    tad_ppu_elem_part2_s4 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_high;
+    tad_ppu_elem_part3_s4 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_low;
+    tad_ppu_elem_part4_s4 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_middle;
+    tad_ppu_elem_part5_s4 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_high;
     tad_ppu_elem_wrap_s4 <= tad_ppu_elem_sum[SUM_BITS-1:32];
     tad_ppu_elem_take_m_s4 <= tad_ppu_elem_take_m;
     tad_ppu_elem_m_neg_s4 <= tad_ppu_elem_prod_s3[PROD_BITS-1];
@@ -429,7 +435,7 @@ module tad_ppu_elem (
 
   assign tad_ppu_elem_prod_bad_s4 = tad_ppu_elem_prod_bad_q_s4;
 
-  // s5 partial products in pairs, the seed halves times m, and the residue prediction
+  // s5 each seed half times m, and the residue prediction
   // A word that wrapped past 2^32 lost 2^32, which is 1 mod 3, and one that
   // went below zero gained it. A negative m or seed read as a word is 2^32
   // above its value.
@@ -462,11 +468,20 @@ module tad_ppu_elem (
   end
 
   assign tad_ppu_elem_low = {
-    {(LOW_BITS - PART0_BITS) {tad_ppu_elem_part0_s4[PART0_BITS-1]}}, tad_ppu_elem_part0_s4
-  } + {tad_ppu_elem_part1_s4, {M_LOW_BITS{1'b0}}};
+    {(LOW_BITS - PART_LOW_BITS) {tad_ppu_elem_part0_s4[PART_LOW_BITS-1]}}, tad_ppu_elem_part0_s4
+  } + {
+    {(LOW_BITS - PART_LOW_BITS - M_THIRD_BITS) {tad_ppu_elem_part1_s4[PART_LOW_BITS-1]}},
+    tad_ppu_elem_part1_s4,
+    {M_THIRD_BITS{1'b0}}
+  } + {tad_ppu_elem_part2_s4, {(2 * M_THIRD_BITS) {1'b0}}};
   assign tad_ppu_elem_high = {
-    {(HIGH_BITS - PART2_BITS) {tad_ppu_elem_part2_s4[PART2_BITS-1]}}, tad_ppu_elem_part2_s4
-  } + {tad_ppu_elem_part3_s4, {M_LOW_BITS{1'b0}}};
+    {(HIGH_BITS - PART_HIGH_BITS) {tad_ppu_elem_part3_s4[PART_HIGH_BITS-1]}},
+    tad_ppu_elem_part3_s4
+  } + {
+    {(HIGH_BITS - PART_HIGH_BITS - M_THIRD_BITS) {tad_ppu_elem_part4_s4[PART_HIGH_BITS-1]}},
+    tad_ppu_elem_part4_s4,
+    {M_THIRD_BITS{1'b0}}
+  } + {tad_ppu_elem_part5_s4, {(2 * M_THIRD_BITS) {1'b0}}};
 
   // difference check of a maximum or minimum
   wire [1:0] tad_ppu_elem_diff_gen;

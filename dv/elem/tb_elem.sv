@@ -269,7 +269,7 @@ module tb_elem;
         FaultWeight, FaultByte: r.fault_bit = $urandom_range(0, 7);
         FaultSeed: r.fault_bit = $urandom_range(0, 31);
         FaultProd: r.fault_bit = $urandom_range(0, 26);
-        FaultWhole: r.fault_bit = $urandom_range(0, 29 + 28 + 27 + 26 + 41 + 39 - 1);
+        FaultWhole: r.fault_bit = $urandom_range(0, 25 + 25 + 23 + 23 + 23 + 21 + 41 + 39 - 1);
         FaultValue: r.fault_bit = $urandom_range(0, 52);
         default: r.fault_bit = 0;
       endcase
@@ -355,24 +355,29 @@ module tb_elem;
       if (r.fault == FaultChoice) begin
         u_dut.tad_ppu_elem_result_s4 = (r.y == r.seed) ? r.m : r.seed;
       end
-      // a bit of one of the four partial products, 29, 28, 27 and 26 bits wide
-      if (r.fault == FaultWhole && r.fault_bit < 29) begin
+      // a bit of one of the six partial products, 25, 25, 23, 23, 23 and 21 bits wide
+      if (r.fault == FaultWhole && r.fault_bit < 25) begin
         u_dut.tad_ppu_elem_part0_s4[r.fault_bit] = ~u_dut.tad_ppu_elem_part0_s4[r.fault_bit];
-      end else if (r.fault == FaultWhole && r.fault_bit < 57) begin
-        u_dut.tad_ppu_elem_part1_s4[r.fault_bit-29] = ~u_dut.tad_ppu_elem_part1_s4[r.fault_bit-29];
-      end else if (r.fault == FaultWhole && r.fault_bit < 84) begin
-        u_dut.tad_ppu_elem_part2_s4[r.fault_bit-57] = ~u_dut.tad_ppu_elem_part2_s4[r.fault_bit-57];
-      end else if (r.fault == FaultWhole && r.fault_bit < 110) begin
-        u_dut.tad_ppu_elem_part3_s4[r.fault_bit-84] = ~u_dut.tad_ppu_elem_part3_s4[r.fault_bit-84];
+      end else if (r.fault == FaultWhole && r.fault_bit < 50) begin
+        u_dut.tad_ppu_elem_part1_s4[r.fault_bit-25] = ~u_dut.tad_ppu_elem_part1_s4[r.fault_bit-25];
+      end else if (r.fault == FaultWhole && r.fault_bit < 73) begin
+        u_dut.tad_ppu_elem_part2_s4[r.fault_bit-50] = ~u_dut.tad_ppu_elem_part2_s4[r.fault_bit-50];
+      end else if (r.fault == FaultWhole && r.fault_bit < 96) begin
+        u_dut.tad_ppu_elem_part3_s4[r.fault_bit-73] = ~u_dut.tad_ppu_elem_part3_s4[r.fault_bit-73];
+      end else if (r.fault == FaultWhole && r.fault_bit < 119) begin
+        u_dut.tad_ppu_elem_part4_s4[r.fault_bit-96] = ~u_dut.tad_ppu_elem_part4_s4[r.fault_bit-96];
+      end else if (r.fault == FaultWhole && r.fault_bit < 140) begin
+        u_dut.tad_ppu_elem_part5_s4[r.fault_bit-119] =
+            ~u_dut.tad_ppu_elem_part5_s4[r.fault_bit-119];
       end
     end
-    // or a bit of one of the two pair sums, 41 and 39 bits wide
+    // or a bit of one of the two sums of step 5, 41 and 39 bits wide
     if (now >= 5 && now - 5 < Rows && rows[now-5].fault == FaultWhole) begin
       r = rows[now-5];
-      if (r.fault_bit >= 110 && r.fault_bit < 151) begin
-        u_dut.tad_ppu_elem_low_s5[r.fault_bit-110] = ~u_dut.tad_ppu_elem_low_s5[r.fault_bit-110];
-      end else if (r.fault_bit >= 151) begin
-        u_dut.tad_ppu_elem_high_s5[r.fault_bit-151] = ~u_dut.tad_ppu_elem_high_s5[r.fault_bit-151];
+      if (r.fault_bit >= 140 && r.fault_bit < 181) begin
+        u_dut.tad_ppu_elem_low_s5[r.fault_bit-140] = ~u_dut.tad_ppu_elem_low_s5[r.fault_bit-140];
+      end else if (r.fault_bit >= 181) begin
+        u_dut.tad_ppu_elem_high_s5[r.fault_bit-181] = ~u_dut.tad_ppu_elem_high_s5[r.fault_bit-181];
       end
     end
     if (now >= 6 && now - 6 < Rows && rows[now-6].fault == FaultValue) begin

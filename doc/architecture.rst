@@ -655,6 +655,7 @@ signal                             width   meaning (valid at ``t + TAD_SEED_LAT`
 ``tad_cmd_cfg_ew_sa``, ``_sb``     16      element-wise scales (job constants)
 ``tad_cmd_cfg_ew_za``, ``_zb``     8       element-wise zero points (job constants)
 ``tad_cmd_cfg_ew_shift``           6       element-wise shift, 47 at most (job constant)
+``tad_cmd_cfg_ew_*_res``           2       residue of ``sa``, ``sb``, ``za`` or ``zb`` read as unsigned (job constants)
 ``tad_cmd_tile_lane_base``         5       byte of the row taken by lane 0 (tile command field)
 ``tad_opf_row_lane``               1       at ``t``, with ``tad_opf_row_valid``: a lane row
 ``tad_opf_lane_valid``             1       a lane row
@@ -709,6 +710,21 @@ command that reads it. A C slot is full on ``tad_ppu_c_done``. A resident
 tensor needs no slot. When the B staging region holds every group of the
 layer, B is loaded once for the job. The loop order is pixel tile outer,
 channel group inside it and K runs innermost.
+
+Lane jobs use the same engines. For a DWCONV group, COMPUTE sends one
+command of ``kh x kw`` passes with one chunk per pass. Its A base points at
+byte ``32 x floor(g x TAD_CHANNELS / 32)`` of the pixel, its ``in_c`` is the
+channel count left from the start of that chunk (32 at most), and its
+``lane_base`` is ``(g x TAD_CHANNELS) mod 32``. B points at the group's
+weight rows with a channel stride of 32 and the parameters 32 x
+``TAD_CHANNELS`` bytes further on, and the K run field of the descriptor is
+ignored. An ELTWISE group is two commands with a 1x1 kernel and one pass
+each, addressed like a DWCONV chunk. The first reads A, and the second reads
+B with A's strides (the B slot's own strides when B is staged), has its
+kernel position at zero and carries no B or parameter address. B in DRAM is
+loaded as a band after each A band, into the B slot, and COMPUTE takes the
+A and B slots together at the tile's first command and holds both until the
+release of its last command.
 
 LOAD and STORE count their own outstanding transfers and issue a new one only
 while that count is below the depth of the record that says what each
@@ -772,15 +788,16 @@ accumulator read-modify-write residue  the path from the accumulator read throug
 PPU multiplier residue                 the requantization product
 delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their outputs and the
                                        job state of ``tad_cmd``), the A address
-                                       generator of ``tad_opf`` (``tad_opf_agen``), and
-                                       the output buffer pointers, write-back queue and
-                                       write-back row address of ``tad_ppu``
-                                       (``tad_ppu_wb``)
+                                       generator, row issue control and B loader of
+                                       ``tad_opf`` (``tad_opf_agen``, ``tad_opf_issue``,
+                                       ``tad_opf_bload``), and the output buffer
+                                       pointers, write-back queue and write-back row
+                                       address of ``tad_ppu`` (``tad_ppu_wb``)
 burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
 start-up self-test                     the stage, accumulator, PPU and DMA FIFO checkers
-                                       and the three lockstep comparators themselves, after
+                                       and the six lockstep comparators themselves, after
                                        reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
@@ -791,13 +808,13 @@ No mechanism covers, in this release:
   compared output (the lockstep sees only outputs and the job state);
 - the DMA data path beyond the ``wlast`` check: its read beat counter and
   the scratchpad addresses it generates;
-- the issue control of ``tad_opf`` (``tad_opf_issue``: row index, pass and
-  command ends, output tile info), its B and parameter address generation
-  (``tad_opf_bload``), its command queue, the pixel address counters of
+- the command queue of ``tad_opf``, whose fields reach a primary and its
+  copy alike, the pixel address counters of
   ``tad_ppu`` that compute the write-back row address ahead of the output
   buffer, and the address control of ``tad_acc``: a wrong requested address
-  there reads or writes a valid code word. Of the planned lockstep of this
-  logic only ``tad_opf_agen`` and ``tad_ppu_wb`` are built;
+  there reads or writes a valid code word. Of the planned lockstep of the
+  address control, ``tad_opf_agen``, ``tad_opf_issue``, ``tad_opf_bload``
+  and ``tad_ppu_wb`` are built;
 - the data and residue fields of the output buffer, which the write-back
   copy does not hold (the write-back residue check covers them);
 - the PPU shift, rounding, zero point, saturation and activation after the
@@ -816,20 +833,36 @@ No mechanism covers, in this release:
 Delayed lockstep
 ~~~~~~~~~~~~~~~~
 
-``tad_safe_lock_cmd``, ``tad_safe_lock_dma``, ``tad_safe_lock_agen`` and
-``tad_safe_lock_wb`` each hold a second copy of their unit (``tad_cmd``,
-``tad_dma_ctrl``, the A address generator ``tad_opf_agen`` and the output
-buffer and write-back queue ``tad_ppu_wb``) that runs two cycles behind the
-primary. The copy gets every input of the primary through two registers and
+``tad_safe_lock_cmd``, ``tad_safe_lock_dma``, ``tad_safe_lock_agen``,
+``tad_safe_lock_issue``, ``tad_safe_lock_bload`` and ``tad_safe_lock_wb``
+each hold a second copy of their unit (``tad_cmd``, ``tad_dma_ctrl``, the A
+address generator ``tad_opf_agen``, the row issue control ``tad_opf_issue``,
+the B and parameter loader ``tad_opf_bload``, and the output buffer and
+write-back queue ``tad_ppu_wb``) that runs two cycles behind the primary. The copy gets every input of the primary through two registers and
 its reset through its own two-flop release, so in every cycle it holds the
 state the primary held two cycles before and sees the inputs the primary saw
 then. Nothing of the copy is used except by its comparator, and nothing of
 the primary is copied into it. We put the DMA wrapper's control and data path
 signals on ports of ``tad_dma`` so that the copy of ``tad_dma_ctrl`` gets the
 same data path inputs as the primary, and ``tad_opf`` brings out the inputs
-and outputs of ``tad_opf_agen`` in the same way. The copy of ``tad_opf_agen``
-takes the command at the A pointer of the ``tad_opf`` queue, so an upset of
-the queue storage itself reaches both copies and is not caught.
+and outputs of ``tad_opf_agen``, ``tad_opf_issue`` and ``tad_opf_bload`` in
+the same way. These three copies take the command at their own pointer of
+the ``tad_opf`` queue (A, head and B), so an upset of the queue storage
+itself reaches both sides and is not caught.
+
+The issue control and the B loader drive each other (the issue fire, pass
+and command ends against the loaded flags of each half), and each copy takes
+these signals from the other primary, so a fault in one of them shows on
+its own comparator. We build the copy of ``tad_opf_bload`` with the read data
+and residues tied to zero. Its control never looks at the data, and the
+words it loads carry their own residues, so only the B and parameter read
+addresses, requests, half selects, loaded flags, channel and tap indices and
+the lane weight-bus control are compared, never the words or the transport
+alarm. The copy of ``tad_opf_issue`` is compared on the row sideband, the
+issue fire, pass and command ends, the output tile information, its stall
+events and its busy flag. The stage valids and B half selects that the skew
+registers carry from the fire to the array, and the lane bus built from the
+row sideband, are outside the copy.
 
 ``tad_ppu`` brings out the buffer write of its last stage (valid, entry
 count, mask, row address and tile end) and the buffer's empty flag for the
@@ -849,7 +882,9 @@ compared only while its valid is high (a tile command with
 address only on a data beat taken from ``m_axi``), because payload registers
 and FIFO storage are not reset and the two copies start from different
 values there. Every valid, ready, done and status output is compared in every
-cycle.
+cycle. The row index of ``tad_opf_issue`` is compared in every cycle as
+well, because it follows the reset row counter even between rows, while its
+pass select comes from the queue and is compared only with a row.
 
 Both sides are XOR-folded to 32 bits (fold bit i is the parity of output bits
 i, i + 32, i + 64, and so on), so any single differing bit changes exactly one
@@ -859,7 +894,8 @@ copy fold once, and the two registers are compared. The flip input
 ``tad_res_st_lock_flip`` inverts fold bit 0 on the copy side while it is high,
 so the self-test can see each comparator fire (bit 0 of the top-level wire
 for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``, bit 2 for ``tad_opf_agen``, bit 3
-for ``tad_ppu_wb``).
+for ``tad_ppu_wb``, bit 4 for ``tad_opf_issue`` and bit 5 for
+``tad_opf_bload``).
 
 The copy is released from reset two cycles after the primary, and the two
 compared registers are held at zero by the copy's reset, so the comparator is
@@ -870,11 +906,61 @@ and ``alarm_ue`` in cycle t + 4, well inside ``TAD_JOB_END_HOLD``.
 The engine becomes fatal on a mismatch whose compared outputs the primary
 produced while it was aborting (``tad_safe`` matches each mismatch with
 ``tad_cmd_aborting`` of three cycles before). A divergence that the abort
-itself clears, for example a job state upset during a job, only aborts the
-job. The pair cannot be brought back into step except by a reset, so if a
+itself clears, for example a job state upset while the job runs, only aborts
+the job. The pair cannot be brought back into step except by a reset, so if a
 fault leaves state that the abort does not clear (the primary has already
 reported the job, say), the comparator keeps firing, the next job is aborted
 and the engine becomes fatal.
+
+An upset of the ``tad_cmd`` job state must not take effect before the abort
+request that it causes, four cycles later. Otherwise the primary could report
+the job, fetch the next descriptor or start its own drain while the copy
+still runs the job, and a drain that the copy does not share makes the
+engine fatal. ``tad_cmd_fetch`` therefore keeps three flags beside the state:
+a job is open (from the fetch request to the job report), a descriptor fetch
+is owed, and the end state was entered from a full hold or a finished drain.
+A state that disagrees with them stops issue and waits for the abort
+request, which then moves it to the abort state:
+
+- the idle state with a job open starts no fetch;
+- a fetch state with no request on offer and no beat owed waits;
+- the abort state with no cause recorded, or with descriptor beats still
+  owed, neither drains nor raises ``tad_cmd_aborting``, so the primary starts
+  the flush and DMA abort in the same cycle as the copy (an abort during a
+  fetch waits for the last beat);
+- the end state entered any other way reports nothing.
+
+With no job open, the primary goes back to idle in the cycle after any other
+state, which puts it in step with the copy again. The lockstep then raises
+its alarm and logs it against the ring head, and no job ends.
+
+The hold counter is reloaded in every other state, so a hold entered by an
+upset lasts the full ``TAD_JOB_END_HOLD`` cycles. Descriptor beats are
+written whenever a fetch is owed, and failure events are taken in every state
+of an open job, the abort included. With these rules a single upset of the
+job state is meant never to end a job as a success and never to start a
+fetch while a job is open.
+
+The top-level tests upset each of the three bits in these states, and each
+upset only aborts the job with LOCKSTEP (or, with no job open, only raises
+the alarm):
+
+=====================================  =========================================
+state at the upset                     test
+=====================================  =========================================
+no job open                            ``idle_state_upset``
+fetch with beats owed, and check       ``fetch_state_upset``
+run                                    ``lockstep_state_sweep``
+run and hold at the job end            ``end_hold_lockstep`` (bit 0),
+                                       ``end_hold_state_bit1``,
+                                       ``end_hold_state_bit2``
+=====================================  =========================================
+
+An upset in the cycle of the fetch request, during the abort drain or in
+the cycle of the report was not tested. During the drain it restarts the
+primary's drain count, so if the units are idle within three cycles of it,
+the two copies end the abort in different cycles and the engine becomes
+fatal. The job keeps the cause of its abort.
 
 A verification test can upset these registers (paths from the top level):
 
@@ -889,6 +975,8 @@ register                                                use
                                                         path, checked by the burst tracker
 ``u_opf.u_agen.tad_opf_spma_addr``                      A row address requested from
                                                         the scratchpad
+``u_opf.u_issue.tad_opf_row_idx``                       accumulator row of the issued
+                                                        row
 ======================================================  ==================================
 
 A fault on the write-back row address is best placed on the net
@@ -909,7 +997,18 @@ waits for a response that never comes, the pair stays out of step and the
 engine becomes fatal during the abort. The registers in the table are
 cleared by the abort (the job state, the completion pulse) or checked
 elsewhere (the W beat counter), except ``tad_opf_spma_addr``, whose upset
-can also leave the A address generator out of step with its copy.
+can also leave the A address generator out of step with its copy. The row
+index takes the row counter again in the next cycle, so after its upset the
+pair is back in step at once. In ``addr_fault_issue`` a one-cycle upset of
+bit 0 in mid-job ends the job with LOCKSTEP, and the same job then runs
+again without a reset and passes. With the issue comparator removed from a
+copy of the design, the same upset ended that job as a success with wrong
+output rows. The B row address is best flipped on the net
+``tad_opf_spmb_addr`` under ``tad_top``, like the write-back address. In
+``addr_fault_b`` a one-cycle flip of bit 0 on a B request in mid-job ends
+the job with LOCKSTEP, and the same job then runs again without a reset and
+passes. Without the B loader comparator the same flip ended that job as a
+success with no alarm.
 
 Burst tracker
 ~~~~~~~~~~~~~
@@ -1032,16 +1131,17 @@ transfer appears on ``m_axi`` or in the done and grant pulses that
 pulse when all four words of the beat failed their check.
 
 Eight cycles after both DMA bits are set (or at the 1,024-cycle limit) the
-sequencer moves on to the lockstep step. It raises all three bits of
+sequencer moves on to the lockstep step. It raises all six bits of
 ``tad_res_st_lock_flip`` for one cycle, which inverts fold bit 0 on the copy
 side of each comparator, so every working comparator shows a mismatch in
 the next cycle. No job runs during the self-test, so the folds agree
 otherwise. The step holds ``tad_res_st_lock_step`` for the flip cycle and
 nine more, and the sequencer takes each comparator's mismatch seen in that
-window as its fired bit. There are only two fired bits for four
+window as its fired bit. There are only two fired bits for six
 comparators, so LOCK_CMD is set only when the ``tad_cmd``, the
-``tad_opf_agen`` and the ``tad_ppu_wb`` comparators all fired, and LOCK_DMA
-comes from the ``tad_dma_ctrl`` comparator.
+``tad_opf_agen``, the ``tad_opf_issue``, the ``tad_opf_bload`` and the
+``tad_ppu_wb`` comparators all fired, and LOCK_DMA comes from the
+``tad_dma_ctrl`` comparator.
 
 The sequence then ends. It sets STATUS.STDONE and STPASS, and on a failure
 raises ``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in

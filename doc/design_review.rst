@@ -168,13 +168,14 @@ Second review
      - The delayed lockstep is extended to the ``tad_opf`` address and issue
        control and to the accumulator and write-back address control, and the
        word address is folded into the check bits of both RAMs. The fold is
-       built, and the lockstep covers the A address generator of ``tad_opf``
-       and the write-back control of ``tad_ppu``. The issue control and B
-       loader of ``tad_opf``, the accumulator address control and the PPU
+       built, and the lockstep covers the A address generator, the row
+       issue control and the B loader of ``tad_opf`` and the write-back
+       control of ``tad_ppu``. The accumulator address control and the PPU
        pixel address counters are not under lockstep yet, and the
        specification lists them as uncovered.
      - ``tb_spm`` (wrong line and wrong bank pair), ``addr_fault_a``,
-       ``addr_fault_wb``; ``addr_fault_acc`` is a listed known failure
+       ``addr_fault_issue``, ``addr_fault_b``, ``addr_fault_wb``;
+       ``addr_fault_acc`` is a listed known failure
    * - S2
      - A 3x3 INT8 convolution of 512 channels on the small build needs 72 KiB
        per B group, 144 KiB for two slots in a 128 KiB scratchpad; K cannot
@@ -199,12 +200,13 @@ Second review
        hits job N+1.
      - high
      - Completion, interrupt and head update wait a fixed 16 cycles after the
-       last response; any safety event in that window fails the job.
+       last response; any safety event in that window fails the job. The
+       hold count is reloaded outside the hold, and an end state reached by
+       an upset reports nothing.
      - ``end_hold_alarm`` (residue events 1, 8 and 15 cycles after the last
-       write response, and the double-bit error sweep), ``end_hold_lockstep``;
-       ``end_hold_lockstep_after_abort`` is a listed known failure (after a
-       job aborted late in its hold, the next job can still end as a
-       success)
+       write response, and the double-bit error sweep), ``end_hold_lockstep``,
+       ``end_hold_lockstep_after_abort``, ``end_hold_state_bit1``,
+       ``end_hold_state_bit2``
    * - S5
      - After an error, resume could mean repeat or skip the failed
        descriptor, and each reading breaks a driver written for the other.

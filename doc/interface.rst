@@ -423,8 +423,11 @@ is INT4, INT8 or INT32; an element-wise operation above 4 fails OPCODE.
 DWCONV fails SHAPE when N differs from C or the kernel has more than 32 taps;
 its B slot needs ``TAD_CHANNELS x 40`` bytes. ELTWISE checks B as it checks
 A (alignment, range and, in DRAM, a B slot that holds the input band of one
-tile). A staging region always counts as two slots, and a region may end
-exactly at the end of the scratchpad. The tile is the smaller of the tile
+tile). B is read with A's strides, so they must also meet B's alignment: a
+resident B needs them to be multiples of 32 bytes even when A is in DRAM.
+DWCONV ignores the element-wise operation and the K run field. A staging
+region always counts as two slots, and a region may end exactly at the end
+of the scratchpad. The tile is the smaller of the tile
 field and the output height (GEMM: M); a tile field over 256 fails SHAPE. A
 streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R
 passes; R of zero, or at least the pass count, is a whole group. More than
@@ -562,7 +565,7 @@ bit   name        reached      checker
 3     ARRAY_FP    yes          float significand products, every stage of every channel, both passes
 4     DMA_RD      yes          DMA read FIFO transport check at the scratchpad DMA port, all four words of the beat
 5     DMA_WR      yes          DMA write FIFO transport check before W, all four words of the beat
-6     LOCK_CMD    yes          ``tad_cmd``, A address generator and write-back lockstep comparators, all must fire
+6     LOCK_CMD    yes          ``tad_cmd``, A address generator, row issue, B loader and write-back lockstep comparators, all must fire
 7     LOCK_DMA    yes          DMA control lockstep comparator
 ====  ==========  ===========  ==================================================
 
@@ -634,7 +637,13 @@ command processor or DMA control produced while aborting (the controller
 that drains the abort is then not trusted to finish it). STATUS.FATAL and
 IRQ_STATUS.FATAL are set, the running job ends at once with the cause of its
 abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), and no job runs until
-reset. A mismatch before the abort only aborts the job.
+reset. A mismatch before the abort only aborts the job. An upset of the
+command processor's job state never lets its job end successfully or a
+further descriptor fetch start. During the descriptor fetch and check, while
+the job runs and while it waits out its end window, such an upset only
+aborts the job with LOCKSTEP. During an abort drain it can make the engine
+fatal. With no job open, it sets the LOCKSTEP alarm, logged against the ring
+head, and no job ends.
 
 In the fatal state the engine completes every burst already accepted on
 ``m_axi`` by itself: no new address is issued (one already presented stays

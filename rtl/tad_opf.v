@@ -1,7 +1,9 @@
 // Operand stager. Tile commands are queued and walked by three engines that
 // run ahead of one another: the A address generator fills the prefetch FIFO,
 // the B loader fills the idle B and parameter halves, and the issue control
-// sends one A row per cycle through the skew lines to the array.
+// sends one A row per cycle through the skew lines to the array. Depthwise
+// and element-wise rows take the same path but go to the tad_ppu lanes
+// instead of the array, and depthwise weights go there as single words.
 module tad_opf (
     clk,
     rst_n,
@@ -149,7 +151,46 @@ module tad_opf (
     tad_opf_agen_alloc_nibbles,
     tad_opf_agen_alloc_release,
     tad_opf_agen_busy,
-    tad_opf_aret_space
+    tad_opf_aret_space,
+    tad_opf_issue_head_avail,
+    tad_opf_issue_pixels,
+    tad_opf_issue_pass_count,
+    tad_opf_issue_first_run,
+    tad_opf_issue_last_run,
+    tad_opf_issue_head_psel,
+    tad_opf_issue_c_base,
+    tad_opf_issue_c_pix_stride,
+    tad_opf_issue_c_line_stride,
+    tad_opf_issue_out_w,
+    tad_opf_issue_nvalid,
+    tad_opf_issue_c_done,
+    tad_opf_aret_ready,
+    tad_opf_bload_b_loaded,
+    tad_opf_bload_p_loaded,
+    tad_opf_issue_fire,
+    tad_opf_issue_lane,
+    tad_opf_issue_bsel,
+    tad_opf_issue_psel,
+    tad_opf_issue_pass_end,
+    tad_opf_issue_cmd_end,
+    tad_opf_issue_busy,
+    tad_opf_bload_cmd_avail,
+    tad_opf_bload_b_base,
+    tad_opf_bload_ch_stride,
+    tad_opf_bload_param_addr,
+    tad_opf_bload_load_params,
+    tad_opf_bload_pass_count,
+    tad_opf_bload_chunks,
+    tad_opf_bload_chunk0,
+    tad_opf_bload_in_c,
+    tad_opf_bload_release,
+    tad_opf_bload_cmd_done,
+    tad_opf_bload_psel_valid,
+    tad_opf_bload_psel,
+    tad_opf_bload_wr_valid,
+    tad_opf_bload_wr_half,
+    tad_opf_bload_wr_chan,
+    tad_opf_bload_busy
 );
 
   `include "tad_defs.vh"
@@ -315,6 +356,47 @@ module tad_opf (
   output wire tad_opf_agen_alloc_release;
   output wire tad_opf_agen_busy;
   output wire tad_opf_aret_space;
+  // issue control, seen by its lockstep copy
+  output wire tad_opf_issue_head_avail;
+  output wire [8:0] tad_opf_issue_pixels;
+  output wire [15:0] tad_opf_issue_pass_count;
+  output wire tad_opf_issue_first_run;
+  output wire tad_opf_issue_last_run;
+  output wire tad_opf_issue_head_psel;
+  output wire [19:0] tad_opf_issue_c_base;
+  output wire [19:0] tad_opf_issue_c_pix_stride;
+  output wire [19:0] tad_opf_issue_c_line_stride;
+  output wire [8:0] tad_opf_issue_out_w;
+  output wire [TAD_CH_BITS:0] tad_opf_issue_nvalid;
+  output wire tad_opf_issue_c_done;
+  output wire tad_opf_aret_ready;
+  output wire [1:0] tad_opf_bload_b_loaded;
+  output wire [1:0] tad_opf_bload_p_loaded;
+  output wire tad_opf_issue_fire;
+  output wire tad_opf_issue_lane;
+  output wire tad_opf_issue_bsel;
+  output wire tad_opf_issue_psel;
+  output wire tad_opf_issue_pass_end;
+  output wire tad_opf_issue_cmd_end;
+  output wire tad_opf_issue_busy;
+  // B loader, seen by its lockstep copy
+  output wire tad_opf_bload_cmd_avail;
+  output wire [19:0] tad_opf_bload_b_base;
+  output wire [19:0] tad_opf_bload_ch_stride;
+  output wire [19:0] tad_opf_bload_param_addr;
+  output wire tad_opf_bload_load_params;
+  output wire [15:0] tad_opf_bload_pass_count;
+  output wire [11:0] tad_opf_bload_chunks;
+  output wire [11:0] tad_opf_bload_chunk0;
+  output wire [15:0] tad_opf_bload_in_c;
+  output wire tad_opf_bload_release;
+  output wire tad_opf_bload_cmd_done;
+  output wire tad_opf_bload_psel_valid;
+  output wire tad_opf_bload_psel;
+  output wire tad_opf_bload_wr_valid;
+  output wire tad_opf_bload_wr_half;
+  output wire [TAD_CH_BITS-1:0] tad_opf_bload_wr_chan;
+  output wire tad_opf_bload_busy;
 
   // Command queue
   reg [19:0] tad_opf_cmdq_a_base[0:QUEUE_DEPTH-1];
@@ -352,6 +434,7 @@ module tad_opf (
   reg tad_opf_cmdq_a_release[0:QUEUE_DEPTH-1];
   reg tad_opf_cmdq_b_release[0:QUEUE_DEPTH-1];
   reg tad_opf_cmdq_c_done[0:QUEUE_DEPTH-1];
+  reg [4:0] tad_opf_cmdq_lane_base[0:QUEUE_DEPTH-1];
   reg tad_opf_cmdq_psel[0:QUEUE_DEPTH-1];
   reg [QUEUE_BITS:0] tad_opf_cmdq_wr_ptr;
   reg [QUEUE_BITS:0] tad_opf_cmdq_head_ptr;
@@ -365,32 +448,18 @@ module tad_opf (
   wire [QUEUE_BITS:0] tad_opf_cmdq_used;
   wire tad_opf_cmdq_push;
 
-  wire tad_opf_aret_ready;
   wire [TAD_ROW_BITS-1:0] tad_opf_aret_head;
   wire [15:0] tad_opf_aret_head_res;
   wire tad_opf_aret_release;
   wire tad_opf_aret_alarm;
   wire tad_opf_aret_busy;
-  wire tad_opf_bload_cmd_done;
-  wire tad_opf_bload_psel_valid;
-  wire tad_opf_bload_psel;
-  wire [1:0] tad_opf_bload_b_loaded;
-  wire [1:0] tad_opf_bload_p_loaded;
-  wire tad_opf_bload_wr_valid;
-  wire tad_opf_bload_wr_half;
-  wire [TAD_CH_BITS-1:0] tad_opf_bload_wr_chan;
   wire [255:0] tad_opf_bload_wr_data;
   wire [15:0] tad_opf_bload_wr_res;
   wire tad_opf_bload_b_release;
   wire tad_opf_bload_alarm;
-  wire tad_opf_bload_busy;
-  wire tad_opf_issue_fire;
-  wire tad_opf_issue_bsel;
-  wire tad_opf_issue_psel;
-  wire tad_opf_issue_pass_end;
-  wire tad_opf_issue_cmd_end;
-  wire tad_opf_issue_busy;
   wire [TAD_STAGES-1:0] tad_opf_skew_bsel;
+  wire [TAD_ROW_BITS-1:0] tad_opf_skew_lane_row;
+  wire [15:0] tad_opf_skew_lane_res;
   reg tad_opf_alm_transport_r;
 
   assign tad_opf_cmdq_wr_idx = tad_opf_cmdq_wr_ptr[QUEUE_BITS-1:0];
@@ -457,6 +526,7 @@ module tad_opf (
       tad_opf_cmdq_a_release[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_a_release;
       tad_opf_cmdq_b_release[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_b_release;
       tad_opf_cmdq_c_done[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_c_done;
+      tad_opf_cmdq_lane_base[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_lane_base;
     end
     if (tad_opf_bload_psel_valid) tad_opf_cmdq_psel[tad_opf_cmdq_b_idx] <= tad_opf_bload_psel;
   end
@@ -556,21 +626,34 @@ module tad_opf (
   );
 
   // B and parameter loader
+  // Command at the B pointer
+  assign tad_opf_bload_cmd_avail = tad_opf_cmdq_b_ptr != tad_opf_cmdq_wr_ptr;
+  assign tad_opf_bload_b_base = tad_opf_cmdq_b_base[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_ch_stride = tad_opf_cmdq_b_ch_stride[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_param_addr = tad_opf_cmdq_param_addr[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_load_params = tad_opf_cmdq_load_params[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_pass_count = tad_opf_cmdq_pass_count[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_chunks = tad_opf_cmdq_chunks[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_chunk0 = tad_opf_cmdq_chunk0[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_in_c = tad_opf_cmdq_in_c[tad_opf_cmdq_b_idx];
+  assign tad_opf_bload_release = tad_opf_cmdq_b_release[tad_opf_cmdq_b_idx];
+
   tad_opf_bload u_bload (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .tad_cmd_flush            (tad_cmd_flush),
       .tad_cmd_cfg_afmt         (tad_cmd_cfg_afmt),
-      .tad_opf_bload_cmd_avail  (tad_opf_cmdq_b_ptr != tad_opf_cmdq_wr_ptr),
-      .tad_opf_bload_b_base     (tad_opf_cmdq_b_base[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_ch_stride  (tad_opf_cmdq_b_ch_stride[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_param_addr (tad_opf_cmdq_param_addr[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_load_params(tad_opf_cmdq_load_params[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_pass_count (tad_opf_cmdq_pass_count[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_chunks     (tad_opf_cmdq_chunks[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_chunk0     (tad_opf_cmdq_chunk0[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_in_c       (tad_opf_cmdq_in_c[tad_opf_cmdq_b_idx]),
-      .tad_opf_bload_release    (tad_opf_cmdq_b_release[tad_opf_cmdq_b_idx]),
+      .tad_cmd_cfg_mode         (tad_cmd_cfg_mode),
+      .tad_opf_bload_cmd_avail  (tad_opf_bload_cmd_avail),
+      .tad_opf_bload_b_base     (tad_opf_bload_b_base),
+      .tad_opf_bload_ch_stride  (tad_opf_bload_ch_stride),
+      .tad_opf_bload_param_addr (tad_opf_bload_param_addr),
+      .tad_opf_bload_load_params(tad_opf_bload_load_params),
+      .tad_opf_bload_pass_count (tad_opf_bload_pass_count),
+      .tad_opf_bload_chunks     (tad_opf_bload_chunks),
+      .tad_opf_bload_chunk0     (tad_opf_bload_chunk0),
+      .tad_opf_bload_in_c       (tad_opf_bload_in_c),
+      .tad_opf_bload_release    (tad_opf_bload_release),
       .tad_opf_bload_cmd_done   (tad_opf_bload_cmd_done),
       .tad_opf_bload_psel_valid (tad_opf_bload_psel_valid),
       .tad_opf_bload_psel       (tad_opf_bload_psel),
@@ -597,6 +680,12 @@ module tad_opf (
       .tad_opf_param_index      (tad_opf_param_index),
       .tad_opf_param_data       (tad_opf_param_data),
       .tad_opf_param_res        (tad_opf_param_res),
+      .tad_opf_lane_w_valid     (tad_opf_lane_w_valid),
+      .tad_opf_lane_w_half      (tad_opf_lane_w_half),
+      .tad_opf_lane_w_ch        (tad_opf_lane_w_ch),
+      .tad_opf_lane_w_byte      (tad_opf_lane_w_byte),
+      .tad_opf_lane_w_word      (tad_opf_lane_w_word),
+      .tad_opf_lane_w_res       (tad_opf_lane_w_res),
       .tad_opf_bload_b_release  (tad_opf_bload_b_release),
       .tad_opf_bload_alarm      (tad_opf_bload_alarm),
       .tad_opf_bload_busy       (tad_opf_bload_busy)
@@ -616,34 +705,51 @@ module tad_opf (
   );
 
   // Issue control
+  // Command at the head pointer
+  assign tad_opf_issue_head_avail = tad_opf_cmdq_head_ptr != tad_opf_cmdq_wr_ptr;
+  assign tad_opf_issue_pixels = tad_opf_cmdq_pixels[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_pass_count = tad_opf_cmdq_pass_count[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_first_run = tad_opf_cmdq_first_run[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_last_run = tad_opf_cmdq_last_run[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_head_psel = tad_opf_cmdq_psel[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_c_base = tad_opf_cmdq_c_base[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_c_pix_stride = tad_opf_cmdq_c_pix_stride[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_c_line_stride = tad_opf_cmdq_c_line_stride[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_out_w = tad_opf_cmdq_out_w[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_nvalid = tad_opf_cmdq_nvalid[tad_opf_cmdq_head_idx];
+  assign tad_opf_issue_c_done = tad_opf_cmdq_c_done[tad_opf_cmdq_head_idx];
+
   tad_opf_issue u_issue (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .tad_cmd_flush              (tad_cmd_flush),
       .tad_cmd_cfg_ofmt           (tad_cmd_cfg_ofmt),
-      .tad_opf_issue_head_avail   (tad_opf_cmdq_head_ptr != tad_opf_cmdq_wr_ptr),
-      .tad_opf_issue_pixels       (tad_opf_cmdq_pixels[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_pass_count   (tad_opf_cmdq_pass_count[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_first_run    (tad_opf_cmdq_first_run[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_last_run     (tad_opf_cmdq_last_run[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_head_psel    (tad_opf_cmdq_psel[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_c_base       (tad_opf_cmdq_c_base[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_c_pix_stride (tad_opf_cmdq_c_pix_stride[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_c_line_stride(tad_opf_cmdq_c_line_stride[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_out_w        (tad_opf_cmdq_out_w[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_nvalid       (tad_opf_cmdq_nvalid[tad_opf_cmdq_head_idx]),
-      .tad_opf_issue_c_done       (tad_opf_cmdq_c_done[tad_opf_cmdq_head_idx]),
+      .tad_cmd_cfg_mode           (tad_cmd_cfg_mode),
+      .tad_opf_issue_head_avail   (tad_opf_issue_head_avail),
+      .tad_opf_issue_pixels       (tad_opf_issue_pixels),
+      .tad_opf_issue_pass_count   (tad_opf_issue_pass_count),
+      .tad_opf_issue_first_run    (tad_opf_issue_first_run),
+      .tad_opf_issue_last_run     (tad_opf_issue_last_run),
+      .tad_opf_issue_head_psel    (tad_opf_issue_head_psel),
+      .tad_opf_issue_c_base       (tad_opf_issue_c_base),
+      .tad_opf_issue_c_pix_stride (tad_opf_issue_c_pix_stride),
+      .tad_opf_issue_c_line_stride(tad_opf_issue_c_line_stride),
+      .tad_opf_issue_out_w        (tad_opf_issue_out_w),
+      .tad_opf_issue_nvalid       (tad_opf_issue_nvalid),
+      .tad_opf_issue_c_done       (tad_opf_issue_c_done),
       .tad_opf_aret_ready         (tad_opf_aret_ready),
       .tad_opf_bload_b_loaded     (tad_opf_bload_b_loaded),
       .tad_opf_bload_p_loaded     (tad_opf_bload_p_loaded),
       .tad_ppu_credit             (tad_ppu_credit),
       .tad_ppu_tinfo_ready        (tad_ppu_tinfo_ready),
       .tad_opf_issue_fire         (tad_opf_issue_fire),
+      .tad_opf_issue_lane         (tad_opf_issue_lane),
       .tad_opf_issue_bsel         (tad_opf_issue_bsel),
       .tad_opf_issue_psel         (tad_opf_issue_psel),
       .tad_opf_issue_pass_end     (tad_opf_issue_pass_end),
       .tad_opf_issue_cmd_end      (tad_opf_issue_cmd_end),
       .tad_opf_row_valid          (tad_opf_row_valid),
+      .tad_opf_row_lane           (tad_opf_row_lane),
       .tad_opf_row_first          (tad_opf_row_first),
       .tad_opf_row_last           (tad_opf_row_last),
       .tad_opf_row_idx            (tad_opf_row_idx),
@@ -671,13 +777,43 @@ module tad_opf (
       .clk                  (clk),
       .rst_n                (rst_n),
       .tad_opf_issue_fire   (tad_opf_issue_fire),
+      .tad_opf_issue_lane   (tad_opf_issue_lane),
       .tad_opf_issue_bsel   (tad_opf_issue_bsel),
       .tad_opf_aret_head    (tad_opf_aret_head),
       .tad_opf_aret_head_res(tad_opf_aret_head_res),
       .tad_opf_stage_valid  (tad_opf_stage_valid),
       .tad_opf_skew_bsel    (tad_opf_skew_bsel),
       .tad_opf_a_word       (tad_opf_a_word),
-      .tad_opf_a_res        (tad_opf_a_res)
+      .tad_opf_a_res        (tad_opf_a_res),
+      .tad_opf_skew_lane_row(tad_opf_skew_lane_row),
+      .tad_opf_skew_lane_res(tad_opf_skew_lane_res)
+  );
+
+  // Lane bus
+  tad_opf_lane u_lane (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tad_opf_issue_fire     (tad_opf_issue_fire),
+      .tad_opf_issue_bsel     (tad_opf_issue_bsel),
+      .tad_opf_issue_lane_base(tad_opf_cmdq_lane_base[tad_opf_cmdq_head_idx]),
+      .tad_opf_row_lane       (tad_opf_row_lane),
+      .tad_opf_row_first      (tad_opf_row_first),
+      .tad_opf_row_last       (tad_opf_row_last),
+      .tad_opf_row_idx        (tad_opf_row_idx),
+      .tad_opf_row_psel       (tad_opf_row_psel),
+      .tad_opf_row_end        (tad_opf_row_end),
+      .tad_opf_skew_lane_row  (tad_opf_skew_lane_row),
+      .tad_opf_skew_lane_res  (tad_opf_skew_lane_res),
+      .tad_opf_lane_valid     (tad_opf_lane_valid),
+      .tad_opf_lane_first     (tad_opf_lane_first),
+      .tad_opf_lane_last      (tad_opf_lane_last),
+      .tad_opf_lane_idx       (tad_opf_lane_idx),
+      .tad_opf_lane_psel      (tad_opf_lane_psel),
+      .tad_opf_lane_end       (tad_opf_lane_end),
+      .tad_opf_lane_wsel      (tad_opf_lane_wsel),
+      .tad_opf_lane_base      (tad_opf_lane_base),
+      .tad_opf_lane_row       (tad_opf_lane_row),
+      .tad_opf_lane_row_res   (tad_opf_lane_row_res)
   );
 
   // Releases, alarm, idle
@@ -692,24 +828,5 @@ module tad_opf (
   assign tad_opf_ev_active = |tad_opf_stage_valid;
   assign tad_opf_idle = (tad_opf_cmdq_used == {(QUEUE_BITS + 1) {1'b0}}) && !tad_opf_agen_busy
       && !tad_opf_aret_busy && !tad_opf_bload_busy && !tad_opf_issue_busy;
-
-  // Lane ports: no logic yet
-  assign tad_opf_row_lane = 1'b0;
-  assign tad_opf_lane_valid = 1'b0;
-  assign tad_opf_lane_first = 1'b0;
-  assign tad_opf_lane_last = 1'b0;
-  assign tad_opf_lane_idx = {(7+1){1'b0}};
-  assign tad_opf_lane_psel = 1'b0;
-  assign tad_opf_lane_end = 1'b0;
-  assign tad_opf_lane_wsel = 1'b0;
-  assign tad_opf_lane_base = {(4+1){1'b0}};
-  assign tad_opf_lane_row = {(TAD_ROW_BITS-1+1){1'b0}};
-  assign tad_opf_lane_row_res = {(TAD_ROW_WORDS*2-1+1){1'b0}};
-  assign tad_opf_lane_w_valid = 1'b0;
-  assign tad_opf_lane_w_half = 1'b0;
-  assign tad_opf_lane_w_ch = {(TAD_CH_BITS-1+1){1'b0}};
-  assign tad_opf_lane_w_byte = {(1+1){1'b0}};
-  assign tad_opf_lane_w_word = {(31+1){1'b0}};
-  assign tad_opf_lane_w_res = {(1+1){1'b0}};
 
 endmodule

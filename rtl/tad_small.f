@@ -33,14 +33,17 @@ rtl/tad_opf_aret.v
 rtl/tad_opf_bbuf.v
 rtl/tad_opf_bload.v
 rtl/tad_opf_issue.v
+rtl/tad_opf_lane.v
 rtl/tad_opf_nibbles.v
 rtl/tad_opf_rowmask.v
 rtl/tad_opf_skew.v
 rtl/tad_ppu.v
+rtl/tad_ppu_elem.v
 rtl/tad_ppu_fp.v
 rtl/tad_ppu_lane.v
 rtl/tad_ppu_param.v
 rtl/tad_ppu_wb.v
+rtl/tad_ppu_weight.v
 rtl/tad_ram_1r1w.v
 rtl/tad_ram_sp.v
 rtl/tad_res_alarm.v
@@ -57,6 +60,8 @@ rtl/tad_safe_lock_agen.v
 rtl/tad_safe_lock_wb.v
 rtl/tad_safe_lock_cmd.v
 rtl/tad_safe_lock_dma.v
+rtl/tad_safe_lock_issue.v
+rtl/tad_safe_lock_bload.v
 rtl/tad_secded39_dec.v
 rtl/tad_secded39_enc.v
 rtl/tad_secded72_dec.v

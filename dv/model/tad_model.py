@@ -32,7 +32,7 @@ ACT_NONE, ACT_RELU, ACT_CLAMP = 0, 1, 2
 EW_ADD, EW_SUB, EW_MUL, EW_MAX, EW_MIN = range(5)
 
 # Job types and formats that this release builds
-BUILT_OPS = (OP_GEMM, OP_CONV, OP_COPY)
+BUILT_OPS = (OP_GEMM, OP_CONV, OP_DWCONV, OP_COPY)
 BUILT_FORMATS = (INT4, INT8, INT32) + FLOAT_OUT
 
 # Float element layout: exponent bits, mantissa bits, bias
@@ -103,6 +103,8 @@ SITES = {
     "cmd_state": 0, "dma_state": 1, "dma_wbeat": 2, "opf_a_addr": 3, "acc_addr": 4,
     "wb_addr": 5, "acc_alm_residue": 6, "st_blind": 7, "st_blind_ppu": 8,
     "st_blind_dma": 9, "dma_wready": 10, "st_blind_fp": 11, "st_blind_lock": 12,
+    "elem_prod": 13, "lane_wr_word": 14,
+    "opf_issue_idx": 15, "opf_b_addr": 16,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}
@@ -373,15 +375,15 @@ class Engine:
         g["chunks"] = g["a_pixel"] // 32
         g["groups"] = ceil_div(g["out_c"], self.channels)
         if d.opcode == OP_DWCONV:
-            g["kb"] = round_up(max(g["kh"] * g["kw"], 1), 32)
-            g["passes"] = 1
+            # one 32-byte weight row per channel and one pass per kernel tap
+            g["kb"] = 32
+            g["passes"] = g["kh"] * g["kw"]
         else:
             g["kb"] = g["kh"] * g["kw"] * g["a_pixel"]
             g["passes"] = g["kh"] * g["kw"] * g["chunks"]
         g["params"] = self.channels * 8
         g["group_bytes"] = self.channels * g["kb"] + g["params"]
-        g["out_pixel"] = self.out_pixel_bytes(d) if d.opcode != OP_DWCONV else round_up(
-            g["groups"] * self.channels * (4 if d.ofmt == INT32 else 1), 32)
+        g["out_pixel"] = self.out_pixel_bytes(d)
         # the tile is the smaller of the tile field and the output height
         g["tile_rows"] = min(d.tile, g["out_h"])
         g["tile_pixels"] = g["tile_rows"] * g["out_w"]
@@ -399,7 +401,7 @@ class Engine:
 
         if op != OP_COPY:
             fa, fb, fo = d.afmt, d.bfmt, d.ofmt
-            if op == OP_ELTWISE:
+            if op in (OP_DWCONV, OP_ELTWISE):
                 pair = fa == fb == INT8
             else:
                 pair = fa == fb and (fa in INT_IN or fa in FLOAT_IN)
@@ -460,6 +462,8 @@ class Engine:
                      g["kh"], g["kw"], g["sh"], g["sw"], g["dh"], g["dw"], d.tile]
             if 0 in sizes:
                 return CAUSE["SHAPE"]
+            if op == OP_DWCONV and self.dw_shape_fails(d):
+                return CAUSE["SHAPE"]
             if d.tile > 256 or g["tile_pixels"] > 256:
                 return CAUSE["SHAPE"]
             if (g["out_h"] - 1) * g["sh"] + (g["kh"] - 1) * g["dh"] + 1 > g["in_h"] + g["pt"] + g["pb"]:
@@ -494,6 +498,9 @@ class Engine:
         run = d.brun if d.brun else g["passes"]
         run = min(run, g["passes"])
         b_need = self.channels * 32 * run + g["params"]
+        if d.opcode == OP_DWCONV:
+            # a depthwise B slot holds one whole group, never a K run
+            b_need = g["group_bytes"]
         c_need = g["tile_pixels"] * g["out_pixel"]
         return {"a": a_need, "b": b_need, "c": c_need}
 
@@ -752,37 +759,75 @@ class Engine:
             undef = np.full(size, bool(undefined))
             self.write(addr, raw, d.c_res, undef)
 
+    # DWCONV
+    def dw_shape_fails(self, d):
+        return d.out_c != d.in_c or d.kh * d.kw > 32
+
+    def dw_weights(self, d, g):
+        """Taps (N, kh x kw), bias, scale and shift of every channel, and
+        whether a byte that a valid channel uses is undefined."""
+        ch = self.channels
+        taps = d.kh * d.kw
+        raw, undef = self.read(d.b_addr, g["groups"] * g["group_bytes"], d.b_res)
+        count = g["groups"] * ch
+        weights = np.zeros((count, taps), dtype=np.int64)
+        bias = np.zeros(count, dtype=np.int64)
+        scale = np.zeros(count, dtype=np.int64)
+        shift = np.zeros(count, dtype=np.int64)
+        bad = False
+        for n in range(d.out_c):
+            group, lane = divmod(n, ch)
+            row = group * g["group_bytes"] + 32 * lane
+            weights[n] = decode_int(raw[row:row + taps], INT8, d.bsigned, taps)
+            param = group * g["group_bytes"] + 32 * ch + 8 * lane
+            bias[n] = int.from_bytes(bytes(raw[param:param + 4]), "little", signed=True)
+            scale[n] = int(raw[param + 4]) | int(raw[param + 5]) << 8
+            shift[n] = raw[param + 6] & 0x3F
+            bad |= undef[row:row + taps].any() or undef[param:param + 7].any()
+        return weights, bias, scale, shift, bad
+
+    def dw_sums(self, d, g, acts, weights, bias):
+        """INT32 sums (out pixels, channels): bias, then every tap of the
+        channel's own input, with the pad value outside the input."""
+        channels = weights.shape[0]
+        pad = as_byte(d.padv, d.asigned)
+        oh = np.arange(d.out_h)[:, None]
+        ow = np.arange(d.out_w)[None, :]
+        sums = np.broadcast_to(bias, (d.out_h, d.out_w, channels)).copy()
+        for kr in range(d.kh):
+            for kc in range(d.kw):
+                ih = oh * d.sh - d.pt + kr * d.dh
+                iw = ow * d.sw - d.pl + kc * d.dw
+                inside = (ih >= 0) & (ih < d.in_h) & (iw >= 0) & (iw < d.in_w)
+                picked = acts[np.clip(ih, 0, d.in_h - 1), np.clip(iw, 0, d.in_w - 1)]
+                values = np.zeros((d.out_h, d.out_w, channels), dtype=np.int64)
+                values[:, :, :d.in_c] = np.where(inside[:, :, None], picked, pad)
+                sums += values * weights[:, kr * d.kw + kc][None, None, :]
+        return wrap32(sums.reshape(d.out_h * d.out_w, channels))
+
     def job_dwconv(self, d):
         g = self.geometry(d)
-        outputs = [(a, s, d.c_res) for a, s in self.c_regions(d, g)]
         reads_spm = self.staging(d)
+        if d.a_res:
+            reads_spm += self.a_regions(d, g)
+        if d.b_res:
+            reads_spm.append((d.b_addr, g["groups"] * g["group_bytes"]))
+        outputs = [(a, s, d.c_res) for a, s in self.c_regions(d, g)]
+        staging = self.staging(d)
         error = self._job_faults(d, g, reads_spm)
         if error:
             self._fail_outputs(outputs)
+            for addr, size in staging:
+                self.mark_undef(addr, size, True)
             return error.cause, error
+
         acts, bad_a = self.load_activations(d, g)
-        ch = self.channels
-        taps = g["kh"] * g["kw"]
-        raw, undef = self.read(d.b_addr, g["groups"] * g["group_bytes"], d.b_res)
-        sums = np.zeros((g["out_h"] * g["out_w"], g["groups"] * ch), dtype=np.int64)
-        bias = np.zeros(g["groups"] * ch, dtype=np.int64)
-        scale = np.zeros_like(bias)
-        shift = np.zeros_like(bias)
-        padded = pad_input(acts, g, as_byte(d.padv, d.asigned))
-        for n in range(min(g["out_c"], g["groups"] * ch)):
-            group, j = divmod(n, ch)
-            off = group * g["group_bytes"] + j * g["kb"]
-            kern = decode_int(raw[off:off + taps], INT8, d.bsigned, taps).reshape(g["kh"], g["kw"])
-            poff = group * g["group_bytes"] + ch * g["kb"] + j * 8
-            bias[n] = int.from_bytes(bytes(raw[poff:poff + 4]), "little", signed=True)
-            scale[n] = int.from_bytes(bytes(raw[poff + 4:poff + 6]), "little")
-            shift[n] = raw[poff + 6] & 0x3F
-            for kr in range(g["kh"]):
-                for kc in range(g["kw"]):
-                    patch = tap_view(padded, g, kr, kc)[:, :, n]
-                    sums[:, n] += patch.reshape(-1) * kern[kr, kc]
-        sums = wrap32(sums + bias[None, :])
-        self.store_output(d, g, requantize(sums, scale, shift, d), bad_a)
+        weights, bias, scale, shift, bad_b = self.dw_weights(d, g)
+        sums = self.dw_sums(d, g, acts, weights, bias)
+        self.store_output(d, g, requantize(sums, scale, shift, d), bad_a or bad_b)
+        for addr, size in staging:
+            self.mark_undef(addr, size, True)
+        self.rows_issued = g["out_h"] * g["out_w"] * g["groups"] * g["passes"]
         return 0, None
 
     # ELTWISE

@@ -12,6 +12,10 @@
 `define TAD_SITE_DMA_WBEAT tb_top.dut.u_dma.u_data.tad_dma_data_w_beat
 // Address control: A row address, accumulator address, write-back address
 `define TAD_SITE_OPF_A_ADDR tb_top.dut.u_opf.u_agen.tad_opf_spma_addr
+// Row index of the issue control, the accumulator row of each issued row
+`define TAD_SITE_OPF_ISSUE_IDX tb_top.dut.u_opf.u_issue.tad_opf_row_idx
+// B row address on its way to the scratchpad and the B loader comparator
+`define TAD_SITE_OPF_B_ADDR tb_top.dut.tad_opf_spmb_addr
 // `define TAD_SITE_ACC_ADDR
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
@@ -25,6 +29,10 @@
 `define TAD_SITE_ST_BLIND_DMA tb_top.dut.u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[2]
 // The A address generator comparator, which shares LOCK_CMD with tad_cmd
 `define TAD_SITE_ST_BLIND_LOCK tb_top.dut.u_safe_lock_agen.tad_safe_lock_agen_mismatch
+// Product register of element lane 3 in tad_ppu
+`define TAD_SITE_ELEM_PROD tb_top.dut.u_ppu.g_elem[3].u_elem.tad_ppu_elem_prod_s3
+// Channel 1's word of the lane write into tad_acc
+`define TAD_SITE_LANE_WR_WORD tb_top.dut.tad_ppu_lane_wr_data[63:32]
 
 module tb_faults (
     input logic clk
@@ -35,8 +43,11 @@ module tb_faults (
   localparam int SITE_OPF_A_ADDR = 3, SITE_ACC_ADDR = 4, SITE_WB_ADDR = 5;
   localparam int SITE_ACC_ALM_RESIDUE = 6, SITE_ST_BLIND = 7, SITE_ST_BLIND_PPU = 8;
   localparam int SITE_ST_BLIND_DMA = 9, SITE_DMA_WREADY = 10;
-  localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12;
-  localparam int SITES = 13;
+  localparam int SITE_ST_BLIND_FP = 11, SITE_ST_BLIND_LOCK = 12, SITE_ELEM_PROD = 13;
+  localparam int SITE_LANE_WR_WORD = 14;
+  localparam int SITE_OPF_ISSUE_IDX = 15;
+  localparam int SITE_OPF_B_ADDR = 16;
+  localparam int SITES = 17;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -62,6 +73,10 @@ module tb_faults (
       SITE_DMA_WREADY: return "TAD_SITE_DMA_WREADY";
       SITE_ST_BLIND_FP: return "TAD_SITE_ST_BLIND_FP";
       SITE_ST_BLIND_LOCK: return "TAD_SITE_ST_BLIND_LOCK";
+      SITE_ELEM_PROD: return "TAD_SITE_ELEM_PROD";
+      SITE_LANE_WR_WORD: return "TAD_SITE_LANE_WR_WORD";
+      SITE_OPF_ISSUE_IDX: return "TAD_SITE_OPF_ISSUE_IDX";
+      SITE_OPF_B_ADDR: return "TAD_SITE_OPF_B_ADDR";
       default: return "unknown site";
     endcase
   endfunction
@@ -128,6 +143,18 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_DMA)
 `endif
+`ifdef TAD_SITE_ELEM_PROD
+      SITE_ELEM_PROD: `TAD_FAULT_FORCE(`TAD_SITE_ELEM_PROD)
+`endif
+`ifdef TAD_SITE_LANE_WR_WORD
+      SITE_LANE_WR_WORD: `TAD_FAULT_FORCE(`TAD_SITE_LANE_WR_WORD)
+`endif
+`ifdef TAD_SITE_OPF_ISSUE_IDX
+      SITE_OPF_ISSUE_IDX: `TAD_FAULT_FORCE(`TAD_SITE_OPF_ISSUE_IDX)
+`endif
+`ifdef TAD_SITE_OPF_B_ADDR
+      SITE_OPF_B_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_OPF_B_ADDR)
+`endif
       default: ;
     endcase
   endtask
@@ -173,6 +200,18 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_DMA
       SITE_ST_BLIND_DMA: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_DMA)
+`endif
+`ifdef TAD_SITE_ELEM_PROD
+      SITE_ELEM_PROD: `TAD_FAULT_RELEASE(`TAD_SITE_ELEM_PROD)
+`endif
+`ifdef TAD_SITE_LANE_WR_WORD
+      SITE_LANE_WR_WORD: `TAD_FAULT_RELEASE(`TAD_SITE_LANE_WR_WORD)
+`endif
+`ifdef TAD_SITE_OPF_ISSUE_IDX
+      SITE_OPF_ISSUE_IDX: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_ISSUE_IDX)
+`endif
+`ifdef TAD_SITE_OPF_B_ADDR
+      SITE_OPF_B_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_B_ADDR)
 `endif
       default: ;
     endcase

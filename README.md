@@ -48,8 +48,14 @@ mutant row m02 and `make synth` the synthesis of both builds.
 
 ## Features that work
 
-- GEMM, 2-D convolution (stride, padding with a pad value, dilation) and
-  COPY jobs from a descriptor ring.
+- GEMM, 2-D convolution (stride, padding with a pad value, dilation),
+  depthwise convolution, element-wise and COPY jobs from a descriptor ring.
+- Depthwise convolution (INT8 x INT8 per channel into INT32, up to 32 taps,
+  the geometry of a 2-D convolution) and element-wise add, subtract,
+  multiply, maximum and minimum of two INT8 tensors with per-source zero
+  points and scales, both in per-channel lanes of the post-processor, with
+  their own residue checks, requantized to INT8, INT4 or INT32. Element-wise
+  output may overwrite input A.
 - INT8 and INT4 operands of either signedness into INT32, with
   requantization (per-channel bias, scale and shift) to INT8 or INT4, or
   INT32 output, ReLU and clamp.
@@ -69,8 +75,8 @@ mutant row m02 and `make synth` the synthesis of both builds.
   significand product, the accumulator read-modify-write and the
   requantization multiply; transport residues on every word in flight and a
   parity check of each stage's A input; delayed lockstep copies of
-  `tad_cmd`, `tad_dma_ctrl`, the A address generator of `tad_opf` and the
-  write-back control of `tad_ppu`; a burst tracker at `m_axi` that completes
+  `tad_cmd`, `tad_dma_ctrl`, the A address generator, row issue control and
+  B loader of `tad_opf` and the write-back control of `tad_ppu`; a burst tracker at `m_axi` that completes
   accepted bursts in the fatal state and reports when the engine can be
   reset alone; a start-up self-test that makes every residue checker and
   lockstep comparator fire; alarms, error log, abort, halt, resume and skip,
@@ -84,7 +90,7 @@ mutant row m02 and `make synth` the synthesis of both builds.
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.1% | at least 75% | `make test` (conv_util) |
 | BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.5% | none stated | `make test` (gemm_bf16_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 396 cycles large, 354 small | none stated | `make test` (selftest) |
-| safety logic share of standard-cell area | 13.5% large, 15.2% small (missed) | under 15% | `make synth` |
+| safety logic share of standard-cell area | 13.5% large (before the issue and B loader lockstep copies), 15.4% small (missed) | under 15% | `make synth` |
 | worst raw setup slack at the slow corner, 2.5 ns | -503 ps large, -159 ps small, in the float stage (the layout estimate misses by 111 ps large and meets by 10 ps small) | no negative slack | `make synth` |
 
 Mutants: the table `dv/mutants/mutants.tsv` holds 30 rows, and the rows
@@ -101,8 +107,6 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
 
 ## Known issues
 
-- Depthwise convolution and element-wise jobs are not built; their
-  descriptors end with UNSUPPORTED.
 - Timing at 400 MHz is not met. After two attempts in this release the raw
   netlist slack at the slow corner is still negative (see the table; the best
   large figure seen was -324 ps, on the tree before the second attempt's
@@ -128,28 +132,25 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   alarm. A fault on an integer multiplier's own input pin inside a stage is
   left to the residue check, which misses it when the paired B element is a
   nonzero multiple of 3.
-- The safety logic is 15.2% of the small build's standard-cell area, over
+- The safety logic is 15.4% of the small build's standard-cell area, over
   the 15% target (`make synth-small`); the lockstep copies are the same size
-  in both builds, so they weigh more in the small one. The large build is at
-  13.5%. The share counts the residue, ECC, lockstep, burst tracker and
+  in both builds, so they weigh more in the small one. The copies of the
+  issue control and B loader take 579 um2 of it. The large build was at
+  13.5% before those two copies were added and has not been synthesized
+  since. The share counts the residue, ECC, lockstep, burst tracker and
   self-test modules; residue bits carried in the registers of other units
   (the transport residues beside the A FIFO, for example) are not counted.
-- Address control not under lockstep: the issue control and B loader of
-  `tad_opf`, the accumulator address control and the PPU pixel address
-  counters. `addr_fault_acc` is a listed known failure for that reason. The
+- Address control not under lockstep: the accumulator address control and
+  the PPU pixel address counters. `addr_fault_acc` is a listed known failure for that reason. The
   address folded into the check bits misses about 1 in 128 random wrong
   scratchpad addresses and about 1 in 32 accumulator address differences of
   four bits or more.
 - A lockstep pair cannot get back in step without a reset: after an upset
   that survives the abort, the comparator keeps firing and the engine
-  becomes fatal. `lockstep_state_sweep` is a listed known failure: an upset
-  of one `tad_cmd` job state bit makes the engine fatal, and another starts
-  a descriptor fetch inside the open job, where the specification says a job
-  state upset only aborts the job.
-- `end_hold_lockstep_after_abort` is a listed known failure: after a job
-  aborted late in its 16-cycle hold, a job state upset at the next job's last
-  write response lets that job end as a success, and the alarm is logged
-  against the next ring index.
+  becomes fatal. An upset of the `tad_cmd` job state during an abort drain
+  can make the engine fatal. Upsets of that state were not tested in the
+  cycle of a descriptor request, during an abort drain or in the cycle of a
+  job report.
 - The self-test drops a real lockstep mismatch that falls in its 10-cycle
   comparator step, overwrites 32 bytes of the scratchpad when software starts
   it, and after a time-out leaves the datapath state unknown until reset.

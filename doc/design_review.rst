@@ -68,7 +68,7 @@ First review
      - A pending corrected write-back is cancelled by any write granted to
        the same word after the read that found the error.
      - ``tb_spm`` (write from another port before the write-back is
-       granted); ``eltwise_inplace_ce`` (planned)
+       granted); ``eltwise_inplace_ce``
    * - 7
      - Reset in mid-traffic with 12 of 32 write beats sent: the memory still
        expects 20 beats, the next job's data completes the old burst.
@@ -247,7 +247,7 @@ requirements and the plan, before their RTL was written.
        only need their write at t + 9 to land before the read, so a lane job
        can use a spacing of ten cycles. K runs of array jobs take the same
        rule.
-     - ``eltwise_short_tile`` (planned), one-row tiles of a 7x7 tensor and
+     - ``eltwise_short_tile``, one-row tiles of a 7x7 tensor and
        a 1x1 tensor as the first job after reset
    * - L2
      - 3x3 DWCONV with bit 9 of channel 12's word on
@@ -327,7 +327,9 @@ requirements and the plan, before their RTL was written.
        part of A and must not be resumed. The driver skips it and reruns the
        layer that produced A. ERR_INFO gets a bit that is set when the
        failed job had already written output.
-     - ``eltwise_inplace_resume`` (planned), DRAM and resident A
+     - ``eltwise_inplace_resume``, DRAM and resident A skipped, restored
+       and run again (the ERR_INFO bit is not in the specification and is
+       not checked)
    * - L7
      - ELTWISE multiply with signed inputs, scales of 1, zero points of 0,
        a = -1 and b = 1. The first pass stores ``x_a`` = -1 as 0xFFFFFFFF,
@@ -340,7 +342,7 @@ requirements and the plan, before their RTL was written.
      - Wherever a word is used as a signed operand, its residue is the
        carried residue minus one when bit 31 is set (2^32 is 1 mod 3), and a
        negative ``m`` stored as a 32-bit word gets one added.
-     - ``eltwise_mul_signed`` (planned), all five operations on signed
+     - ``eltwise_mul_signed``, all five operations on signed
        inputs of both signs
    * - L8
      - Lane 3's product residue comparator has a stuck-at-0 output. The
@@ -372,7 +374,7 @@ requirements and the plan, before their RTL was written.
      - low
      - The load-once rule is stated for weights only, and ELTWISE loads B
        per tile like A.
-     - ``eltwise_dram_tiles`` (planned)
+     - ``eltwise_dram_tiles``
    * - L11
      - In-place ELTWISE with INT4 output over A in DRAM, 64 channels on the
        large build. In place needs C to use A's 64-byte pixel stride, but the
@@ -383,4 +385,4 @@ requirements and the plan, before their RTL was written.
      - The specification allows in-place INT4 output over DRAM only when A's
        pixel stride equals the padded output pixel, and says so next to the
        in-place rule.
-     - ``eltwise_inplace_int4`` (planned), resident and DRAM
+     - ``eltwise_inplace_int4``, resident and DRAM

@@ -4,7 +4,9 @@
 // result comes back on a delay line of the row sideband and is encoded and
 // written, or sent to tad_ppu on the last pass. A lane row is read and seeded
 // the same way, but its result comes from the element lanes of tad_ppu and
-// shares the write port.
+// shares the write port. Every word carries its row and the generation of
+// the pass that wrote it in its check bits, so a read of a word that missed
+// its last write is uncorrectable.
 module tad_acc (
     clk,
     rst_n,
@@ -15,6 +17,7 @@ module tad_acc (
     tad_opf_row_psel,
     tad_opf_row_end,
     tad_opf_row_lane,
+    tad_opf_issue_pass_end,
     tad_ppu_lane_wr_valid,
     tad_ppu_lane_wr_idx,
     tad_ppu_lane_wr_data,
@@ -62,6 +65,8 @@ module tad_acc (
   input wire tad_opf_row_psel;
   input wire tad_opf_row_end;
   input wire tad_opf_row_lane;
+  // last row of a pass, a cycle before t
+  input wire tad_opf_issue_pass_end;
   input wire tad_ppu_lane_wr_valid;
   input wire [7:0] tad_ppu_lane_wr_idx;
   input wire [TAD_CHANNELS*32-1:0] tad_ppu_lane_wr_data;
@@ -113,8 +118,31 @@ module tad_acc (
   localparam TAD_ACC_SIDE_PSEL = 3;
   localparam TAD_ACC_SIDE_END = 4;
   localparam TAD_ACC_SIDE_LANE = 5;
-  localparam TAD_ACC_SIDE_IDX = 6;
+  localparam TAD_ACC_SIDE_GENERATION = 6;
+  localparam TAD_ACC_SIDE_IDX = 7;
   localparam TAD_ACC_SIDE_BITS = TAD_ACC_SIDE_IDX + TAD_ACC_AW;
+
+  // Pass generation. It flips after the last row of every pass that writes
+  // the buffer, array or lane, in any command. A reading pass always follows
+  // the pass that wrote its rows, so it expects the other generation than
+  // its own, and a word that missed that write still holds the generation
+  // of the write before. We do not use the B half here because a last pass
+  // writes nothing, so the first pass of the next tile would write the same
+  // half as the word it replaces.
+  reg tad_acc_pass_end;
+  reg tad_acc_generation;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_acc_pass_end   <= 1'b0;
+      tad_acc_generation <= 1'b0;
+    end else begin
+      tad_acc_pass_end <= tad_opf_issue_pass_end;
+      if (tad_opf_row_valid && tad_acc_pass_end && !tad_opf_row_last) begin
+        tad_acc_generation <= !tad_acc_generation;
+      end
+    end
+  end
 
   // sideband delay line, entry k is the row issued k cycles ago
   wire [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_in;
@@ -122,6 +150,7 @@ module tad_acc (
 
   assign tad_acc_side_in = {
     tad_opf_row_idx,
+    tad_acc_generation,
     tad_opf_row_lane,
     tad_opf_row_end,
     tad_opf_row_psel,
@@ -204,10 +233,11 @@ module tad_acc (
       ) u_dec (
           .tad_secded39_dec_code(tad_acc_rd_code_s2[n*TAD_ACC_CODE+:TAD_ACC_CODE]),
           .tad_secded39_dec_addr(tad_acc_side_s2[TAD_ACC_SIDE_IDX+:TAD_ACC_AW]),
+          .tad_secded39_dec_generation(!tad_acc_side_s2[TAD_ACC_SIDE_GENERATION]),
           .tad_secded39_dec_data(tad_acc_rd_data[n*32+:32]),
-          .tad_secded39_dec_syn (tad_acc_rd_syn[n*TAD_ACC_SYN_BITS+:TAD_ACC_SYN_BITS]),
-          .tad_secded39_dec_ce  (tad_acc_rd_ce[n]),
-          .tad_secded39_dec_ue  (tad_acc_rd_ue[n])
+          .tad_secded39_dec_syn(tad_acc_rd_syn[n*TAD_ACC_SYN_BITS+:TAD_ACC_SYN_BITS]),
+          .tad_secded39_dec_ce(tad_acc_rd_ce[n]),
+          .tad_secded39_dec_ue(tad_acc_rd_ue[n])
       );
 
       tad_res_gen u_seed_res (
@@ -311,6 +341,7 @@ module tad_acc (
   reg tad_acc_cap_last_s52;
   reg tad_acc_cap_psel_s52;
   reg tad_acc_cap_end_s52;
+  reg tad_acc_cap_generation_s52;
   reg [TAD_ACC_AW-1:0] tad_acc_cap_idx_s52;
   reg [TAD_CHANNELS*32-1:0] tad_acc_cap_sum_s52;
   reg [TAD_CHANNELS*2-1:0] tad_acc_cap_res_s52;
@@ -318,16 +349,18 @@ module tad_acc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_acc_cap_valid_s52 <= 1'b0;
-      tad_acc_cap_last_s52  <= 1'b0;
-      tad_acc_cap_psel_s52  <= 1'b0;
-      tad_acc_cap_end_s52   <= 1'b0;
-      tad_acc_cap_idx_s52   <= {TAD_ACC_AW{1'b0}};
+      tad_acc_cap_last_s52 <= 1'b0;
+      tad_acc_cap_psel_s52 <= 1'b0;
+      tad_acc_cap_end_s52 <= 1'b0;
+      tad_acc_cap_generation_s52 <= 1'b0;
+      tad_acc_cap_idx_s52 <= {TAD_ACC_AW{1'b0}};
     end else begin
       tad_acc_cap_valid_s52 <= tad_acc_side_out[TAD_ACC_SIDE_VALID]
           && !tad_acc_side_out[TAD_ACC_SIDE_LANE] && tad_array_valid;
       tad_acc_cap_last_s52 <= tad_acc_side_out[TAD_ACC_SIDE_LAST];
       tad_acc_cap_psel_s52 <= tad_acc_side_out[TAD_ACC_SIDE_PSEL];
       tad_acc_cap_end_s52 <= tad_acc_side_out[TAD_ACC_SIDE_END];
+      tad_acc_cap_generation_s52 <= tad_acc_side_out[TAD_ACC_SIDE_GENERATION];
       tad_acc_cap_idx_s52 <= tad_acc_side_out[TAD_ACC_SIDE_IDX+:TAD_ACC_AW];
     end
   end
@@ -348,6 +381,7 @@ module tad_acc (
   // jobs never overlap, so the two never meet at the write port.
   wire tad_acc_wr_next;
   wire [TAD_ACC_AW-1:0] tad_acc_wr_idx;
+  wire tad_acc_wr_generation;
   wire [TAD_CHANNELS*32-1:0] tad_acc_wr_data;
   wire tad_acc_inj_hit;
   wire [TAD_CHANNELS*2-1:0] tad_acc_cap_gen;
@@ -364,6 +398,14 @@ module tad_acc (
   assign tad_acc_wr_next = tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52);
   assign tad_acc_wr_idx = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s52;
   assign tad_acc_wr_data = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_data : tad_acc_cap_sum_s52;
+
+  // A lane write lands TAD_ELEM_WR_LAT cycles after its issue, well inside
+  // the delay line, so its generation is taken from there.
+  wire [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_lane;
+
+  assign tad_acc_side_lane = tad_acc_side_pipe[TAD_ELEM_WR_LAT];
+  assign tad_acc_wr_generation = tad_ppu_lane_wr_valid ? tad_acc_side_lane[TAD_ACC_SIDE_GENERATION]
+                                                       : tad_acc_cap_generation_s52;
 
   assign tad_acc_array_check = tad_acc_cap_valid_s52 && !tad_ppu_lane_wr_valid;
 
@@ -406,6 +448,7 @@ module tad_acc (
       ) u_enc (
           .tad_secded39_enc_data(tad_acc_wr_data[n*32+:32]),
           .tad_secded39_enc_addr(tad_acc_wr_idx),
+          .tad_secded39_enc_generation(tad_acc_wr_generation),
           .tad_secded39_enc_code(tad_acc_enc_code)
       );
 

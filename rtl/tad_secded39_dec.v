@@ -1,10 +1,12 @@
-// (39,32) SECDED decoder, extended Hamming code. The row address is unfolded
-// from the check and parity bits before the syndrome.
+// (39,32) SECDED decoder, extended Hamming code. The row address and the
+// expected pass generation are unfolded from the check and parity bits before
+// the syndrome.
 module tad_secded39_dec #(
     parameter ADDR_BITS = 8
 ) (
     tad_secded39_dec_code,
     tad_secded39_dec_addr,
+    tad_secded39_dec_generation,
     tad_secded39_dec_data,
     tad_secded39_dec_syn,
     tad_secded39_dec_ce,
@@ -16,9 +18,11 @@ module tad_secded39_dec #(
   localparam CODE_BITS = DATA_BITS + CHECK_BITS + 1;
   localparam [CHECK_BITS-1:0] LAST_POSITION = 6'd38;
   localparam [63:0] FOLD = 64'h66_65_63_30_28_24_22_21;
+  localparam [CHECK_BITS:0] GENERATION_FOLD = 7'h78;
 
   input wire [CODE_BITS-1:0] tad_secded39_dec_code;
   input wire [ADDR_BITS-1:0] tad_secded39_dec_addr;
+  input wire tad_secded39_dec_generation;
   output wire [DATA_BITS-1:0] tad_secded39_dec_data;
   output wire [CHECK_BITS:0] tad_secded39_dec_syn;
   output wire tad_secded39_dec_ce;
@@ -63,11 +67,11 @@ module tad_secded39_dec #(
   wire tad_secded39_dec_parity;
   wire tad_secded39_dec_single;
 
-  // address unfold
+  // address and generation unfold
   integer a;
 
   always @(*) begin
-    tad_secded39_dec_fold = {(CHECK_BITS + 1) {1'b0}};
+    tad_secded39_dec_fold = GENERATION_FOLD & {(CHECK_BITS + 1) {tad_secded39_dec_generation}};
     for (a = 0; a < ADDR_BITS; a = a + 1) begin
       if (tad_secded39_dec_addr[a]) begin
         tad_secded39_dec_fold = tad_secded39_dec_fold ^ FOLD[8*a+:CHECK_BITS+1];

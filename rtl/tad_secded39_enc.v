@@ -1,23 +1,27 @@
-// (39,32) SECDED encoder, extended Hamming code with the row address folded
-// into the check and parity bits
+// (39,32) SECDED encoder, extended Hamming code with the row address and the
+// pass generation folded into the check and parity bits
 module tad_secded39_enc #(
     parameter ADDR_BITS = 8
 ) (
     tad_secded39_enc_data,
     tad_secded39_enc_addr,
+    tad_secded39_enc_generation,
     tad_secded39_enc_code
 );
 
   localparam DATA_BITS = 32;
   localparam CHECK_BITS = 6;
 
-  // Fold column of each address bit over {parity, check[5:0]}. Every column
-  // has even weight and check bit 5 set, so a wrong row keeps the parity
-  // even with a nonzero position and decodes as uncorrectable.
+  // Fold column of each address bit over {parity, check[5:0]}, and one more
+  // for the generation. Every column has even weight and check bit 5 set, so
+  // a wrong row or a stale generation keeps the parity even with a nonzero
+  // position and decodes as uncorrectable.
   localparam [63:0] FOLD = 64'h66_65_63_30_28_24_22_21;
+  localparam [CHECK_BITS:0] GENERATION_FOLD = 7'h78;
 
   input wire [DATA_BITS-1:0] tad_secded39_enc_data;
   input wire [ADDR_BITS-1:0] tad_secded39_enc_addr;
+  input wire tad_secded39_enc_generation;
   output wire [DATA_BITS+CHECK_BITS:0] tad_secded39_enc_code;
 
   // Data bit i sits at the i-th Hamming position that is not a power of
@@ -58,7 +62,7 @@ module tad_secded39_enc #(
   integer a;
 
   always @(*) begin
-    tad_secded39_enc_fold = {(CHECK_BITS + 1) {1'b0}};
+    tad_secded39_enc_fold = GENERATION_FOLD & {(CHECK_BITS + 1) {tad_secded39_enc_generation}};
     for (a = 0; a < ADDR_BITS; a = a + 1) begin
       if (tad_secded39_enc_addr[a]) begin
         tad_secded39_enc_fold = tad_secded39_enc_fold ^ FOLD[8*a+:CHECK_BITS+1];

@@ -1224,6 +1224,7 @@ module tad_top (
       .tad_res_st_invert(tad_res_st_invert),
       .tad_acc_st_all(tad_acc_st_all),
       .tad_opf_row_lane(tad_opf_row_lane),
+      .tad_opf_issue_pass_end(tad_opf_issue_pass_end),
       .tad_ppu_lane_wr_valid(tad_ppu_lane_wr_valid),
       .tad_ppu_lane_wr_idx(tad_ppu_lane_wr_idx),
       .tad_ppu_lane_wr_data(tad_ppu_lane_wr_data),

@@ -10,9 +10,9 @@ module tad_acc_checker (
     tad_array_valid,
     tad_acc_cap_valid_s52,
     tad_acc_cap_last_s52,
+    tad_acc_cap_idx_s52,
     tad_ppu_lane_wr_valid,
-    tad_acc_wr_en_s53,
-    tad_acc_wr_idx_s53,
+    tad_ppu_lane_wr_idx,
     tad_acc_seed_res,
     tad_csr_inj_arm,
     tad_csr_inj_target,
@@ -31,9 +31,9 @@ module tad_acc_checker (
   input wire tad_array_valid;
   input wire tad_acc_cap_valid_s52;
   input wire tad_acc_cap_last_s52;
+  input wire [TAD_ACC_AW-1:0] tad_acc_cap_idx_s52;
   input wire tad_ppu_lane_wr_valid;
-  input wire tad_acc_wr_en_s53;
-  input wire [TAD_ACC_AW-1:0] tad_acc_wr_idx_s53;
+  input wire [TAD_ACC_AW-1:0] tad_ppu_lane_wr_idx;
   input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
   input wire tad_csr_inj_arm;
   input wire tad_csr_inj_target;
@@ -50,6 +50,22 @@ module tad_acc_checker (
   assign chk_read   = tad_opf_row_valid && !tad_opf_row_first;
   assign chk_writer = tad_opf_row_valid && !tad_opf_row_last;
 
+  // Writes are followed by the row sideband, not by the RAM write port, so a
+  // fault a test puts on the write row is left to the ECC generation fold
+  // and does not upset this bookkeeping.
+  logic chk_wr_en;
+  logic [TAD_ACC_AW-1:0] chk_wr_idx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wr_en  <= 1'b0;
+      chk_wr_idx <= '0;
+    end else begin
+      chk_wr_en  <= tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52);
+      chk_wr_idx <= tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s52;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_cycle <= 0;
@@ -59,15 +75,15 @@ module tad_acc_checker (
       end
     end else begin
       chk_cycle <= chk_cycle + 1;
-      if (chk_writer && tad_acc_wr_en_s53 && tad_opf_row_idx == tad_acc_wr_idx_s53) begin
+      if (chk_writer && chk_wr_en && tad_opf_row_idx == chk_wr_idx) begin
         chk_write_issue[tad_opf_row_idx] <= chk_cycle;
       end else begin
         if (chk_writer) begin
           chk_pending[tad_opf_row_idx] <= chk_pending[tad_opf_row_idx] + 1;
           chk_write_issue[tad_opf_row_idx] <= chk_cycle;
         end
-        if (tad_acc_wr_en_s53) begin
-          chk_pending[tad_acc_wr_idx_s53] <= chk_pending[tad_acc_wr_idx_s53] - 1;
+        if (chk_wr_en) begin
+          chk_pending[chk_wr_idx] <= chk_pending[chk_wr_idx] - 1;
         end
       end
     end
@@ -84,7 +100,7 @@ module tad_acc_checker (
   // a write without a matching issue
   a_write_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tad_acc_wr_en_s53 |-> chk_pending[tad_acc_wr_idx_s53] > 0);
+      chk_wr_en |-> chk_pending[chk_wr_idx] > 0);
 
   // array result exactly on the timeline, for array rows only
   a_array_timing :

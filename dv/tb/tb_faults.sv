@@ -16,7 +16,10 @@
 `define TAD_SITE_OPF_ISSUE_IDX tb_top.dut.u_opf.u_issue.tad_opf_row_idx
 // B row address on its way to the scratchpad and the B loader comparator
 `define TAD_SITE_OPF_B_ADDR tb_top.dut.tad_opf_spmb_addr
-// `define TAD_SITE_ACC_ADDR
+// Accumulator write row, into the encoder fold and the RAM write address
+// register, and the line address at the read port of the RAM macros
+`define TAD_SITE_ACC_ADDR tb_top.dut.u_acc.tad_acc_wr_idx
+`define TAD_SITE_ACC_RD_ADDR tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_line
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
@@ -47,7 +50,8 @@ module tb_faults (
   localparam int SITE_LANE_WR_WORD = 14;
   localparam int SITE_OPF_ISSUE_IDX = 15;
   localparam int SITE_OPF_B_ADDR = 16;
-  localparam int SITES = 17;
+  localparam int SITE_ACC_RD_ADDR = 17;
+  localparam int SITES = 18;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -77,6 +81,7 @@ module tb_faults (
       SITE_LANE_WR_WORD: return "TAD_SITE_LANE_WR_WORD";
       SITE_OPF_ISSUE_IDX: return "TAD_SITE_OPF_ISSUE_IDX";
       SITE_OPF_B_ADDR: return "TAD_SITE_OPF_B_ADDR";
+      SITE_ACC_RD_ADDR: return "TAD_SITE_ACC_RD_ADDR";
       default: return "unknown site";
     endcase
   endfunction
@@ -155,6 +160,9 @@ module tb_faults (
 `ifdef TAD_SITE_OPF_B_ADDR
       SITE_OPF_B_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_OPF_B_ADDR)
 `endif
+`ifdef TAD_SITE_ACC_RD_ADDR
+      SITE_ACC_RD_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_ACC_RD_ADDR)
+`endif
       default: ;
     endcase
   endtask
@@ -212,6 +220,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_OPF_B_ADDR
       SITE_OPF_B_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_OPF_B_ADDR)
+`endif
+`ifdef TAD_SITE_ACC_RD_ADDR
+      SITE_ACC_RD_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_RD_ADDR)
 `endif
       default: ;
     endcase

@@ -1,4 +1,4 @@
-# An accumulator address bit flipped for 64 cycles in mid-job
+# An accumulator write row bit flipped for 64 cycles in mid-job
 import os
 import sys
 
@@ -7,9 +7,13 @@ import address_common  # noqa: E402
 
 SEED = 3102
 
-# Bit of the published address that is flipped
+# Bit of the published write row that is flipped
 ACC_BIT = 0
 
 
+# The flipped row goes to the encoder and the write address alike, so the
+# word lands in the other row with a valid code. The row that missed its
+# write still holds the previous generation, which the next pass must see.
 def build(t):
-    address_common.run(t, "acc_addr", ACC_BIT, rows_before=330, cycles=64, tag=0x3102)
+    address_common.run(t, "acc_addr", ACC_BIT, rows_before=330, cycles=64, tag=0x3102,
+                       causes=["ECC_UE"])

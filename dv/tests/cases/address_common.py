@@ -26,7 +26,10 @@ def run(t, site, bit, rows_before, cycles, tag, mode="flip", reset_before_retry=
     t.run_jobs(*case["pre"])
     t.clear_counters()
     index, = t.submit(case["job"])
-    t.doorbell(outcomes={index: tm.CAUSE["LOCKSTEP"]})
+    # the logged cause stays readable after the resume, so a test that names
+    # one mechanism expects that cause there
+    logged = causes[0] if len(causes) == 1 else "LOCKSTEP"
+    t.doorbell(outcomes={index: tm.CAUSE[logged]})
     t.wait_event("counter", rows_before, tm.COUNTERS.index("ROWS"), timeout=40000,
                  note="rows issued")
     t.fault(site, bit, cycles, mode=mode)

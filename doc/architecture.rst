@@ -423,9 +423,9 @@ is generated at the read and checked, after the array, against the carried
 residue of the stage 7 result predicted from it, so a fault in the
 read-modify-write path raises ``tad_acc_alm_residue``. A corrected error
 raises ``tad_acc_ce``; an uncorrectable one ``tad_acc_ue``. The row index
-is folded into the check bits (see Address folding): the encoder takes it
-from the captured sideband of the result and the decoder from the sideband
-delay line, not from the RAM address ports.
+and a pass generation bit are folded into the check bits (see Address
+folding): the encoder takes them from the captured sideband of the result
+and the decoder from the sideband delay line, not from the RAM address ports.
 
 Address folding
 ---------------
@@ -480,19 +480,74 @@ The zero-fill writes zero data with the fold of each word's address. A
 corrected write-back keeps the stored check bits, which already hold the
 fold of the same address, so it needs no encoder.
 
-The fold covers the path from the address registers at the RAM to the
-decoder. It does not see a wrong address requested by ``tad_opf``,
-``tad_ppu`` or the accumulator control, because the right word is then read
-from the wrong place. A write to the wrong accumulator row is caught when
-the overwritten row is read, but the row that missed its write keeps an
-older value with a valid code. A wrong address together with a single-bit
-error in the same word can give an odd syndrome that matches a column and
-is miscorrected; that takes two independent faults.
+Pass generation
+~~~~~~~~~~~~~~~
+
+The accumulator code also folds a pass generation bit, with the column 0x78
+(code bits 38 to 35). It keeps the rules above: weight 4, check bit 5 set,
+and distinct from the row columns. ``tad_acc`` flips the bit after the last
+row of every pass that writes the buffer (``tad_opf_issue_pass_end`` for a
+row without ``tad_opf_row_last``), for array and lane rows and across
+commands, and carries it in the row sideband beside the row index. A row is
+written with the generation of its pass. Every pass that reads the buffer
+follows the pass that wrote those rows, so the decoder expects the opposite
+of the reading row's own generation. A lane write takes its generation from
+the sideband entry ``TAD_ELEM_WR_LAT`` cycles after issue, where its row is.
+
+A write that is lost, or that goes to another row, leaves the intended row
+with the word of the write before, which has the other generation. The next
+pass reads it with syndrome 0x38 (0x38 XOR the row fold difference if the
+word also comes from another row) and flags it as uncorrectable. For
+example, take a job of four passes per tile that starts at generation 0.
+Passes 0, 1 and 2 of tile 0 write generations 0, 1 and 0, and pass 3 writes
+nothing. Pass 0 of tile 1 writes generation 1. If its write of row 11 goes
+to row 10, row 10 then holds row 11's sum under row 10's fold and reads as
+good, but row 11 still holds tile 0's word of generation 0, which pass 1 of
+tile 1 reports as ``ECC_UE``. The job fails, although row 10 was read wrong
+without an event.
+
+We count writing passes rather than use the B half select, which also
+alternates on every pass. Because a last pass writes nothing, the first
+pass of the next tile has the same B half as pass 2 of the previous one, and
+the example above would go unseen.
+
+A stale word from another row with the other generation cancels only when
+the row difference folds to 0x78, which takes five or more differing row
+bits (4 of the 255 differences). The self-test and the zero-free start need
+nothing new, because the self-test's two passes and every job keep the
+write-then-read order.
+
+The address fold covers the path from the address registers at the RAM to
+the decoder. It does not see a wrong address requested by ``tad_opf`` or
+``tad_ppu``, because the right word is then read from the wrong place. In
+the accumulator the generation covers a write that is lost or misdirected
+after issue (the sideband delay line, the capture register, the write row
+mux and the RAM write port, and the lane write row from ``tad_ppu``), with
+these gaps:
+
+- the row that wrongly receives the write reads its wrong value as good, so
+  the job fails on the other row's event, not on this one;
+- the generation of the stale word is only known when the writing pass
+  before the lost write also wrote that row. A row beyond the pixels of the
+  previous writing pass (after the short last tile of a job, for example)
+  holds a word of either generation, and a lost write to it is seen or not
+  depending on the history;
+- a fault in the generation bit or its toggle, on its own, can only raise
+  uncorrectable events on good data (or none, between jobs).
+
+A wrong address together with a single-bit error in the same word can give
+an odd syndrome that matches a column and is miscorrected; that takes two
+independent faults.
 
 ``make unit-spm-large`` forces the line register of one bank pair to each
 line-address bit flipped in turn, and the read select of a port to each
 bank-pair bit flipped, and expects an uncorrectable event with the fold
-difference as syndrome. The accumulator fold has no wrong-row test yet.
+difference as syndrome. In the accumulator, the top tests
+``addr_fault_acc`` and ``addr_fault_acc_first`` flip bit 0 of the write row
+(``tad_acc_wr_idx``) for 64 cycles and for one write in the first pass of a
+tile, and ``addr_fault_acc_rd`` flips bit 0 of the line address at the RAM
+read port for 64 cycles. Each expects the job to end with ``ECC_UE`` and the
+retried job to be correct.
 
 Every value is handled as a 32-bit word, so FP32 sums and the FP32 bias pass
 through the buffer, the ECC and the residue checks exactly as INT32 values
@@ -772,6 +827,8 @@ SECDED (72,64) per scratchpad word     scratchpad storage
 SECDED (39,32) per accumulator value   accumulator storage
 address fold in both codes             RAM address decoders, bank-pair and word selects
                                        between the address registers and the decoder
+accumulator pass generation            accumulator writes lost or sent to another row
+                                       after issue
 mod-3 transport residue per word       words in flight between ECC decode and use: DMA
                                        FIFOs, A FIFO, skew registers, the A register of
                                        each stage column, B buffers and stage B
@@ -811,10 +868,13 @@ No mechanism covers, in this release:
 - the command queue of ``tad_opf``, whose fields reach a primary and its
   copy alike, the pixel address counters of
   ``tad_ppu`` that compute the write-back row address ahead of the output
-  buffer, and the address control of ``tad_acc``: a wrong requested address
-  there reads or writes a valid code word. Of the planned lockstep of the
-  address control, ``tad_opf_agen``, ``tad_opf_issue``, ``tad_opf_bload``
-  and ``tad_ppu_wb`` are built;
+  buffer: a wrong requested address there reads or writes a valid code
+  word. Of the planned lockstep of the address control, ``tad_opf_agen``,
+  ``tad_opf_issue``, ``tad_opf_bload`` and ``tad_ppu_wb`` are built, and
+  the accumulator writes are checked by the pass generation instead;
+- a lost accumulator write to a row that the writing pass before it did not
+  write, and the wrong value that a misdirected write leaves in another row
+  (see Address folding);
 - the data and residue fields of the output buffer, which the write-back
   copy does not hold (the write-back residue check covers them);
 - the PPU shift, rounding, zero point, saturation and activation after the

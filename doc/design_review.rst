@@ -166,16 +166,18 @@ Second review
        behave the same way.
      - high
      - The delayed lockstep is extended to the ``tad_opf`` address and issue
-       control and to the accumulator and write-back address control, and the
-       word address is folded into the check bits of both RAMs. The fold is
-       built, and the lockstep covers the A address generator, the row
-       issue control and the B loader of ``tad_opf`` and the write-back
-       control of ``tad_ppu``. The accumulator address control and the PPU
-       pixel address counters are not under lockstep yet, and the
-       specification lists them as uncovered.
+       control and to the write-back address control, and the word address
+       is folded into the check bits of both RAMs. The lockstep covers the A
+       address generator, the row issue control and the B loader of
+       ``tad_opf`` and the write-back control of ``tad_ppu``. In place of a
+       lockstep of the accumulator address control, its code also folds a
+       pass generation that flips on every writing pass, so a lost or
+       misdirected write leaves a stale word that the next pass flags. The
+       PPU pixel address counters are not covered yet, and the
+       specification lists them and the gaps of the generation check.
      - ``tb_spm`` (wrong line and wrong bank pair), ``addr_fault_a``,
-       ``addr_fault_issue``, ``addr_fault_b``, ``addr_fault_wb``;
-       ``addr_fault_acc`` is a listed known failure
+       ``addr_fault_issue``, ``addr_fault_b``, ``addr_fault_wb``,
+       ``addr_fault_acc``, ``addr_fault_acc_first``, ``addr_fault_acc_rd``
    * - S2
      - A 3x3 INT8 convolution of 512 channels on the small build needs 72 KiB
        per B group, 144 KiB for two slots in a 128 KiB scratchpad; K cannot

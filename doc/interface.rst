@@ -661,7 +661,9 @@ ECC error injection
 The check bits of every scratchpad and accumulator word include its
 address, so a word returned from another address than the one read (a RAM
 address fault) is reported as an uncorrectable ECC error. ERR_DETAIL then
-holds the difference of the two address folds, not a bit position.
+holds the difference of the two address folds, not a bit position. An
+accumulator word that missed its last write (a lost or misdirected write)
+is reported the same way, with 0x38 in ERR_DETAIL when the row is right.
 
 INJ_CTRL bit 0 ARM, bit 1 TARGET (0 scratchpad, 1 accumulator), bit 2
 DOUBLE, bits 14:8 BIT0 and bits 22:16 BIT1. While ARM is set, the next write

@@ -119,7 +119,8 @@ module tad_acc (
   localparam TAD_ACC_SIDE_END = 4;
   localparam TAD_ACC_SIDE_LANE = 5;
   localparam TAD_ACC_SIDE_GENERATION = 6;
-  localparam TAD_ACC_SIDE_IDX = 7;
+  localparam TAD_ACC_SIDE_PARITY = 7;
+  localparam TAD_ACC_SIDE_IDX = 8;
   localparam TAD_ACC_SIDE_BITS = TAD_ACC_SIDE_IDX + TAD_ACC_AW;
 
   // Pass generation. It flips after the last row of every pass that writes
@@ -150,6 +151,7 @@ module tad_acc (
 
   assign tad_acc_side_in = {
     tad_opf_row_idx,
+    ^tad_opf_row_idx,
     tad_acc_generation,
     tad_opf_row_lane,
     tad_opf_row_end,
@@ -342,6 +344,7 @@ module tad_acc (
   reg tad_acc_cap_psel_s52;
   reg tad_acc_cap_end_s52;
   reg tad_acc_cap_generation_s52;
+  reg tad_acc_cap_parity_s52;
   reg [TAD_ACC_AW-1:0] tad_acc_cap_idx_s52;
   reg [TAD_CHANNELS*32-1:0] tad_acc_cap_sum_s52;
   reg [TAD_CHANNELS*2-1:0] tad_acc_cap_res_s52;
@@ -353,6 +356,7 @@ module tad_acc (
       tad_acc_cap_psel_s52 <= 1'b0;
       tad_acc_cap_end_s52 <= 1'b0;
       tad_acc_cap_generation_s52 <= 1'b0;
+      tad_acc_cap_parity_s52 <= 1'b0;
       tad_acc_cap_idx_s52 <= {TAD_ACC_AW{1'b0}};
     end else begin
       tad_acc_cap_valid_s52 <= tad_acc_side_out[TAD_ACC_SIDE_VALID]
@@ -361,6 +365,7 @@ module tad_acc (
       tad_acc_cap_psel_s52 <= tad_acc_side_out[TAD_ACC_SIDE_PSEL];
       tad_acc_cap_end_s52 <= tad_acc_side_out[TAD_ACC_SIDE_END];
       tad_acc_cap_generation_s52 <= tad_acc_side_out[TAD_ACC_SIDE_GENERATION];
+      tad_acc_cap_parity_s52 <= tad_acc_side_out[TAD_ACC_SIDE_PARITY];
       tad_acc_cap_idx_s52 <= tad_acc_side_out[TAD_ACC_SIDE_IDX+:TAD_ACC_AW];
     end
   end
@@ -382,6 +387,7 @@ module tad_acc (
   wire tad_acc_wr_next;
   wire [TAD_ACC_AW-1:0] tad_acc_wr_idx;
   wire tad_acc_wr_generation;
+  wire tad_acc_wr_parity;
   wire [TAD_CHANNELS*32-1:0] tad_acc_wr_data;
   wire tad_acc_inj_hit;
   wire [TAD_CHANNELS*2-1:0] tad_acc_cap_gen;
@@ -406,6 +412,8 @@ module tad_acc (
   assign tad_acc_side_lane = tad_acc_side_pipe[TAD_ELEM_WR_LAT];
   assign tad_acc_wr_generation = tad_ppu_lane_wr_valid ? tad_acc_side_lane[TAD_ACC_SIDE_GENERATION]
                                                        : tad_acc_cap_generation_s52;
+  assign tad_acc_wr_parity = tad_ppu_lane_wr_valid ? tad_acc_side_lane[TAD_ACC_SIDE_PARITY]
+                                                   : tad_acc_cap_parity_s52;
 
   assign tad_acc_array_check = tad_acc_cap_valid_s52 && !tad_ppu_lane_wr_valid;
 
@@ -458,6 +466,23 @@ module tad_acc (
     end
   endgenerate
 
+  // Row parity at the write port. The parity taken at issue travels beside
+  // the row and is compared with the RAM write address, so an odd number of
+  // wrong row bits is flagged as the word is written. An even number is left
+  // to the generation fold.
+  reg tad_acc_wr_parity_s53;
+  reg tad_acc_alm_row_s54;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_acc_wr_parity_s53 <= 1'b0;
+      tad_acc_alm_row_s54   <= 1'b0;
+    end else begin
+      tad_acc_wr_parity_s53 <= tad_acc_wr_parity;
+      tad_acc_alm_row_s54 <= tad_acc_wr_en_s53 && ((^tad_acc_wr_idx_s53) != tad_acc_wr_parity_s53);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_acc_wr_en_s53 <= 1'b0;
@@ -485,6 +510,7 @@ module tad_acc (
   assign tad_acc_st_all = tad_acc_st_all_s53;
 
   // a lane word is checked against its carried residue as it is written
-  assign tad_acc_alm_transport = tad_acc_alm_transport_s4 || tad_acc_alm_lane_s53;
+  assign tad_acc_alm_transport = tad_acc_alm_transport_s4 || tad_acc_alm_lane_s53
+      || tad_acc_alm_row_s54;
 
 endmodule

@@ -20,6 +20,8 @@
 // register, and the line address at the read port of the RAM macros
 `define TAD_SITE_ACC_ADDR tb_top.dut.u_acc.tad_acc_wr_idx
 `define TAD_SITE_ACC_RD_ADDR tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_line
+// Accumulator RAM write enable register
+`define TAD_SITE_ACC_WR_EN tb_top.dut.u_acc.tad_acc_wr_en_s53
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
@@ -51,7 +53,8 @@ module tb_faults (
   localparam int SITE_OPF_ISSUE_IDX = 15;
   localparam int SITE_OPF_B_ADDR = 16;
   localparam int SITE_ACC_RD_ADDR = 17;
-  localparam int SITES = 18;
+  localparam int SITE_ACC_WR_EN = 18;
+  localparam int SITES = 19;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -82,6 +85,7 @@ module tb_faults (
       SITE_OPF_ISSUE_IDX: return "TAD_SITE_OPF_ISSUE_IDX";
       SITE_OPF_B_ADDR: return "TAD_SITE_OPF_B_ADDR";
       SITE_ACC_RD_ADDR: return "TAD_SITE_ACC_RD_ADDR";
+      SITE_ACC_WR_EN: return "TAD_SITE_ACC_WR_EN";
       default: return "unknown site";
     endcase
   endfunction
@@ -163,6 +167,9 @@ module tb_faults (
 `ifdef TAD_SITE_ACC_RD_ADDR
       SITE_ACC_RD_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_ACC_RD_ADDR)
 `endif
+`ifdef TAD_SITE_ACC_WR_EN
+      SITE_ACC_WR_EN: `TAD_FAULT_FORCE(`TAD_SITE_ACC_WR_EN)
+`endif
       default: ;
     endcase
   endtask
@@ -223,6 +230,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ACC_RD_ADDR
       SITE_ACC_RD_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_RD_ADDR)
+`endif
+`ifdef TAD_SITE_ACC_WR_EN
+      SITE_ACC_WR_EN: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_WR_EN)
 `endif
       default: ;
     endcase

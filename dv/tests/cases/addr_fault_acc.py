@@ -12,8 +12,8 @@ ACC_BIT = 0
 
 
 # The flipped row goes to the encoder and the write address alike, so the
-# word lands in the other row with a valid code. The row that missed its
-# write still holds the previous generation, which the next pass must see.
+# word lands in the other row with a valid code, and the row parity carried
+# from issue is what flags it.
 def build(t):
     address_common.run(t, "acc_addr", ACC_BIT, rows_before=330, cycles=64, tag=0x3102,
-                       causes=["ECC_UE"])
+                       causes=["TRANSPORT"])

@@ -517,16 +517,28 @@ bits (4 of the 255 differences). The self-test and the zero-free start need
 nothing new, because the self-test's two passes and every job keep the
 write-then-read order.
 
+A misdirected write also puts a good-looking word into the row it hits.
+When the faulty row select lasts over a block of rows, each pair of rows
+that differ in the flipped bit swaps its words, every row is written, and
+the generation sees nothing. So ``tad_acc`` also carries the parity of the
+row from issue beside it in the sideband and compares it with the parity of
+the RAM write address register (``tad_acc_wr_idx_s53``) on every write. A
+mismatch raises ``tad_acc_alm_transport`` one cycle later, which ends the
+job with TRANSPORT. That catches any odd number of wrong row bits between
+issue and the RAM write port, for array and lane writes alike.
+
 The address fold covers the path from the address registers at the RAM to
 the decoder. It does not see a wrong address requested by ``tad_opf`` or
 ``tad_ppu``, because the right word is then read from the wrong place. In
-the accumulator the generation covers a write that is lost or misdirected
-after issue (the sideband delay line, the capture register, the write row
-mux and the RAM write port, and the lane write row from ``tad_ppu``), with
-these gaps:
+the accumulator the row parity and the generation cover a write that is
+lost or misdirected after issue (the sideband delay line, the capture
+register, the write row mux and the RAM write port, and the lane write row
+from ``tad_ppu``), with these gaps:
 
-- the row that wrongly receives the write reads its wrong value as good, so
-  the job fails on the other row's event, not on this one;
+- an even number of wrong row bits passes the parity, and the row that
+  wrongly receives the write then reads its wrong value as good. The job
+  fails on the event of the row that missed its write, unless every row in
+  the fault's reach also received a wrong write (two rows swapped);
 - the generation of the stale word is only known when the writing pass
   before the lost write also wrote that row. A row beyond the pixels of the
   previous writing pass (after the short last tile of a job, for example)
@@ -542,12 +554,23 @@ independent faults.
 ``make unit-spm-large`` forces the line register of one bank pair to each
 line-address bit flipped in turn, and the read select of a port to each
 bank-pair bit flipped, and expects an uncorrectable event with the fold
-difference as syndrome. In the accumulator, the top tests
-``addr_fault_acc`` and ``addr_fault_acc_first`` flip bit 0 of the write row
-(``tad_acc_wr_idx``) for 64 cycles and for one write in the first pass of a
-tile, and ``addr_fault_acc_rd`` flips bit 0 of the line address at the RAM
-read port for 64 cycles. Each expects the job to end with ``ECC_UE`` and the
-retried job to be correct.
+difference as syndrome. In the accumulator the top tests use three fault
+sites, and each expects the job to fail with the stated cause and the
+retried job to be correct:
+
+========================  ==============================================  =========
+test                      fault                                           cause
+========================  ==============================================  =========
+``addr_fault_acc``        bit 0 of the write row (``tad_acc_wr_idx``)     TRANSPORT
+                          flipped for 64 cycles
+``addr_fault_acc_lost``   one upset of the write enable register in the   ECC_UE
+                          first pass of tile 1, a lost write
+``addr_fault_acc_rd``     bit 0 of the line address at the RAM read port  ECC_UE
+                          flipped for 64 cycles
+========================  ==============================================  =========
+
+No test flips an even number of write row bits, because the fault hooks of
+the testbench flip one bit.
 
 Every value is handled as a 32-bit word, so FP32 sums and the FP32 bias pass
 through the buffer, the ECC and the residue checks exactly as INT32 values
@@ -827,7 +850,7 @@ SECDED (72,64) per scratchpad word     scratchpad storage
 SECDED (39,32) per accumulator value   accumulator storage
 address fold in both codes             RAM address decoders, bank-pair and word selects
                                        between the address registers and the decoder
-accumulator pass generation            accumulator writes lost or sent to another row
+accumulator generation, row parity     accumulator writes lost or sent to another row
                                        after issue
 mod-3 transport residue per word       words in flight between ECC decode and use: DMA
                                        FIFOs, A FIFO, skew registers, the A register of
@@ -872,9 +895,9 @@ No mechanism covers, in this release:
   word. Of the planned lockstep of the address control, ``tad_opf_agen``,
   ``tad_opf_issue``, ``tad_opf_bload`` and ``tad_ppu_wb`` are built, and
   the accumulator writes are checked by the pass generation instead;
-- a lost accumulator write to a row that the writing pass before it did not
-  write, and the wrong value that a misdirected write leaves in another row
-  (see Address folding);
+- an accumulator write row wrong in an even number of bits when two rows
+  swap their words, and a lost accumulator write to a row that the writing
+  pass before it did not write (see Address folding);
 - the data and residue fields of the output buffer, which the write-back
   copy does not hold (the write-back residue check covers them);
 - the PPU shift, rounding, zero point, saturation and activation after the

@@ -445,7 +445,7 @@ cause  name          event
 10     WR_DECERR     DECERR on a write
 11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator
 12     RESIDUE       arithmetic residue mismatch
-13     TRANSPORT     transport residue mismatch
+13     TRANSPORT     transport residue mismatch, or an accumulator write row whose parity differs from the issued row
 14     LOCKSTEP      lockstep comparator mismatch
 15     ABORT         software abort
 16     DESC_RD       error response on a descriptor fetch
@@ -612,7 +612,7 @@ bit   name        meaning
 8     ECC_CE      a corrected ECC error occurred
 9     ECC_UE      an uncorrectable ECC error occurred
 10    RESIDUE     arithmetic residue mismatch
-11    TRANSPORT   transport residue mismatch
+11    TRANSPORT   transport residue mismatch, or an accumulator write row parity mismatch
 12    LOCKSTEP    lockstep mismatch
 13    SELFTEST    self-test failure
 14    WATCHDOG    abort watchdog expired

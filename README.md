@@ -71,16 +71,18 @@ mutant row m02 and `make synth` the synthesis of both builds.
   with loads, compute and stores overlapped by counting semaphores; B loaded
   once per job when it fits; K split into runs for long reductions.
 - Safety: SECDED scratchpad and accumulator with the word address folded into
-  the check bits, and a pass generation folded into the accumulator's; mod-3
-  residue checks of the integer stage sum, every float significand product,
-  the accumulator read-modify-write and the requantization multiply; transport residues on every word in flight and a
-  parity check of each stage's A input; delayed lockstep copies of
-  `tad_cmd`, `tad_dma_ctrl`, the A address generator, row issue control and
-  B loader of `tad_opf` and the write-back control of `tad_ppu`; a burst tracker at `m_axi` that completes
-  accepted bursts in the fatal state and reports when the engine can be
-  reset alone; a start-up self-test that makes every residue checker and
-  lockstep comparator fire; alarms, error log, abort, halt, resume and skip,
-  the abort watchdog and fatal state; performance and safety counters.
+  the check bits, a pass generation folded into the accumulator's and a row
+  parity check at its write port; mod-3 residue checks of the integer stage
+  sum, every float significand product, the accumulator read-modify-write and
+  the requantization multiply; transport residues on every word in flight and
+  a parity check of each stage's A input; delayed lockstep copies of
+  `tad_cmd`, `tad_dma_ctrl`, the A address generator, row issue control and B
+  loader of `tad_opf` and the write-back control of `tad_ppu`; a burst tracker
+  at `m_axi` that completes accepted bursts in the fatal state and reports
+  when the engine can be reset alone; a start-up self-test that makes every
+  residue checker and lockstep comparator fire; alarms, error log, abort,
+  halt, resume and skip, the abort watchdog and fatal state; performance and
+  safety counters.
 
 ## Measured results
 
@@ -141,9 +143,10 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   self-test modules; residue bits carried in the registers of other units
   (the transport residues beside the A FIFO, for example) are not counted.
 - The PPU pixel address counters are not under lockstep. The accumulator
-  address control has no lockstep either; its pass generation bit catches a
-  lost or misdirected write only where the writing pass before it wrote the
-  same row, and the row that wrongly receives a write reads as good. The
+  address control has no lockstep either. Its row parity misses an even
+  number of wrong write row bits, and its pass generation bit then catches
+  the lost write only where the writing pass before it wrote the same row,
+  and not when two rows swap their words. The
   address folded into the check bits misses about 1 in 128 random wrong
   scratchpad addresses and about 1 in 32 accumulator address differences of
   four bits or more.

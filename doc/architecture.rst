@@ -500,11 +500,9 @@ pass reads it with syndrome 0x38 (0x38 XOR the row fold difference if the
 word also comes from another row) and flags it as uncorrectable. For
 example, take a job of four passes per tile that starts at generation 0.
 Passes 0, 1 and 2 of tile 0 write generations 0, 1 and 0, and pass 3 writes
-nothing. Pass 0 of tile 1 writes generation 1. If its write of row 11 goes
-to row 10, row 10 then holds row 11's sum under row 10's fold and reads as
-good, but row 11 still holds tile 0's word of generation 0, which pass 1 of
-tile 1 reports as ``ECC_UE``. The job fails, although row 10 was read wrong
-without an event.
+nothing. Pass 0 of tile 1 writes generation 1. If its write of row 11 is
+lost, row 11 still holds tile 0's word of generation 0, which pass 1 of
+tile 1 reports as ``ECC_UE``.
 
 We count writing passes rather than use the B half select, which also
 alternates on every pass. Because a last pass writes nothing, the first

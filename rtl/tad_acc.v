@@ -406,7 +406,7 @@ module tad_acc (
   assign tad_acc_wr_data = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_data : tad_acc_cap_sum_s52;
 
   // A lane write lands TAD_ELEM_WR_LAT cycles after its issue, well inside
-  // the delay line, so its generation is taken from there.
+  // the delay line, so its generation and row parity are taken from there.
   wire [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_lane;
 
   assign tad_acc_side_lane = tad_acc_side_pipe[TAD_ELEM_WR_LAT];

@@ -445,7 +445,7 @@ cause  name          event
 10     WR_DECERR     DECERR on a write
 11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator
 12     RESIDUE       arithmetic residue mismatch
-13     TRANSPORT     transport residue mismatch
+13     TRANSPORT     transport residue mismatch, or an accumulator write row whose parity differs from the issued row
 14     LOCKSTEP      lockstep comparator mismatch
 15     ABORT         software abort
 16     DESC_RD       error response on a descriptor fetch
@@ -614,7 +614,7 @@ bit   name        meaning
 8     ECC_CE      a corrected ECC error occurred
 9     ECC_UE      an uncorrectable ECC error occurred
 10    RESIDUE     arithmetic residue mismatch
-11    TRANSPORT   transport residue mismatch
+11    TRANSPORT   transport residue mismatch, or an accumulator write row parity mismatch
 12    LOCKSTEP    lockstep mismatch
 13    SELFTEST    self-test failure
 14    WATCHDOG    abort watchdog expired
@@ -663,7 +663,9 @@ ECC error injection
 The check bits of every scratchpad and accumulator word include its
 address, so a word returned from another address than the one read (a RAM
 address fault) is reported as an uncorrectable ECC error. ERR_DETAIL then
-holds the difference of the two address folds, not a bit position.
+holds the difference of the two address folds, not a bit position. An
+accumulator word that missed its last write (a lost or misdirected write)
+is reported the same way, with 0x38 in ERR_DETAIL when the row is right.
 
 INJ_CTRL bit 0 ARM, bit 1 TARGET (0 scratchpad, 1 accumulator), bit 2
 DOUBLE, bits 14:8 BIT0 and bits 22:16 BIT1. While ARM is set, the next write

@@ -16,7 +16,12 @@
 `define TAD_SITE_OPF_ISSUE_IDX tb_top.dut.u_opf.u_issue.tad_opf_row_idx
 // B row address on its way to the scratchpad and the B loader comparator
 `define TAD_SITE_OPF_B_ADDR tb_top.dut.tad_opf_spmb_addr
-// `define TAD_SITE_ACC_ADDR
+// Accumulator write row, into the encoder fold and the RAM write address
+// register, and the line address at the read port of the RAM macros
+`define TAD_SITE_ACC_ADDR tb_top.dut.u_acc.tad_acc_wr_idx
+`define TAD_SITE_ACC_RD_ADDR tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_line
+// Accumulator RAM write enable register
+`define TAD_SITE_ACC_WR_EN tb_top.dut.u_acc.tad_acc_wr_en_s53
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
@@ -50,7 +55,9 @@ module tb_faults (
   localparam int SITE_OPF_ISSUE_IDX = 15;
   localparam int SITE_OPF_B_ADDR = 16;
   localparam int SITE_ST_BLIND_ELEM = 17;
-  localparam int SITES = 18;
+  localparam int SITE_ACC_RD_ADDR = 18;
+  localparam int SITE_ACC_WR_EN = 19;
+  localparam int SITES = 20;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -81,6 +88,8 @@ module tb_faults (
       SITE_OPF_ISSUE_IDX: return "TAD_SITE_OPF_ISSUE_IDX";
       SITE_OPF_B_ADDR: return "TAD_SITE_OPF_B_ADDR";
       SITE_ST_BLIND_ELEM: return "TAD_SITE_ST_BLIND_ELEM";
+      SITE_ACC_RD_ADDR: return "TAD_SITE_ACC_RD_ADDR";
+      SITE_ACC_WR_EN: return "TAD_SITE_ACC_WR_EN";
       default: return "unknown site";
     endcase
   endfunction
@@ -162,6 +171,12 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_ELEM
       SITE_ST_BLIND_ELEM: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_ELEM)
 `endif
+`ifdef TAD_SITE_ACC_RD_ADDR
+      SITE_ACC_RD_ADDR: `TAD_FAULT_FORCE(`TAD_SITE_ACC_RD_ADDR)
+`endif
+`ifdef TAD_SITE_ACC_WR_EN
+      SITE_ACC_WR_EN: `TAD_FAULT_FORCE(`TAD_SITE_ACC_WR_EN)
+`endif
       default: ;
     endcase
   endtask
@@ -222,6 +237,12 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_ELEM
       SITE_ST_BLIND_ELEM: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_ELEM)
+`endif
+`ifdef TAD_SITE_ACC_RD_ADDR
+      SITE_ACC_RD_ADDR: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_RD_ADDR)
+`endif
+`ifdef TAD_SITE_ACC_WR_EN
+      SITE_ACC_WR_EN: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_WR_EN)
 `endif
       default: ;
     endcase

@@ -889,17 +889,23 @@ pass select comes from the queue and is compared only with a row.
 Both sides are XOR-folded to 32 bits (fold bit i is the parity of output bits
 i, i + 32, i + 64, and so on), so any single differing bit changes exactly one
 fold bit and is caught. Two differing bits that are a multiple of 32 apart in
-the same cycle cancel. The primary fold is registered three times and the
-copy fold once, and the two registers are compared. The flip input
-``tad_res_st_lock_flip`` inverts fold bit 0 on the copy side while it is high,
-so the self-test can see each comparator fire (bit 0 of the top-level wire
-for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``, bit 2 for ``tad_opf_agen``, bit 3
-for ``tad_ppu_wb``, bit 4 for ``tad_opf_issue`` and bit 5 for
-``tad_opf_bload``).
+the same cycle cancel. The primary fold is registered twice to line up with
+the copy fold, and the XOR of the two is OR-reduced into one mismatch flop.
+The flip input ``tad_res_st_lock_flip`` inverts fold bit 0 on the copy side
+while it is high, so the self-test can see each comparator fire (bit 0 of the
+top-level wire for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``, bit 2 for
+``tad_opf_agen``, bit 3 for ``tad_ppu_wb``, bit 4 for ``tad_opf_issue`` and
+bit 5 for ``tad_opf_bload``).
 
-The copy is released from reset two cycles after the primary, and the two
-compared registers are held at zero by the copy's reset, so the comparator is
-quiet until the copy has run its first cycle. A divergence on an output of
+The copy is released from reset two cycles after the primary, and the
+mismatch flop is held at zero by the copy's reset, so the comparator is quiet
+until the copy has run its first cycle. The input delay registers and the two
+primary fold registers have no reset. They are loaded on the two clock edges
+after the primary's release, while the copy is still in reset, so the copy and
+the mismatch flop see the same values as they would with reset registers.
+Taking the compare into one flop does not change coverage either, because
+the flop holds in cycle t + 3 exactly the inequality of the two 32-bit folds
+that was compared in that cycle before. A divergence on an output of
 the primary in cycle t gives a mismatch in cycle t + 3 and the abort request
 and ``alarm_ue`` in cycle t + 4, well inside ``TAD_JOB_END_HOLD``.
 

@@ -1,7 +1,6 @@
 // Two-cycle register delay
 module tad_safe_delay (
     clk,
-    rst_n,
     tad_safe_delay_in,
     tad_safe_delay_out
 );
@@ -9,21 +8,17 @@ module tad_safe_delay (
   parameter WIDTH = 1;
 
   input wire clk;
-  input wire rst_n;
   input wire [WIDTH-1:0] tad_safe_delay_in;
   output wire [WIDTH-1:0] tad_safe_delay_out;
 
   reg [WIDTH-1:0] tad_safe_delay_s1;
   reg [WIDTH-1:0] tad_safe_delay_s2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tad_safe_delay_s1 <= {WIDTH{1'b0}};
-      tad_safe_delay_s2 <= {WIDTH{1'b0}};
-    end else begin
-      tad_safe_delay_s1 <= tad_safe_delay_in;
-      tad_safe_delay_s2 <= tad_safe_delay_s1;
-    end
+  // No reset: the copy that reads these stays in reset for the two cycles
+  // that fill them after the primary's release.
+  always @(posedge clk) begin
+    tad_safe_delay_s1 <= tad_safe_delay_in;
+    tad_safe_delay_s2 <= tad_safe_delay_s1;
   end
 
   assign tad_safe_delay_out = tad_safe_delay_s2;

@@ -442,8 +442,7 @@ module tad_safe_lock_cmd (
   wire [FOLD_BITS-1:0] tad_safe_lock_cmd_copy_fold;
   reg [FOLD_BITS-1:0] tad_safe_lock_cmd_primary_s1;
   reg [FOLD_BITS-1:0] tad_safe_lock_cmd_primary_s2;
-  reg [FOLD_BITS-1:0] tad_safe_lock_cmd_primary_s3;
-  reg [FOLD_BITS-1:0] tad_safe_lock_cmd_copy_s1;
+  reg tad_safe_lock_cmd_mismatch_s3;
 
   // Copy reset, released two cycles after the primary's
   tad_sync_rst u_copy_rst (
@@ -492,7 +491,6 @@ module tad_safe_lock_cmd (
       .WIDTH(IN_BITS)
   ) u_in_delay (
       .clk(clk),
-      .rst_n(rst_n),
       .tad_safe_delay_in(tad_safe_lock_cmd_in),
       .tad_safe_delay_out(tad_safe_lock_cmd_in_d2)
   );
@@ -917,29 +915,24 @@ module tad_safe_lock_cmd (
       .tad_safe_fold_out(tad_safe_lock_cmd_copy_fold)
   );
 
-  // The primary fold takes three registers and the copy fold one, so both
-  // sides are compared from flops.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tad_safe_lock_cmd_primary_s1 <= {FOLD_BITS{1'b0}};
-      tad_safe_lock_cmd_primary_s2 <= {FOLD_BITS{1'b0}};
-    end else begin
-      tad_safe_lock_cmd_primary_s1 <= tad_safe_lock_cmd_primary_fold;
-      tad_safe_lock_cmd_primary_s2 <= tad_safe_lock_cmd_primary_s1;
-    end
+  // The primary fold takes two registers to line up with the copy. They need
+  // no reset, because the result flop is held by the copy reset until both
+  // have been loaded after the primary's release.
+  always @(posedge clk) begin
+    tad_safe_lock_cmd_primary_s1 <= tad_safe_lock_cmd_primary_fold;
+    tad_safe_lock_cmd_primary_s2 <= tad_safe_lock_cmd_primary_s1;
   end
 
-  // Both compared registers stay zero while the copy is in reset
+  // Result flop stays clear while the copy is in reset
   always @(posedge clk or negedge tad_safe_lock_cmd_rst_n) begin
     if (!tad_safe_lock_cmd_rst_n) begin
-      tad_safe_lock_cmd_primary_s3 <= {FOLD_BITS{1'b0}};
-      tad_safe_lock_cmd_copy_s1 <= {FOLD_BITS{1'b0}};
+      tad_safe_lock_cmd_mismatch_s3 <= 1'b0;
     end else begin
-      tad_safe_lock_cmd_primary_s3 <= tad_safe_lock_cmd_primary_s2;
-      tad_safe_lock_cmd_copy_s1 <= tad_safe_lock_cmd_copy_fold ^ {{(FOLD_BITS - 1) {1'b0}}, tad_res_st_lock_flip};
+      tad_safe_lock_cmd_mismatch_s3 <= |(tad_safe_lock_cmd_primary_s2 ^ tad_safe_lock_cmd_copy_fold
+          ^ {{(FOLD_BITS - 1) {1'b0}}, tad_res_st_lock_flip});
     end
   end
 
-  assign tad_safe_lock_cmd_mismatch = (tad_safe_lock_cmd_copy_s1 != tad_safe_lock_cmd_primary_s3);
+  assign tad_safe_lock_cmd_mismatch = tad_safe_lock_cmd_mismatch_s3;
 
 endmodule

@@ -51,7 +51,8 @@ First review
      - high
      - Each depthwise lane predicts carried residue plus r(a)r(w) with the
        wrap correction.
-     - ``dwconv_residue`` (planned; depthwise is not built)
+     - ``dwconv_residue`` (one product bit of lane 3 upset in four rows
+       in a row, then a longer layer that must raise no alarm)
    * - 5
      - A self-test of one INT8 row leaves the DMA FIFO, FP, element-wise and
        accumulator checkers without traffic, so the test fails on every reset
@@ -262,8 +263,8 @@ requirements and the plan, before their RTL was written.
        ``tad_ppu_lane_wr_res`` before the encoder, as it checks array
        results. The lane sends its predicted residue, not one generated from
        its output register.
-     - ``dwconv_lane_wr_fault`` (planned), a force on one bit of the lane
-       write data in a middle pass
+     - ``dwconv_lane_wr_fault``, bit 9 of channel 1's lane write word
+       flipped for 16 cycles in a middle pass
    * - L3
      - ELTWISE max with signed inputs, scales of 1 and zero points of 0, and
        the compare result of lane 0 stuck at "take the seed". For a = -5 and

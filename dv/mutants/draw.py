@@ -29,11 +29,13 @@ TESTS = [
     ("tad_mac", "unit-mac-large"), ("tad_res_stage", "unit-mac-large"), ("tad_res_chk", "unit-mac-large"),
     ("tad_array", "unit-mac-large"), ("tad_res_gen", "unit-mac-large"),
     ("tad_res_fp", "unit-mac-large"), ("tad_res_selftest", "top:selftest"),
-    ("tad_safe_lock", "top:lockstep_mismatch"), ("tad_safe_delay", "top:lockstep_mismatch"),
+    ("tad_safe_lock_issue", "top:addr_fault_issue"),
+    ("tad_safe_lock_bload", "top:addr_fault_b"), ("tad_safe_lock", "top:lockstep_mismatch"), ("tad_safe_delay", "top:lockstep_mismatch"),
     ("tad_safe_fold", "top:lockstep_mismatch"), ("tad_safe_burst", "top:fatal_burst_drain"),
     ("tad_csr", "top:desc_checks"), ("tad_safe", "top:ecc_ue_midjob"), ("tad_res_alarm", "top:ecc_ue_midjob"),
     ("tad_cmd", "top:gemm_dram_bp"), ("tad_acc", "top:gemm_groups"), ("tad_secded39", "top:ecc_ce_corrected"),
-    ("tad_ppu_fp", "top:gemm_fp_random"), ("tad_ppu", "top:gemm_groups"), ("tad_ram_1r1w", "top:gemm_groups"),
+    ("tad_ppu_fp", "top:gemm_fp_random"), ("tad_ppu_elem", "top:eltwise"),
+    ("tad_ppu_weight", "top:dwconv"), ("tad_ppu", "top:gemm_groups"), ("tad_ram_1r1w", "top:gemm_groups"),
 ]
 
 SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|endmodule|`|\.\w+\s*\(|integer|genvar)")

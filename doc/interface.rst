@@ -690,7 +690,7 @@ wins over an event in the same cycle.
 index  name            counts
 =====  ==============  ===============================================
 0      BUSY            cycles with a job fetched or running
-1      ROWS            rows issued into the array
+1      ROWS            rows issued, into the array or to the lanes
 2      MAC_ACTIVE      cycles with a valid row in any stage
 3      STALL_A         issue cycles lost waiting for an A row
 4      STALL_B         lost waiting for B words

@@ -150,6 +150,25 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   address folded into the check bits misses about 1 in 128 random wrong
   scratchpad addresses and about 1 in 32 accumulator address differences of
   four bits or more.
+- The element lanes leave some faults to chance: a stuck byte-select
+  register, the multipliers' own input pins (a depthwise operand fault is
+  missed when the weight is a nonzero multiple of 3), and a fault on `m` in
+  an element-wise multiply, which the product check sees only when the seed
+  is not a multiple of 3. The self-test reaches every lane's product and sum
+  checks through one depthwise row and one element-wise maximum pair, but
+  not the lane transport checks (row word, byte, weight, seed), the
+  subtract, minimum and multiply predictions, or the maximum's difference
+  check on its own.
+- `eltwise_acc_ecc` is a listed known failure: a double-bit accumulator
+  error in an element-wise job ends it with ECC_UE, as it should, but
+  ALARM.RESIDUE is set as well, where an array job sets only ECC_UE.
+- An element-wise job issues two rows per output row (its A and B rows), so
+  its output rate is half the row rate: `eltwise_util` measures 0.81 rows
+  and 0.41 output rows per busy cycle (`make test`). A failed in-place
+  element-wise job must not be resumed (the specification says so); nothing
+  in ERR_INFO tells software that output was already written.
+- The command queue of `tad_opf`, the stage valids and B half selects after
+  issue, and the lane bus are outside every lockstep copy.
 - A lockstep pair cannot get back in step without a reset: after an upset
   that survives the abort, the comparator keeps firing and the engine
   becomes fatal. An upset of the `tad_cmd` job state during an abort drain

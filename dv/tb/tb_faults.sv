@@ -40,6 +40,10 @@
 `define TAD_SITE_ELEM_PROD tb_top.dut.u_ppu.g_elem[3].u_elem.tad_ppu_elem_prod_s3
 // Channel 1's word of the lane write into tad_acc
 `define TAD_SITE_LANE_WR_WORD tb_top.dut.tad_ppu_lane_wr_data[63:32]
+// Max and min select register of element lane 0, and the seed input register
+// of element lane 4
+`define TAD_SITE_ELEM_TAKE_M tb_top.dut.u_ppu.g_elem[0].u_elem.tad_ppu_elem_take_m_s4
+`define TAD_SITE_ELEM_SEED tb_top.dut.u_ppu.g_elem[4].u_elem.tad_ppu_elem_seed_s1
 
 module tb_faults (
     input logic clk
@@ -57,7 +61,9 @@ module tb_faults (
   localparam int SITE_ST_BLIND_ELEM = 17;
   localparam int SITE_ACC_RD_ADDR = 18;
   localparam int SITE_ACC_WR_EN = 19;
-  localparam int SITES = 20;
+  localparam int SITE_ELEM_TAKE_M = 20;
+  localparam int SITE_ELEM_SEED = 21;
+  localparam int SITES = 22;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -90,6 +96,8 @@ module tb_faults (
       SITE_ST_BLIND_ELEM: return "TAD_SITE_ST_BLIND_ELEM";
       SITE_ACC_RD_ADDR: return "TAD_SITE_ACC_RD_ADDR";
       SITE_ACC_WR_EN: return "TAD_SITE_ACC_WR_EN";
+      SITE_ELEM_TAKE_M: return "TAD_SITE_ELEM_TAKE_M";
+      SITE_ELEM_SEED: return "TAD_SITE_ELEM_SEED";
       default: return "unknown site";
     endcase
   endfunction
@@ -177,6 +185,12 @@ module tb_faults (
 `ifdef TAD_SITE_ACC_WR_EN
       SITE_ACC_WR_EN: `TAD_FAULT_FORCE(`TAD_SITE_ACC_WR_EN)
 `endif
+`ifdef TAD_SITE_ELEM_TAKE_M
+      SITE_ELEM_TAKE_M: `TAD_FAULT_FORCE(`TAD_SITE_ELEM_TAKE_M)
+`endif
+`ifdef TAD_SITE_ELEM_SEED
+      SITE_ELEM_SEED: `TAD_FAULT_FORCE(`TAD_SITE_ELEM_SEED)
+`endif
       default: ;
     endcase
   endtask
@@ -243,6 +257,12 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ACC_WR_EN
       SITE_ACC_WR_EN: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_WR_EN)
+`endif
+`ifdef TAD_SITE_ELEM_TAKE_M
+      SITE_ELEM_TAKE_M: `TAD_FAULT_RELEASE(`TAD_SITE_ELEM_TAKE_M)
+`endif
+`ifdef TAD_SITE_ELEM_SEED
+      SITE_ELEM_SEED: `TAD_FAULT_RELEASE(`TAD_SITE_ELEM_SEED)
 `endif
       default: ;
     endcase

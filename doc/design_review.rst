@@ -280,8 +280,9 @@ requirements and the plan, before their RTL was written.
      - The lane forms ``seed - m`` in its residue-checked subtract path for
        maximum and minimum too, and the sign of that difference must agree
        with the select. A disagreement raises the residue alarm.
-     - ``eltwise_minmax_select_fault`` (planned), the select of one lane
-       forced either way for max and min
+     - ``eltwise_minmax_select_fault``, lane 0's select register flipped
+       for a few cycles in a max job and in a min job, each resumed and
+       checked in full
    * - L4
      - ELTWISE add with unsigned inputs and ``za`` = 128, and bit 4 of
        ``d = x - za`` in lane 9 stuck at 0. Step 2 forms ``d`` and the
@@ -318,8 +319,9 @@ requirements and the plan, before their RTL was written.
        of ``m`` again where it enters the 27 x 26 multiplier. The
        multipliers' own input pins are then left, as for the array, and the
        specification lists them as uncovered.
-     - ``eltwise_mul_seed_fault`` (planned), ``sb`` = 3 with a force on one
-       seed bit, and a depthwise case with weights of 3
+     - ``eltwise_mul_seed_fault``, ``sb`` = 3 with bit 6 of lane 4's seed
+       register flipped for a few cycles (the depthwise case with weights of
+       3 and the ``m`` input are not tested)
    * - L6
      - ELTWISE add written in place over A in DRAM. Tiles 0 and 1 are stored,
        then an SLVERR on the read of tile 2's band fails the job. The driver
@@ -369,8 +371,8 @@ requirements and the plan, before their RTL was written.
        ACC stay clear, and a healthy engine raises ``alarm_ue``.
      - medium
      - The self-test also forces ``cfg_mode`` to 0 for its array tiles.
-     - ``selftest_after_lane_job`` (planned), after a DWCONV and after an
-       ELTWISE job
+     - ``selftest_after_lane_job``, after a DWCONV and after an ELTWISE
+       job, then a DWCONV job checked in full
    * - L10
      - ELTWISE of an 8x8x32 tensor in two tiles with B in DRAM and 4 KiB B
        slots. Descriptor checks say B is loaded once when every group fits in

@@ -723,12 +723,22 @@ sum must match the carried residue of the seed (``tad_acc_seed_res``) plus
 or minus ``r(m)``, corrected by one for each wrap of 2^32 because
 ``2^32 mod 3 = 1``; the element-wise product is checked whole, before its low
 32 bits are kept; a maximum or minimum must match the residue of the operand
-it chose. Each stored weight byte keeps its own residue, checked at every
-read. The row and weight words are checked against their transport residues
-on arrival. A mismatch raises ``tad_ppu_alm_residue`` or
-``tad_ppu_alm_transport``. The requantizer then checks its own multiply
-against the lane's predicted residue, so a fault between the lane and the
-requantizer is caught too.
+it chose, and the sign of the residue-checked difference ``seed - m`` must
+agree with the choice. Each stored weight byte keeps its own residue, checked
+at every read. The row and weight words are checked against their transport
+residues on arrival, the selected byte against the residues of the checked
+word's bytes, and the seed against its carried residue where it enters the
+arithmetic. Product, sum and difference mismatches raise
+``tad_ppu_alm_residue``; row, byte, weight and seed mismatches raise
+``tad_ppu_alm_transport``. ``tad_acc`` checks every lane write word against
+``tad_ppu_lane_wr_res`` before it encodes it (``tad_acc_alm_transport``), and
+it skips its bias residue check on lane rows, because an element-wise first
+pass may see a parameter half that was never loaded. The requantizer then
+checks its own multiply against the lane's predicted residue, so a fault
+between the lane and the requantizer is caught too. ``tad_ppu`` forms the
+residues of the element-wise scales and zero points from the values it
+receives, so a fault in its own copy of those constants is not caught.
+
 
 =================================  ======  ===========================================================
 signal                             width   meaning (valid at ``t + TAD_SEED_LAT`` unless noted)

@@ -301,8 +301,9 @@ requirements and the plan, before their RTL was written.
        predicted as ``r(x) - r(z)``, and the scales and zero points come from
        ``tad_cmd`` with residues of their own. The weight byte is handled in
        the same way.
-     - ``eltwise_operand_fault`` (planned), forces on ``d``, the sign
-       extension and the small-build byte select
+     - ``make unit-elem-large`` and ``unit-elem-small`` plant faults on the
+       row word, the selected byte and the stored weight byte; no test forces
+       ``d``, the sign extension or the small-build byte select
    * - L5
      - ELTWISE multiply with ``sb`` = 3, so every ``x_b`` is a multiple of 3,
        and bit 6 of lane 4's seed stuck at 1 between the accumulator read and

@@ -89,18 +89,20 @@ mutant row m02 and `make synth` the synthesis of both builds.
 | figure | value | target | measured by |
 |---|---|---|---|
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.4% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
-| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.1% | at least 75% | `make test` (conv_util) |
+| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 75.2% | at least 75% | `make test` (conv_util) |
 | BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.5% | none stated | `make test` (gemm_bf16_util) |
+| resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | none stated | `make test` (dwconv_util) |
+| resident element-wise job of 384 pixels, large build | 0.811 rows issued and 0.406 output rows per busy cycle | none stated | `make test` (eltwise_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 650 cycles large, 588 small | none stated | `make test` (selftest) |
 | safety logic share of standard-cell area | 13.5% large (before the issue and B loader lockstep copies), 15.4% small (missed) | under 15% | `make synth` |
 | worst raw setup slack at the slow corner, 2.5 ns | -503 ps large, -159 ps small, in the float stage (the layout estimate misses by 111 ps large and meets by 10 ps small) | no negative slack | `make synth` |
 
 Mutants: the table `dv/mutants/mutants.tsv` holds 30 rows, and the rows
-are deliberate test bugs applied to a copy of the RTL (`make mutants`). Rows
-m17 and m23 are waived as equivalent, and m02 survives its test and is
-proved equivalent by `make mutants-equiv` (outside CI). Rows m03 and m04
-left the table when their lines were removed, and m31 and m32 were drawn to
-replace them. The other 27 rows are killed by their tests.
+are deliberate test bugs applied to a copy of the RTL (`make mutants`). Row
+m23 is waived as equivalent, and m02 survives its test and is proved
+equivalent by `make mutants-equiv` (outside CI). Rows m03, m04 and m17 left
+the table when their lines were removed or rewritten, and m31, m32 and m33
+were drawn to replace them. The other 28 rows are killed by their tests.
 
 The Murphi models passed when last run (`make model`) and were not re-run in
 this release. The stage residue proofs (`make formal`, k-induction at depth 10

@@ -79,6 +79,13 @@ module tad_ppu (
     tad_ppu_wr_addr_s7,
     tad_ppu_wr_cdone_s7,
     tad_ppu_wb_empty,
+    tad_ppu_row_take,
+    tad_ppu_in_end,
+    tad_ppu_cur_pix,
+    tad_ppu_head_c_done,
+    tad_ppu_head_nvalid,
+    tad_ppu_fill,
+    tad_ppu_tinfo_empty,
     tad_cmd_flush,
     tad_ppu_idle,
     tad_ppu_lane_wr_valid,
@@ -176,6 +183,14 @@ module tad_ppu (
   output reg [TAD_SPM_ROW_AW-1:0] tad_ppu_wr_addr_s7;
   output reg tad_ppu_wr_cdone_s7;
   output wire tad_ppu_wb_empty;
+  // row take and pixel address state, seen by the lockstep copy
+  output wire tad_ppu_row_take;
+  output wire tad_ppu_in_end;
+  output wire [19:0] tad_ppu_cur_pix;
+  output wire tad_ppu_head_c_done;
+  output wire [TAD_CH_BITS:0] tad_ppu_head_nvalid;
+  output wire tad_ppu_fill;
+  output wire tad_ppu_tinfo_empty;
   // abort
   input wire tad_cmd_flush;
   output wire tad_ppu_idle;
@@ -196,10 +211,7 @@ module tad_ppu (
   localparam HALF_WORDS = (TAD_CHANNELS / 4 > 4) ? 4 : TAD_CHANNELS / 4;
   localparam HALF_ENTRIES = (2 * TAD_CHANNELS + 31) / 32;
   localparam ROW_WORDS64 = 4;
-  localparam TINFO_DEPTH = 4;
-  localparam TINFO_AW = 2;
   localparam LANE_STAGES = 6;
-  localparam PIX_BITS = 20;
   localparam LOC_BITS = TAD_SPM_ROW_AW + 2;
   localparam NVALID_BITS = TAD_CH_BITS + 1;
 
@@ -529,7 +541,6 @@ module tad_ppu (
   wire [TAD_CHANNELS*32-1:0] tad_ppu_in_data;
   wire [TAD_CHANNELS*2-1:0] tad_ppu_in_res;
   wire tad_ppu_in_psel;
-  wire tad_ppu_in_end;
 
   assign tad_ppu_lane_wr_valid = tad_ppu_elem_valid_pipe[TAD_ELEM_LAT]
       && !tad_ppu_elem_last_pipe[TAD_ELEM_LAT];
@@ -591,95 +602,29 @@ module tad_ppu (
 
   assign tad_ppu_st_elem_all = tad_ppu_st_elem_all_q;
 
-  // tile information FIFO
-  reg [PIX_BITS-1:0] tad_ppu_tinfo_c_base[0:TINFO_DEPTH-1];
-  reg [PIX_BITS-1:0] tad_ppu_tinfo_pix_stride[0:TINFO_DEPTH-1];
-  reg [PIX_BITS-1:0] tad_ppu_tinfo_line_stride[0:TINFO_DEPTH-1];
-  reg [8:0] tad_ppu_tinfo_out_w[0:TINFO_DEPTH-1];
-  reg [NVALID_BITS-1:0] tad_ppu_tinfo_nvalid[0:TINFO_DEPTH-1];
-  reg [TINFO_DEPTH-1:0] tad_ppu_tinfo_c_done;
-  reg [TINFO_AW-1:0] tad_ppu_tinfo_wr_ptr;
-  reg [TINFO_AW-1:0] tad_ppu_tinfo_rd_ptr;
-  reg [TINFO_AW:0] tad_ppu_tinfo_count;
-  wire tad_ppu_tinfo_push;
-  wire tad_ppu_tinfo_pop;
-  wire tad_ppu_row_take;
-
-  assign tad_ppu_tinfo_ready = tad_ppu_tinfo_count != TINFO_DEPTH[TINFO_AW:0];
-  assign tad_ppu_tinfo_push = tad_opf_tinfo_valid && tad_ppu_tinfo_ready;
+  // tile information FIFO and pixel address counters
   assign tad_ppu_row_take = tad_ppu_in_valid && !tad_ppu_discard;
-  assign tad_ppu_tinfo_pop = tad_ppu_row_take && tad_ppu_in_end;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tad_ppu_tinfo_wr_ptr <= {TINFO_AW{1'b0}};
-      tad_ppu_tinfo_rd_ptr <= {TINFO_AW{1'b0}};
-      tad_ppu_tinfo_count  <= {(TINFO_AW + 1) {1'b0}};
-    end else if (tad_cmd_flush) begin
-      tad_ppu_tinfo_wr_ptr <= {TINFO_AW{1'b0}};
-      tad_ppu_tinfo_rd_ptr <= {TINFO_AW{1'b0}};
-      tad_ppu_tinfo_count  <= {(TINFO_AW + 1) {1'b0}};
-    end else begin
-      if (tad_ppu_tinfo_push) begin
-        tad_ppu_tinfo_wr_ptr <= tad_ppu_tinfo_wr_ptr + {{(TINFO_AW - 1) {1'b0}}, 1'b1};
-      end
-      if (tad_ppu_tinfo_pop) begin
-        tad_ppu_tinfo_rd_ptr <= tad_ppu_tinfo_rd_ptr + {{(TINFO_AW - 1) {1'b0}}, 1'b1};
-      end
-      tad_ppu_tinfo_count <= tad_ppu_tinfo_count + {{TINFO_AW{1'b0}}, tad_ppu_tinfo_push}
-          - {{TINFO_AW{1'b0}}, tad_ppu_tinfo_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tad_ppu_tinfo_push) begin
-      tad_ppu_tinfo_c_base[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_c_base;
-      tad_ppu_tinfo_pix_stride[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_c_pix_stride;
-      tad_ppu_tinfo_line_stride[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_c_line_stride;
-      tad_ppu_tinfo_out_w[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_out_w;
-      tad_ppu_tinfo_nvalid[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_nvalid;
-      tad_ppu_tinfo_c_done[tad_ppu_tinfo_wr_ptr] <= tad_opf_tinfo_c_done;
-    end
-  end
-
-  // pixel address counters, loaded from the head entry at a tile's first row
-  reg tad_ppu_tile_fresh;
-  reg [PIX_BITS-1:0] tad_ppu_pix_addr;
-  reg [PIX_BITS-1:0] tad_ppu_line_addr;
-  reg [8:0] tad_ppu_col;
-  wire [PIX_BITS-1:0] tad_ppu_cur_pix;
-  wire [PIX_BITS-1:0] tad_ppu_cur_line;
-  wire [PIX_BITS-1:0] tad_ppu_next_line;
-  wire [8:0] tad_ppu_cur_col;
-  wire tad_ppu_line_end;
-
-  assign tad_ppu_cur_pix = tad_ppu_tile_fresh ? tad_ppu_tinfo_c_base[tad_ppu_tinfo_rd_ptr] : tad_ppu_pix_addr;
-  assign tad_ppu_cur_line = tad_ppu_tile_fresh ? tad_ppu_tinfo_c_base[tad_ppu_tinfo_rd_ptr] : tad_ppu_line_addr;
-  assign tad_ppu_cur_col = tad_ppu_tile_fresh ? 9'd0 : tad_ppu_col;
-  assign tad_ppu_next_line = tad_ppu_cur_line + tad_ppu_tinfo_line_stride[tad_ppu_tinfo_rd_ptr];
-  assign tad_ppu_line_end = (tad_ppu_cur_col + 9'd1) == tad_ppu_tinfo_out_w[tad_ppu_tinfo_rd_ptr];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tad_ppu_tile_fresh <= 1'b1;
-      tad_ppu_pix_addr <= {PIX_BITS{1'b0}};
-      tad_ppu_line_addr <= {PIX_BITS{1'b0}};
-      tad_ppu_col <= 9'd0;
-    end else if (tad_cmd_flush) begin
-      tad_ppu_tile_fresh <= 1'b1;
-    end else if (tad_ppu_row_take) begin
-      tad_ppu_tile_fresh <= tad_ppu_in_end;
-      if (tad_ppu_line_end) begin
-        tad_ppu_col <= 9'd0;
-        tad_ppu_line_addr <= tad_ppu_next_line;
-        tad_ppu_pix_addr <= tad_ppu_next_line;
-      end else begin
-        tad_ppu_col <= tad_ppu_cur_col + 9'd1;
-        tad_ppu_line_addr <= tad_ppu_cur_line;
-        tad_ppu_pix_addr <= tad_ppu_cur_pix + tad_ppu_tinfo_pix_stride[tad_ppu_tinfo_rd_ptr];
-      end
-    end
-  end
+  tad_ppu_pix u_pix (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .tad_cmd_flush              (tad_cmd_flush),
+      .tad_opf_tinfo_valid        (tad_opf_tinfo_valid),
+      .tad_ppu_tinfo_ready        (tad_ppu_tinfo_ready),
+      .tad_opf_tinfo_c_base       (tad_opf_tinfo_c_base),
+      .tad_opf_tinfo_c_pix_stride (tad_opf_tinfo_c_pix_stride),
+      .tad_opf_tinfo_c_line_stride(tad_opf_tinfo_c_line_stride),
+      .tad_opf_tinfo_out_w        (tad_opf_tinfo_out_w),
+      .tad_opf_tinfo_nvalid       (tad_opf_tinfo_nvalid),
+      .tad_opf_tinfo_c_done       (tad_opf_tinfo_c_done),
+      .tad_ppu_row_take           (tad_ppu_row_take),
+      .tad_ppu_in_end             (tad_ppu_in_end),
+      .tad_ppu_cur_pix            (tad_ppu_cur_pix),
+      .tad_ppu_head_c_done        (tad_ppu_head_c_done),
+      .tad_ppu_head_nvalid        (tad_ppu_head_nvalid),
+      .tad_ppu_fill               (tad_ppu_fill),
+      .tad_ppu_tinfo_empty        (tad_ppu_tinfo_empty)
+  );
 
   // row control through the lane stages
   reg [LANE_STAGES:1] tad_ppu_valid_pipe;
@@ -687,15 +632,6 @@ module tad_ppu (
   reg [NVALID_BITS-1:0] tad_ppu_nvalid_pipe[1:LANE_STAGES];
   reg [LANE_STAGES:1] tad_ppu_cdone_pipe;
   reg [LANE_STAGES:1] tad_ppu_fill_pipe;
-  wire tad_ppu_fill;
-
-  // On the last channel group of a tile whose pixels sit on whole 32-byte
-  // rows, a narrow row also writes zeros up to the end of its 32-byte row, so
-  // the padding of every pixel is defined. Earlier groups lie below it in the
-  // same row, so this never overwrites their data.
-  assign tad_ppu_fill = tad_ppu_tinfo_c_done[tad_ppu_tinfo_rd_ptr]
-      && (tad_ppu_tinfo_pix_stride[tad_ppu_tinfo_rd_ptr][4:0] == 5'd0)
-      && (tad_ppu_tinfo_line_stride[tad_ppu_tinfo_rd_ptr][4:0] == 5'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -713,12 +649,11 @@ module tad_ppu (
         tad_ppu_valid_pipe <= {tad_ppu_valid_pipe[LANE_STAGES-1:1], tad_ppu_row_take};
       end
       tad_ppu_cdone_pipe <= {
-        tad_ppu_cdone_pipe[LANE_STAGES-1:1],
-        tad_ppu_in_end && tad_ppu_tinfo_c_done[tad_ppu_tinfo_rd_ptr]
+        tad_ppu_cdone_pipe[LANE_STAGES-1:1], tad_ppu_in_end && tad_ppu_head_c_done
       };
       tad_ppu_fill_pipe <= {tad_ppu_fill_pipe[LANE_STAGES-1:1], tad_ppu_fill};
       tad_ppu_loc_pipe[1] <= tad_ppu_cur_pix[TAD_SPM_ROW_AW+4:3];
-      tad_ppu_nvalid_pipe[1] <= tad_ppu_tinfo_nvalid[tad_ppu_tinfo_rd_ptr];
+      tad_ppu_nvalid_pipe[1] <= tad_ppu_head_nvalid;
       for (k = 2; k <= LANE_STAGES; k = k + 1) begin
         tad_ppu_loc_pipe[k] <= tad_ppu_loc_pipe[k-1];
         tad_ppu_nvalid_pipe[k] <= tad_ppu_nvalid_pipe[k-1];
@@ -905,7 +840,7 @@ module tad_ppu (
   assign tad_ppu_idle = tad_ppu_wb_empty && !tad_ppu_wr_valid_s7
       && (tad_ppu_valid_pipe == {LANE_STAGES{1'b0}})
       && (tad_ppu_elem_valid_pipe == {TAD_ELEM_LAT{1'b0}})
-      && (tad_ppu_tinfo_count == {(TINFO_AW + 1) {1'b0}})
+      && tad_ppu_tinfo_empty
       && (tad_ppu_discard_count == {DISCARD_BITS{1'b0}});
 
 endmodule

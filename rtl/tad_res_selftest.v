@@ -30,6 +30,7 @@ module tad_res_selftest (
     tad_safe_lock_wb_mismatch,
     tad_safe_lock_issue_mismatch,
     tad_safe_lock_bload_mismatch,
+    tad_safe_lock_pix_mismatch,
     tad_res_st_filled,
     tad_res_st_busy,
     tad_res_st_tile_valid,
@@ -103,6 +104,7 @@ module tad_res_selftest (
   input wire tad_safe_lock_wb_mismatch;
   input wire tad_safe_lock_issue_mismatch;
   input wire tad_safe_lock_bload_mismatch;
+  input wire tad_safe_lock_pix_mismatch;
   output wire tad_res_st_filled;
   output wire tad_res_st_busy;
   output wire tad_res_st_tile_valid;
@@ -120,7 +122,7 @@ module tad_res_selftest (
   output wire tad_res_st_last_run;
   output wire tad_res_st_dma_go;
   output wire tad_res_st_dma_step;
-  output wire [5:0] tad_res_st_lock_flip;
+  output wire [6:0] tad_res_st_lock_flip;
   output wire tad_res_st_lock_step;
   output wire tad_res_st_done;
   output wire tad_res_st_pass;
@@ -144,6 +146,7 @@ module tad_res_selftest (
   reg tad_res_st_wb_seen;
   reg tad_res_st_issue_seen;
   reg tad_res_st_bload_seen;
+  reg tad_res_st_pix_seen;
   reg [TAD_ST_BITS-1:0] tad_res_st_fired_q;
   reg tad_res_st_done_q;
   reg tad_res_st_pass_q;
@@ -186,7 +189,8 @@ module tad_res_selftest (
   assign tad_res_st_fired_next[TAD_ST_DMA_RD] = tad_res_st_fired_q[TAD_ST_DMA_RD] | tad_spm_st_dma_all;
   assign tad_res_st_fired_next[TAD_ST_DMA_WR] = tad_res_st_fired_q[TAD_ST_DMA_WR] | tad_dma_st_w_all;
   assign tad_res_st_fired_next[TAD_ST_LOCK_CMD] = tad_res_st_cmd_seen && tad_res_st_agen_seen &&
-      tad_res_st_wb_seen && tad_res_st_issue_seen && tad_res_st_bload_seen;
+      tad_res_st_wb_seen && tad_res_st_issue_seen && tad_res_st_bload_seen &&
+      tad_res_st_pix_seen;
   assign tad_res_st_fired_next[TAD_ST_LOCK_DMA] = tad_res_st_fired_q[TAD_ST_LOCK_DMA] |
       (tad_res_st_lock_step && tad_safe_lock_dma_mismatch);
   assign tad_res_st_fired_next[TAD_ST_ELEM] = tad_res_st_fired_q[TAD_ST_ELEM] | tad_ppu_st_elem_all;
@@ -308,6 +312,7 @@ module tad_res_selftest (
       tad_res_st_wb_seen <= 1'b0;
       tad_res_st_issue_seen <= 1'b0;
       tad_res_st_bload_seen <= 1'b0;
+      tad_res_st_pix_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_start) begin
       tad_res_st_columns <= {COLUMN_BITS{1'b0}};
@@ -318,6 +323,7 @@ module tad_res_selftest (
       tad_res_st_wb_seen <= 1'b0;
       tad_res_st_issue_seen <= 1'b0;
       tad_res_st_bload_seen <= 1'b0;
+      tad_res_st_pix_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
     end else if (tad_res_st_state != STATE_IDLE) begin
       if (tad_array_st_column && tad_res_st_step == STEP_INT &&
@@ -344,6 +350,9 @@ module tad_res_selftest (
       end
       if (tad_res_st_lock_step && tad_safe_lock_bload_mismatch) begin
         tad_res_st_bload_seen <= 1'b1;
+      end
+      if (tad_res_st_lock_step && tad_safe_lock_pix_mismatch) begin
+        tad_res_st_pix_seen <= 1'b1;
       end
       tad_res_st_fired_q <= tad_res_st_fired_next;
     end
@@ -397,7 +406,7 @@ module tad_res_selftest (
 
   // The flipped bit reaches the comparator output one cycle later, and
   // tad_safe ignores lockstep mismatches for the whole step
-  assign tad_res_st_lock_flip = {6{tad_res_st_state == STATE_LOCK_FLIP}};
+  assign tad_res_st_lock_flip = {7{tad_res_st_state == STATE_LOCK_FLIP}};
   assign tad_res_st_lock_step = (tad_res_st_state == STATE_LOCK_FLIP) ||
       (tad_res_st_state == STATE_LOCK_SETTLE);
   assign tad_res_st_done = tad_res_st_done_q;

@@ -22,6 +22,7 @@ module tad_safe (
     tad_safe_lock_wb_mismatch,
     tad_safe_lock_issue_mismatch,
     tad_safe_lock_bload_mismatch,
+    tad_safe_lock_pix_mismatch,
     tad_safe_burst_mismatch,
     tad_cmd_aborting,
     tad_res_st_fail,
@@ -69,6 +70,7 @@ module tad_safe (
   input wire tad_safe_lock_wb_mismatch;
   input wire tad_safe_lock_issue_mismatch;
   input wire tad_safe_lock_bload_mismatch;
+  input wire tad_safe_lock_pix_mismatch;
   input wire tad_safe_burst_mismatch;
   input wire tad_cmd_aborting;
   input wire tad_res_st_fail;
@@ -123,7 +125,7 @@ module tad_safe (
   // Event classes
   assign tad_safe_lockstep_mismatch = tad_safe_lock_cmd_mismatch | tad_safe_lock_dma_mismatch |
       tad_safe_lock_agen_mismatch | tad_safe_lock_wb_mismatch | tad_safe_lock_issue_mismatch |
-      tad_safe_lock_bload_mismatch | tad_safe_burst_mismatch;
+      tad_safe_lock_bload_mismatch | tad_safe_lock_pix_mismatch | tad_safe_burst_mismatch;
   assign tad_safe_ce_event = tad_spm_ce | tad_acc_ce;
   assign tad_safe_ue_event = tad_spm_ue | tad_acc_ue;
 
@@ -164,7 +166,8 @@ module tad_safe (
 
   assign tad_safe_lockstep_fatal = ((tad_safe_lock_cmd_mismatch || tad_safe_lock_dma_mismatch
                                     || tad_safe_lock_agen_mismatch || tad_safe_lock_wb_mismatch
-                                    || tad_safe_lock_issue_mismatch || tad_safe_lock_bload_mismatch)
+                                    || tad_safe_lock_issue_mismatch || tad_safe_lock_bload_mismatch
+                                    || tad_safe_lock_pix_mismatch)
                                    && tad_safe_aborting_hist[LOCK_LAG-1])
                                 || (tad_safe_burst_mismatch && tad_safe_aborting_hist[0]);
 

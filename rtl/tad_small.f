@@ -41,6 +41,7 @@ rtl/tad_ppu.v
 rtl/tad_ppu_elem.v
 rtl/tad_ppu_fp.v
 rtl/tad_ppu_lane.v
+rtl/tad_ppu_pix.v
 rtl/tad_ppu_param.v
 rtl/tad_ppu_wb.v
 rtl/tad_ppu_weight.v
@@ -61,6 +62,7 @@ rtl/tad_safe_lock_wb.v
 rtl/tad_safe_lock_cmd.v
 rtl/tad_safe_lock_dma.v
 rtl/tad_safe_lock_issue.v
+rtl/tad_safe_lock_pix.v
 rtl/tad_safe_lock_bload.v
 rtl/tad_secded39_dec.v
 rtl/tad_secded39_enc.v

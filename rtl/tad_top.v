@@ -558,6 +558,14 @@ module tad_top (
   wire tad_ppu_wr_cdone_s7;
   wire tad_ppu_wb_empty;
   wire tad_safe_lock_wb_mismatch;
+  wire tad_ppu_row_take;
+  wire tad_ppu_in_end;
+  wire [19:0] tad_ppu_cur_pix;
+  wire tad_ppu_head_c_done;
+  wire [TAD_CH_BITS:0] tad_ppu_head_nvalid;
+  wire tad_ppu_fill;
+  wire tad_ppu_tinfo_empty;
+  wire tad_safe_lock_pix_mismatch;
 
   // Lockstep comparators and burst tracker
   wire [2:0] tad_cmd_job_state;
@@ -569,8 +577,9 @@ module tad_top (
 
   // Comparator self-test flips: bit 0 for the tad_cmd comparator, bit 1 for
   // tad_dma_ctrl, bit 2 for the A address generator, bit 3 for the PPU
-  // write-back, bit 4 for the issue control, bit 5 for the B loader
-  wire [5:0] tad_res_st_lock_flip;
+  // write-back, bit 4 for the issue control, bit 5 for the B loader, bit 6
+  // for the PPU pixel address counters
+  wire [6:0] tad_res_st_lock_flip;
   wire tad_res_st_lock_step;
 
   // tad_res_alarm
@@ -1289,6 +1298,13 @@ module tad_top (
       .tad_ppu_wb_empty(tad_ppu_wb_empty),
       .tad_cmd_flush(tad_cmd_flush),
       .tad_ppu_idle(tad_ppu_idle),
+      .tad_ppu_row_take(tad_ppu_row_take),
+      .tad_ppu_in_end(tad_ppu_in_end),
+      .tad_ppu_cur_pix(tad_ppu_cur_pix),
+      .tad_ppu_head_c_done(tad_ppu_head_c_done),
+      .tad_ppu_head_nvalid(tad_ppu_head_nvalid),
+      .tad_ppu_fill(tad_ppu_fill),
+      .tad_ppu_tinfo_empty(tad_ppu_tinfo_empty),
       .tad_ppu_alm_residue(tad_ppu_alm_residue),
       .tad_ppu_alm_transport(tad_ppu_alm_transport),
       .tad_res_st_invert(tad_res_st_invert),
@@ -1346,6 +1362,7 @@ module tad_top (
       .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch),
       .tad_safe_lock_issue_mismatch(tad_safe_lock_issue_mismatch),
       .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
+      .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_aborting(tad_cmd_aborting),
       .tad_res_st_fail(tad_res_st_fail),
@@ -1650,6 +1667,29 @@ module tad_top (
       .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch)
   );
 
+  tad_safe_lock_pix u_safe_lock_pix (
+      .clk(clk),
+      .rst_n(tad_top_rst_n),
+      .tad_cmd_flush(tad_cmd_flush),
+      .tad_opf_tinfo_valid(tad_opf_tinfo_valid),
+      .tad_opf_tinfo_c_base(tad_opf_tinfo_c_base),
+      .tad_opf_tinfo_c_pix_stride(tad_opf_tinfo_c_pix_stride),
+      .tad_opf_tinfo_c_line_stride(tad_opf_tinfo_c_line_stride),
+      .tad_opf_tinfo_out_w(tad_opf_tinfo_out_w),
+      .tad_opf_tinfo_nvalid(tad_opf_tinfo_nvalid),
+      .tad_opf_tinfo_c_done(tad_opf_tinfo_c_done),
+      .tad_ppu_row_take(tad_ppu_row_take),
+      .tad_ppu_in_end(tad_ppu_in_end),
+      .tad_ppu_tinfo_ready(tad_ppu_tinfo_ready),
+      .tad_ppu_cur_pix(tad_ppu_cur_pix),
+      .tad_ppu_head_c_done(tad_ppu_head_c_done),
+      .tad_ppu_head_nvalid(tad_ppu_head_nvalid),
+      .tad_ppu_fill(tad_ppu_fill),
+      .tad_ppu_tinfo_empty(tad_ppu_tinfo_empty),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip[6]),
+      .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch)
+  );
+
   tad_safe_lock_issue u_safe_lock_issue (
       .clk(clk),
       .rst_n(tad_top_rst_n),
@@ -1827,6 +1867,7 @@ module tad_top (
       .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch),
       .tad_safe_lock_issue_mismatch(tad_safe_lock_issue_mismatch),
       .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
+      .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_res_st_filled(tad_res_st_filled),
       .tad_res_st_busy(tad_res_st_busy),
       .tad_res_st_tile_valid(tad_res_st_tile_valid),

@@ -140,7 +140,7 @@ bind tad_ppu tad_ppu_checker u_tad_ppu_checker (
     .tad_opf_tinfo_valid (tad_opf_tinfo_valid),
     .tad_ppu_tinfo_ready (tad_ppu_tinfo_ready),
     .tad_opf_tinfo_pixels(tad_opf_tinfo_pixels),
-    .tad_ppu_tinfo_count (tad_ppu_tinfo_count),
+    .tad_ppu_tinfo_count (u_pix.tad_ppu_tinfo_count),
     .tad_ppu_row_take    (tad_ppu_row_take),
     .tad_ppu_in_end      (tad_ppu_in_end),
     .tad_acc_ppu_valid   (tad_acc_ppu_valid),

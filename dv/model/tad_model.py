@@ -105,7 +105,7 @@ SITES = {
     "st_blind_dma": 9, "dma_wready": 10, "st_blind_fp": 11, "st_blind_lock": 12,
     "elem_prod": 13, "lane_wr_word": 14,
     "opf_issue_idx": 15, "opf_b_addr": 16, "st_blind_elem": 17, "acc_rd_addr": 18,
-    "acc_wr_en": 19, "elem_take_m": 20, "elem_seed": 21,
+    "acc_wr_en": 19, "elem_take_m": 20, "elem_seed": 21, "ppu_pix": 22,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}

@@ -44,6 +44,8 @@
 // of element lane 4
 `define TAD_SITE_ELEM_TAKE_M tb_top.dut.u_ppu.g_elem[0].u_elem.tad_ppu_elem_take_m_s4
 `define TAD_SITE_ELEM_SEED tb_top.dut.u_ppu.g_elem[4].u_elem.tad_ppu_elem_seed_s1
+// PPU pixel address counter of the next row
+`define TAD_SITE_PPU_PIX tb_top.dut.u_ppu.u_pix.tad_ppu_pix_addr
 
 module tb_faults (
     input logic clk
@@ -63,7 +65,8 @@ module tb_faults (
   localparam int SITE_ACC_WR_EN = 19;
   localparam int SITE_ELEM_TAKE_M = 20;
   localparam int SITE_ELEM_SEED = 21;
-  localparam int SITES = 22;
+  localparam int SITE_PPU_PIX = 22;
+  localparam int SITES = 23;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -98,6 +101,7 @@ module tb_faults (
       SITE_ACC_WR_EN: return "TAD_SITE_ACC_WR_EN";
       SITE_ELEM_TAKE_M: return "TAD_SITE_ELEM_TAKE_M";
       SITE_ELEM_SEED: return "TAD_SITE_ELEM_SEED";
+      SITE_PPU_PIX: return "TAD_SITE_PPU_PIX";
       default: return "unknown site";
     endcase
   endfunction
@@ -191,6 +195,9 @@ module tb_faults (
 `ifdef TAD_SITE_ELEM_SEED
       SITE_ELEM_SEED: `TAD_FAULT_FORCE(`TAD_SITE_ELEM_SEED)
 `endif
+`ifdef TAD_SITE_PPU_PIX
+      SITE_PPU_PIX: `TAD_FAULT_FORCE(`TAD_SITE_PPU_PIX)
+`endif
       default: ;
     endcase
   endtask
@@ -263,6 +270,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ELEM_SEED
       SITE_ELEM_SEED: `TAD_FAULT_RELEASE(`TAD_SITE_ELEM_SEED)
+`endif
+`ifdef TAD_SITE_PPU_PIX
+      SITE_PPU_PIX: `TAD_FAULT_RELEASE(`TAD_SITE_PPU_PIX)
 `endif
       default: ;
     endcase

@@ -885,14 +885,16 @@ delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their o
                                        job state of ``tad_cmd``), the A address
                                        generator, row issue control and B loader of
                                        ``tad_opf`` (``tad_opf_agen``, ``tad_opf_issue``,
-                                       ``tad_opf_bload``), and the output buffer
+                                       ``tad_opf_bload``), the tile information FIFO
+                                       and pixel address counters of ``tad_ppu``
+                                       (``tad_ppu_pix``), and the output buffer
                                        pointers, write-back queue and write-back row
                                        address of ``tad_ppu`` (``tad_ppu_wb``)
 burst tracker at ``m_axi``             the write framing of the DMA data path (``wlast``
                                        against the burst length), and in the fatal state
                                        the completion of accepted bursts
 start-up self-test                     the stage, accumulator, PPU, element lane and DMA
-                                       FIFO checkers and the six lockstep comparators, after
+                                       FIFO checkers and the seven lockstep comparators, after
                                        reset and on request
 abort watchdog                         an abort drain that never ends (fatal state)
 =====================================  =====================================================
@@ -904,12 +906,13 @@ No mechanism covers, in this release:
 - the DMA data path beyond the ``wlast`` check: its read beat counter and
   the scratchpad addresses it generates;
 - the command queue of ``tad_opf``, whose fields reach a primary and its
-  copy alike, the pixel address counters of
-  ``tad_ppu`` that compute the write-back row address ahead of the output
-  buffer: a wrong requested address there reads or writes a valid code
-  word. Of the planned lockstep of the address control, ``tad_opf_agen``,
-  ``tad_opf_issue``, ``tad_opf_bload`` and ``tad_ppu_wb`` are built, and
-  the accumulator writes are checked by the pass generation instead;
+  copy alike, so a wrong requested address there reads or writes a valid
+  code word. Of the planned lockstep of the address control,
+  ``tad_opf_agen``, ``tad_opf_issue``, ``tad_opf_bload``, ``tad_ppu_pix``
+  and ``tad_ppu_wb`` are built, and the accumulator writes are checked by
+  the pass generation instead;
+- the row address pipe of ``tad_ppu`` between ``tad_ppu_pix`` and the
+  buffer write, which both lockstep copies see through the same wires;
 - an accumulator write row wrong in an even number of bits when two rows
   swap their words, and a lost accumulator write to a row that the writing
   pass before it did not write (see Address folding);
@@ -932,11 +935,13 @@ Delayed lockstep
 ~~~~~~~~~~~~~~~~
 
 ``tad_safe_lock_cmd``, ``tad_safe_lock_dma``, ``tad_safe_lock_agen``,
-``tad_safe_lock_issue``, ``tad_safe_lock_bload`` and ``tad_safe_lock_wb``
-each hold a second copy of their unit (``tad_cmd``, ``tad_dma_ctrl``, the A
-address generator ``tad_opf_agen``, the row issue control ``tad_opf_issue``,
-the B and parameter loader ``tad_opf_bload``, and the output buffer and
-write-back queue ``tad_ppu_wb``) that runs two cycles behind the primary. The copy gets every input of the primary through two registers and
+``tad_safe_lock_issue``, ``tad_safe_lock_bload``, ``tad_safe_lock_pix`` and
+``tad_safe_lock_wb`` each hold a second copy of their unit (``tad_cmd``,
+``tad_dma_ctrl``, the A address generator ``tad_opf_agen``, the row issue
+control ``tad_opf_issue``, the B and parameter loader ``tad_opf_bload``, the
+tile information FIFO and pixel address counters ``tad_ppu_pix``, and the
+output buffer and write-back queue ``tad_ppu_wb``) that runs two cycles
+behind the primary. The copy gets every input of the primary through two registers and
 its reset through its own two-flop release, so in every cycle it holds the
 state the primary held two cycles before and sees the inputs the primary saw
 then. Nothing of the copy is used except by its comparator, and nothing of
@@ -969,8 +974,20 @@ fields tied to zero (parameters ``ROW_DATA_BITS`` and ``ROW_RES_BITS``),
 because the write-back data carries its own residue and a full copy would
 double the buffer's register-file macros. The copy's buffer then holds the
 row address, mask and tile end of each entry in flops. The row address is computed
-by the pixel counters of ``tad_ppu`` before the buffer, so both copies get
-the same address and a fault in those counters is not caught here.
+by the pixel counters before the buffer, so both copies of ``tad_ppu_wb`` get
+the same address, and a fault in those counters is left to the copy of
+``tad_ppu_pix``.
+
+``tad_ppu_pix`` holds the tile information FIFO and the pixel, line and
+column counters that give each finished row its scratchpad address.
+``tad_ppu`` brings out its inputs (the row take and tile end) and its outputs
+(the current pixel address, the head entry's tile end, valid channel count
+and fill flag, and the FIFO ready and empty flags), and the tile information
+push comes from the ``tad_opf`` outputs. The ready and empty flags are
+compared in every cycle and the rest only with a row take, because the FIFO
+storage is not reset. A flipped counter bit therefore shows at the next row
+taken inside a tile, before that row's write reaches the buffer
+(``addr_fault_pix``).
 
 The comparator takes every output of the primary, plus the job state of
 ``tad_cmd`` (``tad_cmd_job_state``), which we compare so that an upset of the
@@ -992,8 +1009,8 @@ the copy fold, and the XOR of the two is OR-reduced into one mismatch flop.
 The flip input ``tad_res_st_lock_flip`` inverts fold bit 0 on the copy side
 while it is high, so the self-test can see each comparator fire (bit 0 of the
 top-level wire for ``tad_cmd``, bit 1 for ``tad_dma_ctrl``, bit 2 for
-``tad_opf_agen``, bit 3 for ``tad_ppu_wb``, bit 4 for ``tad_opf_issue`` and
-bit 5 for ``tad_opf_bload``).
+``tad_opf_agen``, bit 3 for ``tad_ppu_wb``, bit 4 for ``tad_opf_issue``,
+bit 5 for ``tad_opf_bload`` and bit 6 for ``tad_ppu_pix``).
 
 The copy is released from reset two cycles after the primary, and the
 mismatch flop is held at zero by the copy's reset, so the comparator is quiet
@@ -1081,7 +1098,18 @@ register                                                use
                                                         the scratchpad
 ``u_opf.u_issue.tad_opf_row_idx``                       accumulator row of the issued
                                                         row
+``u_ppu.u_pix.tad_ppu_pix_addr``                        PPU pixel byte address of the
+                                                        next row inside a tile
 ======================================================  ==================================
+
+The pixel address counter is used only by rows that a tile takes after its
+first, which loads it from the tile entry. In ``addr_fault_pix`` a 64-cycle
+force of bit 5 (the lowest scratchpad row bit) from the start of a tile's
+last pass ends the job with LOCKSTEP, leaves the engine out of the fatal
+state, and the job then passes after a reset. A one-cycle upset of the
+same bit after 230 issued rows raised no alarm and the job's output was
+correct. The counter still held the previous tile's last address then, so
+we take it that the next tile reloaded it before any row used it.
 
 A fault on the write-back row address is best placed on the net
 ``tad_ppu_wb_addr`` under ``tad_top``, which carries the address from
@@ -1262,17 +1290,17 @@ transfer appears on ``m_axi`` or in the done and grant pulses that
 pulse when all four words of the beat failed their check.
 
 Eight cycles after both DMA bits are set (or at the 1,024-cycle limit) the
-sequencer moves on to the lockstep step. It raises all six bits of
+sequencer moves on to the lockstep step. It raises all seven bits of
 ``tad_res_st_lock_flip`` for one cycle, which inverts fold bit 0 on the copy
 side of each comparator, so every working comparator shows a mismatch in
 the next cycle. No job runs during the self-test, so the folds agree
 otherwise. The step holds ``tad_res_st_lock_step`` for the flip cycle and
 nine more, and the sequencer takes each comparator's mismatch seen in that
-window as its fired bit. There are only two fired bits for six
+window as its fired bit. There are only two fired bits for seven
 comparators, so LOCK_CMD is set only when the ``tad_cmd``, the
-``tad_opf_agen``, the ``tad_opf_issue``, the ``tad_opf_bload`` and the
-``tad_ppu_wb`` comparators all fired, and LOCK_DMA comes from the
-``tad_dma_ctrl`` comparator.
+``tad_opf_agen``, the ``tad_opf_issue``, the ``tad_opf_bload``, the
+``tad_ppu_pix`` and the ``tad_ppu_wb`` comparators all fired, and LOCK_DMA
+comes from the ``tad_dma_ctrl`` comparator.
 
 The sequence then ends. It sets STATUS.STDONE and STPASS, and on a failure
 raises ``alarm_ue`` through ALARM.SELFTEST. A self-test that times out in

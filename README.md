@@ -142,8 +142,7 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   since. The share counts the residue, ECC, lockstep, burst tracker and
   self-test modules; residue bits carried in the registers of other units
   (the transport residues beside the A FIFO, for example) are not counted.
-- The PPU pixel address counters are not under lockstep. The accumulator
-  address control has no lockstep either. Its row parity misses an even
+- The accumulator address control has no lockstep. Its row parity misses an even
   number of wrong write row bits, and its pass generation bit then catches
   the lost write only where the writing pass before it wrote the same row,
   and not when two rows swap their words. The

@@ -100,6 +100,13 @@ module tb_elem_ppu (
   logic tad_res_st_invert;
   wire tad_ppu_st_all;
   wire tad_ppu_st_elem_all;
+  wire tad_ppu_row_take;
+  wire tad_ppu_in_end;
+  wire [19:0] tad_ppu_cur_pix;
+  wire tad_ppu_head_c_done;
+  wire [TAD_CH_BITS:0] tad_ppu_head_nvalid;
+  wire tad_ppu_fill;
+  wire tad_ppu_tinfo_empty;
 
   tad_ppu u_dut (.*);
 

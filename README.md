@@ -77,7 +77,8 @@ mutant row m02 and `make synth` the synthesis of both builds.
   the requantization multiply; transport residues on every word in flight and
   a parity check of each stage's A input; delayed lockstep copies of
   `tad_cmd`, `tad_dma_ctrl`, the A address generator, row issue control and B
-  loader of `tad_opf` and the write-back control of `tad_ppu`; a burst tracker
+  loader of `tad_opf` and the pixel address counters and write-back control
+  of `tad_ppu`; residue checks of every element lane step; a burst tracker
   at `m_axi` that completes accepted bursts in the fatal state and reports
   when the engine can be reset alone; a start-up self-test that makes every
   residue checker and lockstep comparator fire; alarms, error log, abort,
@@ -94,8 +95,8 @@ mutant row m02 and `make synth` the synthesis of both builds.
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | none stated | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.811 rows issued and 0.406 output rows per busy cycle | none stated | `make test` (eltwise_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 650 cycles large, 588 small | none stated | `make test` (selftest) |
-| safety logic share of standard-cell area | 13.5% large (before the issue and B loader lockstep copies), 15.4% small (missed) | under 15% | `make synth` |
-| worst raw setup slack at the slow corner, 2.5 ns | -503 ps large, -159 ps small, in the float stage (the layout estimate misses by 111 ps large and meets by 10 ps small) | no negative slack | `make synth` |
+| safety logic share of standard-cell area | 14.93% small; 13.20% large, on the tree before the copy of the PPU pixel counters (289.7 um2 on the small build) was added | under 15% | `make synth` |
+| worst raw setup slack at the slow corner, 2.5 ns | -144 ps small, -354 ps large (large on the tree before the pixel counter copy), both in the float stage; the layout estimate meets by 14 ps small and misses by 197 ps large | no negative slack | `make synth` |
 
 Mutants: the table `dv/mutants/mutants.tsv` holds 30 rows, and the rows
 are deliberate test bugs applied to a copy of the RTL (`make mutants`). Row
@@ -111,15 +112,14 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
 
 ## Known issues
 
-- Timing at 400 MHz is not met. After two attempts in this release the raw
-  netlist slack at the slow corner is still negative (see the table; the best
-  large figure seen was -324 ps, on the tree before the second attempt's
-  float changes), almost all of it in the float stage: the
-  normalize and sticky logic after the sum, the s4 sum and the fan-out of the
-  registered format into the s2 decode and product residue check. The stage
-  latency was kept at six cycles; a longer stage, which would give the float
-  steps more room and move every row-timeline figure, was not tried. `make
-  pnr` has not been run.
+- Timing at 400 MHz is not met. After two attempts the raw netlist slack
+  at the slow corner is still negative (see the table), almost all of it in
+  the float stage: the normalize and sticky logic after the sum, the s4 sum
+  and the fan-out of the registered format. On the large build `make
+  synth-large` also shows a CSR counter increment (-112 ps), the element
+  lanes' product partial sums (-84 ps, 14 endpoints) and the STORE address
+  of the `tad_cmd` lockstep copy (-45 ps). The stage latency was kept at six
+  cycles; a longer stage was not tried. `make pnr` has not been run.
 - The requirement that every normal floating-point result be within one ulp
   cannot hold when terms inside the alignment window cancel exactly; the
   specification states the condition and an example. The known test
@@ -136,14 +136,13 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   alarm. A fault on an integer multiplier's own input pin inside a stage is
   left to the residue check, which misses it when the paired B element is a
   nonzero multiple of 3.
-- The safety logic is 15.4% of the small build's standard-cell area, over
-  the 15% target (`make synth-small`); the lockstep copies are the same size
-  in both builds, so they weigh more in the small one. The copies of the
-  issue control and B loader take 579 um2 of it. The large build was at
-  13.5% before those two copies were added and has not been synthesized
-  since. The share counts the residue, ECC, lockstep, burst tracker and
-  self-test modules; residue bits carried in the registers of other units
-  (the transport residues beside the A FIFO, for example) are not counted.
+- The safety share meets the target with little room (14.93% on the small
+  build, `make synth-small`). It counts the residue, ECC, lockstep, burst
+  tracker and self-test modules. Residue bits carried in the registers of
+  other units (the transport residues beside the A FIFO, for example) and
+  the residue prediction and checks written inline in the element lanes
+  (`tad_ppu_elem`, `tad_ppu_weight`) are not counted. The large build was
+  last synthesized before the pixel counter copy was added.
 - The accumulator address control has no lockstep. Its row parity misses an even
   number of wrong write row bits, and its pass generation bit then catches
   the lost write only where the writing pass before it wrote the same row,
@@ -169,7 +168,8 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   element-wise job must not be resumed (the specification says so); nothing
   in ERR_INFO tells software that output was already written.
 - The command queue of `tad_opf`, the stage valids and B half selects after
-  issue, and the lane bus are outside every lockstep copy.
+  issue, the lane bus and the row address pipe between the pixel counters and
+  the output buffer of `tad_ppu` are outside every lockstep copy.
 - A lockstep pair cannot get back in step without a reset: after an upset
   that survives the abort, the comparator keeps firing and the engine
   becomes fatal. An upset of the `tad_cmd` job state during an abort drain

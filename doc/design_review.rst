@@ -170,17 +170,18 @@ Second review
        control and to the write-back address control, and the word address
        is folded into the check bits of both RAMs. The lockstep covers the A
        address generator, the row issue control and the B loader of
-       ``tad_opf`` and the write-back control of ``tad_ppu``. In place of a
+       ``tad_opf`` and the pixel address counters and write-back control of
+       ``tad_ppu``. In place of a
        lockstep of the accumulator address control, the row parity is
        carried from issue and checked at the RAM write port, and the code
        also folds a pass generation that flips on every writing pass, so a
        lost or misdirected write leaves a stale word that the next pass
-       flags. The
-       PPU pixel address counters are not covered yet, and the
-       specification lists them and the gaps of the generation check.
+       flags. The specification lists the gaps of the generation check and
+       the control that no copy covers.
      - ``tb_spm`` (wrong line and wrong bank pair), ``addr_fault_a``,
        ``addr_fault_issue``, ``addr_fault_b``, ``addr_fault_wb``,
-       ``addr_fault_acc``, ``addr_fault_acc_lost``, ``addr_fault_acc_rd``
+       ``addr_fault_pix``, ``addr_fault_acc``, ``addr_fault_acc_lost``,
+       ``addr_fault_acc_rd``
    * - S2
      - A 3x3 INT8 convolution of 512 channels on the small build needs 72 KiB
        per B group, 144 KiB for two slots in a 128 KiB scratchpad; K cannot

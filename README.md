@@ -186,6 +186,8 @@ stated in `formal/mac/tad_mac_residue.sby`) run outside CI.
   residue checkers with kyupy (target 90%), formal proofs of the control
   properties, `make pnr`, equivalence checking of netlists against the RTL
   and gate-level simulation. `make model` was not re-run in this release.
-  `make formal` was run once on this release's RTL: five of its six tasks
-  (slot_a, slot_b, corners, fp8, fp16) pass, and acc_word had not finished
-  when the run was stopped after 30 minutes, so it counts as not passed.
+  `make formal` was last run before the lane and accumulator changes of
+  this release, on stage RTL that has not changed since: five of its six
+  tasks (slot_a, slot_b, corners, fp8, fp16) passed, and acc_word had not
+  finished when the run was stopped after 30 minutes, so it counts as not
+  passed.

@@ -188,9 +188,9 @@ module tad_acc (
   // accumulator array
   wire tad_acc_rd_en;
   wire [TAD_ACC_WIDTH-1:0] tad_acc_rd_code;
-  reg tad_acc_wr_en_s53;
-  reg [TAD_ACC_AW-1:0] tad_acc_wr_idx_s53;
-  reg [TAD_ACC_WIDTH-1:0] tad_acc_wr_code_s53;
+  reg tad_acc_wr_en_s69;
+  reg [TAD_ACC_AW-1:0] tad_acc_wr_idx_s69;
+  reg [TAD_ACC_WIDTH-1:0] tad_acc_wr_code_s69;
 
   assign tad_acc_rd_en = tad_opf_row_valid && !tad_opf_row_first;
 
@@ -199,9 +199,9 @@ module tad_acc (
       .WIDTH(TAD_ACC_WIDTH)
   ) u_ram (
       .clk            (clk),
-      .tad_ram_wr_en  (tad_acc_wr_en_s53),
-      .tad_ram_wr_addr(tad_acc_wr_idx_s53),
-      .tad_ram_wr_data(tad_acc_wr_code_s53),
+      .tad_ram_wr_en  (tad_acc_wr_en_s69),
+      .tad_ram_wr_addr(tad_acc_wr_idx_s69),
+      .tad_ram_wr_data(tad_acc_wr_code_s69),
       .tad_ram_rd_en  (tad_acc_rd_en),
       .tad_ram_rd_addr(tad_opf_row_idx),
       .tad_ram_rd_data(tad_acc_rd_code)
@@ -342,47 +342,47 @@ module tad_acc (
   assign tad_acc_err_syn = tad_acc_err_syn_s4;
 
   // array result capture
-  reg tad_acc_cap_valid_s52;
-  reg tad_acc_cap_last_s52;
-  reg tad_acc_cap_psel_s52;
-  reg tad_acc_cap_end_s52;
-  reg tad_acc_cap_generation_s52;
-  reg tad_acc_cap_parity_s52;
-  reg [TAD_ACC_AW-1:0] tad_acc_cap_idx_s52;
-  reg [TAD_CHANNELS*32-1:0] tad_acc_cap_sum_s52;
-  reg [TAD_CHANNELS*2-1:0] tad_acc_cap_res_s52;
+  reg tad_acc_cap_valid_s68;
+  reg tad_acc_cap_last_s68;
+  reg tad_acc_cap_psel_s68;
+  reg tad_acc_cap_end_s68;
+  reg tad_acc_cap_generation_s68;
+  reg tad_acc_cap_parity_s68;
+  reg [TAD_ACC_AW-1:0] tad_acc_cap_idx_s68;
+  reg [TAD_CHANNELS*32-1:0] tad_acc_cap_sum_s68;
+  reg [TAD_CHANNELS*2-1:0] tad_acc_cap_res_s68;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_acc_cap_valid_s52 <= 1'b0;
-      tad_acc_cap_last_s52 <= 1'b0;
-      tad_acc_cap_psel_s52 <= 1'b0;
-      tad_acc_cap_end_s52 <= 1'b0;
-      tad_acc_cap_generation_s52 <= 1'b0;
-      tad_acc_cap_parity_s52 <= 1'b0;
-      tad_acc_cap_idx_s52 <= {TAD_ACC_AW{1'b0}};
+      tad_acc_cap_valid_s68 <= 1'b0;
+      tad_acc_cap_last_s68 <= 1'b0;
+      tad_acc_cap_psel_s68 <= 1'b0;
+      tad_acc_cap_end_s68 <= 1'b0;
+      tad_acc_cap_generation_s68 <= 1'b0;
+      tad_acc_cap_parity_s68 <= 1'b0;
+      tad_acc_cap_idx_s68 <= {TAD_ACC_AW{1'b0}};
     end else begin
-      tad_acc_cap_valid_s52 <= tad_acc_side_out[TAD_ACC_SIDE_VALID]
+      tad_acc_cap_valid_s68 <= tad_acc_side_out[TAD_ACC_SIDE_VALID]
           && !tad_acc_side_out[TAD_ACC_SIDE_LANE] && tad_array_valid;
-      tad_acc_cap_last_s52 <= tad_acc_side_out[TAD_ACC_SIDE_LAST];
-      tad_acc_cap_psel_s52 <= tad_acc_side_out[TAD_ACC_SIDE_PSEL];
-      tad_acc_cap_end_s52 <= tad_acc_side_out[TAD_ACC_SIDE_END];
-      tad_acc_cap_generation_s52 <= tad_acc_side_out[TAD_ACC_SIDE_GENERATION];
-      tad_acc_cap_parity_s52 <= tad_acc_side_out[TAD_ACC_SIDE_PARITY];
-      tad_acc_cap_idx_s52 <= tad_acc_side_out[TAD_ACC_SIDE_IDX+:TAD_ACC_AW];
+      tad_acc_cap_last_s68 <= tad_acc_side_out[TAD_ACC_SIDE_LAST];
+      tad_acc_cap_psel_s68 <= tad_acc_side_out[TAD_ACC_SIDE_PSEL];
+      tad_acc_cap_end_s68 <= tad_acc_side_out[TAD_ACC_SIDE_END];
+      tad_acc_cap_generation_s68 <= tad_acc_side_out[TAD_ACC_SIDE_GENERATION];
+      tad_acc_cap_parity_s68 <= tad_acc_side_out[TAD_ACC_SIDE_PARITY];
+      tad_acc_cap_idx_s68 <= tad_acc_side_out[TAD_ACC_SIDE_IDX+:TAD_ACC_AW];
     end
   end
 
   always @(posedge clk) begin
-    tad_acc_cap_sum_s52 <= tad_array_sum;
-    tad_acc_cap_res_s52 <= tad_array_sum_res;
+    tad_acc_cap_sum_s68 <= tad_array_sum;
+    tad_acc_cap_res_s68 <= tad_array_sum_res;
   end
 
-  assign tad_acc_ppu_valid = tad_acc_cap_valid_s52 && tad_acc_cap_last_s52;
-  assign tad_acc_ppu_data  = tad_acc_cap_sum_s52;
-  assign tad_acc_ppu_res   = tad_acc_cap_res_s52;
-  assign tad_acc_ppu_psel  = tad_acc_cap_psel_s52;
-  assign tad_acc_ppu_end   = tad_acc_cap_end_s52;
+  assign tad_acc_ppu_valid = tad_acc_cap_valid_s68 && tad_acc_cap_last_s68;
+  assign tad_acc_ppu_data  = tad_acc_cap_sum_s68;
+  assign tad_acc_ppu_res   = tad_acc_cap_res_s68;
+  assign tad_acc_ppu_psel  = tad_acc_cap_psel_s68;
+  assign tad_acc_ppu_end   = tad_acc_cap_end_s68;
 
   // read-modify-write residue check and write encode
   // A lane result arrives long before any array result of the same job, and
@@ -398,15 +398,15 @@ module tad_acc (
   wire [TAD_CHANNELS-1:0] tad_acc_lane_bad;
   wire [TAD_ACC_WIDTH-1:0] tad_acc_wr_code;
   wire [TAD_ACC_CODE-1:0] tad_acc_inj_flip;
-  reg tad_acc_inj_done_s53;
-  reg tad_acc_alm_residue_s53;
-  reg tad_acc_alm_lane_s53;
-  reg tad_acc_st_all_s53;
+  reg tad_acc_inj_done_s69;
+  reg tad_acc_alm_residue_s69;
+  reg tad_acc_alm_lane_s69;
+  reg tad_acc_st_all_s69;
   wire tad_acc_array_check;
 
-  assign tad_acc_wr_next = tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52);
-  assign tad_acc_wr_idx = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s52;
-  assign tad_acc_wr_data = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_data : tad_acc_cap_sum_s52;
+  assign tad_acc_wr_next = tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s68 && !tad_acc_cap_last_s68);
+  assign tad_acc_wr_idx = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s68;
+  assign tad_acc_wr_data = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_data : tad_acc_cap_sum_s68;
 
   // A lane write lands TAD_ELEM_WR_LAT cycles after its issue, well inside
   // the delay line, so its generation and row parity are taken from there.
@@ -414,11 +414,11 @@ module tad_acc (
 
   assign tad_acc_side_lane = tad_acc_side_pipe[TAD_ELEM_WR_LAT];
   assign tad_acc_wr_generation = tad_ppu_lane_wr_valid ? tad_acc_side_lane[TAD_ACC_SIDE_GENERATION]
-                                                       : tad_acc_cap_generation_s52;
+                                                       : tad_acc_cap_generation_s68;
   assign tad_acc_wr_parity = tad_ppu_lane_wr_valid ? tad_acc_side_lane[TAD_ACC_SIDE_PARITY]
-                                                   : tad_acc_cap_parity_s52;
+                                                   : tad_acc_cap_parity_s68;
 
-  assign tad_acc_array_check = tad_acc_cap_valid_s52 && !tad_ppu_lane_wr_valid;
+  assign tad_acc_array_check = tad_acc_cap_valid_s68 && !tad_ppu_lane_wr_valid;
 
   // The self-test advances the carried residue by one before the compare
   wire [TAD_CHANNELS*2-1:0] tad_acc_cap_expect;
@@ -426,7 +426,7 @@ module tad_acc (
   generate
     for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_expect
       wire [1:0] tad_acc_cap_res;
-      assign tad_acc_cap_res = tad_acc_cap_res_s52[n*2+:2];
+      assign tad_acc_cap_res = tad_acc_cap_res_s68[n*2+:2];
       assign tad_acc_cap_expect[n*2+:2] = !tad_res_st_invert ? tad_acc_cap_res
                                         : (tad_acc_cap_res == 2'd2) ? 2'd0
                                         : (tad_acc_cap_res == 2'd3) ? 2'd1
@@ -438,7 +438,7 @@ module tad_acc (
   assign tad_acc_inj_flip = ({{(TAD_ACC_CODE - 1) {1'b0}}, 1'b1} << tad_csr_inj_bit0)
                           | ({{(TAD_ACC_CODE - 1) {1'b0}}, tad_csr_inj_double} << tad_csr_inj_bit1);
 
-  assign tad_acc_inj_hit = tad_csr_inj_arm && tad_csr_inj_target && !tad_acc_inj_done_s53
+  assign tad_acc_inj_hit = tad_csr_inj_arm && tad_csr_inj_target && !tad_acc_inj_done_s69
                          && tad_acc_wr_next && (tad_csr_inj_addr[7:0] == tad_acc_wr_idx);
 
   generate
@@ -473,47 +473,47 @@ module tad_acc (
   // the row and is compared with the RAM write address, so an odd number of
   // wrong row bits is flagged as the word is written. An even number is left
   // to the generation fold.
-  reg tad_acc_wr_parity_s53;
-  reg tad_acc_alm_row_s54;
+  reg tad_acc_wr_parity_s69;
+  reg tad_acc_alm_row_s70;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_acc_wr_parity_s53 <= 1'b0;
-      tad_acc_alm_row_s54   <= 1'b0;
+      tad_acc_wr_parity_s69 <= 1'b0;
+      tad_acc_alm_row_s70   <= 1'b0;
     end else begin
-      tad_acc_wr_parity_s53 <= tad_acc_wr_parity;
-      tad_acc_alm_row_s54 <= tad_acc_wr_en_s53 && ((^tad_acc_wr_idx_s53) != tad_acc_wr_parity_s53);
+      tad_acc_wr_parity_s69 <= tad_acc_wr_parity;
+      tad_acc_alm_row_s70 <= tad_acc_wr_en_s69 && ((^tad_acc_wr_idx_s69) != tad_acc_wr_parity_s69);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_acc_wr_en_s53 <= 1'b0;
-      tad_acc_wr_idx_s53 <= {TAD_ACC_AW{1'b0}};
-      tad_acc_inj_done_s53 <= 1'b0;
-      tad_acc_alm_residue_s53 <= 1'b0;
-      tad_acc_alm_lane_s53 <= 1'b0;
-      tad_acc_st_all_s53 <= 1'b0;
+      tad_acc_wr_en_s69 <= 1'b0;
+      tad_acc_wr_idx_s69 <= {TAD_ACC_AW{1'b0}};
+      tad_acc_inj_done_s69 <= 1'b0;
+      tad_acc_alm_residue_s69 <= 1'b0;
+      tad_acc_alm_lane_s69 <= 1'b0;
+      tad_acc_st_all_s69 <= 1'b0;
     end else begin
-      tad_acc_wr_en_s53 <= tad_acc_wr_next;
-      tad_acc_wr_idx_s53 <= tad_acc_wr_idx;
-      tad_acc_inj_done_s53 <= tad_acc_inj_hit;
-      tad_acc_alm_residue_s53 <= tad_acc_array_check && (|tad_acc_cap_bad);
-      tad_acc_alm_lane_s53 <= tad_ppu_lane_wr_valid && (|tad_acc_lane_bad);
-      tad_acc_st_all_s53 <= tad_acc_array_check && (&tad_acc_cap_bad);
+      tad_acc_wr_en_s69 <= tad_acc_wr_next;
+      tad_acc_wr_idx_s69 <= tad_acc_wr_idx;
+      tad_acc_inj_done_s69 <= tad_acc_inj_hit;
+      tad_acc_alm_residue_s69 <= tad_acc_array_check && (|tad_acc_cap_bad);
+      tad_acc_alm_lane_s69 <= tad_ppu_lane_wr_valid && (|tad_acc_lane_bad);
+      tad_acc_st_all_s69 <= tad_acc_array_check && (&tad_acc_cap_bad);
     end
   end
 
   always @(posedge clk) begin
-    tad_acc_wr_code_s53 <= tad_acc_wr_code;
+    tad_acc_wr_code_s69 <= tad_acc_wr_code;
   end
 
-  assign tad_acc_inj_done = tad_acc_inj_done_s53;
-  assign tad_acc_alm_residue = tad_acc_alm_residue_s53;
-  assign tad_acc_st_all = tad_acc_st_all_s53;
+  assign tad_acc_inj_done = tad_acc_inj_done_s69;
+  assign tad_acc_alm_residue = tad_acc_alm_residue_s69;
+  assign tad_acc_st_all = tad_acc_st_all_s69;
 
   // a lane word is checked against its carried residue as it is written
-  assign tad_acc_alm_transport = tad_acc_alm_transport_s4 || tad_acc_alm_lane_s53
-      || tad_acc_alm_row_s54;
+  assign tad_acc_alm_transport = tad_acc_alm_transport_s4 || tad_acc_alm_lane_s69
+      || tad_acc_alm_row_s70;
 
 endmodule

@@ -8,9 +8,9 @@ module tad_acc_checker (
     tad_opf_row_idx,
     tad_opf_row_lane,
     tad_array_valid,
-    tad_acc_cap_valid_s52,
-    tad_acc_cap_last_s52,
-    tad_acc_cap_idx_s52,
+    tad_acc_cap_valid_s68,
+    tad_acc_cap_last_s68,
+    tad_acc_cap_idx_s68,
     tad_ppu_lane_wr_valid,
     tad_ppu_lane_wr_idx,
     tad_acc_seed_res,
@@ -29,9 +29,9 @@ module tad_acc_checker (
   input wire [TAD_ACC_AW-1:0] tad_opf_row_idx;
   input wire tad_opf_row_lane;
   input wire tad_array_valid;
-  input wire tad_acc_cap_valid_s52;
-  input wire tad_acc_cap_last_s52;
-  input wire [TAD_ACC_AW-1:0] tad_acc_cap_idx_s52;
+  input wire tad_acc_cap_valid_s68;
+  input wire tad_acc_cap_last_s68;
+  input wire [TAD_ACC_AW-1:0] tad_acc_cap_idx_s68;
   input wire tad_ppu_lane_wr_valid;
   input wire [TAD_ACC_AW-1:0] tad_ppu_lane_wr_idx;
   input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
@@ -61,8 +61,8 @@ module tad_acc_checker (
       chk_wr_en  <= 1'b0;
       chk_wr_idx <= '0;
     end else begin
-      chk_wr_en  <= tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52);
-      chk_wr_idx <= tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s52;
+      chk_wr_en  <= tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s68 && !tad_acc_cap_last_s68);
+      chk_wr_idx <= tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s68;
     end
   end
 
@@ -111,7 +111,7 @@ module tad_acc_checker (
   // a lane write never meets an array write at the write port
   a_write_port_single :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tad_ppu_lane_wr_valid |-> !(tad_acc_cap_valid_s52 && !tad_acc_cap_last_s52));
+      tad_ppu_lane_wr_valid |-> !(tad_acc_cap_valid_s68 && !tad_acc_cap_last_s68));
 
   // seed residues are never the code 3
   for (genvar n = 0; n < TAD_CHANNELS; n++) begin : g_res

@@ -21,7 +21,7 @@
 `define TAD_SITE_ACC_ADDR tb_top.dut.u_acc.tad_acc_wr_idx
 `define TAD_SITE_ACC_RD_ADDR tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_line
 // Accumulator RAM write enable register
-`define TAD_SITE_ACC_WR_EN tb_top.dut.u_acc.tad_acc_wr_en_s53
+`define TAD_SITE_ACC_WR_EN tb_top.dut.u_acc.tad_acc_wr_en_s69
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue

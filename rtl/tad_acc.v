@@ -6,7 +6,8 @@
 // the same way, but its result comes from the element lanes of tad_ppu and
 // shares the write port. Every word carries its row and the generation of
 // the pass that wrote it in its check bits, so a read of a word that missed
-// its last write is uncorrectable.
+// its last write is uncorrectable. The sideband delay line also names the
+// rows due out of each stage for the array's valid check.
 module tad_acc (
     clk,
     rst_n,
@@ -29,6 +30,7 @@ module tad_acc (
     tad_acc_seed,
     tad_acc_seed_res,
     tad_acc_seed_ue,
+    tad_acc_stage_due,
     tad_array_valid,
     tad_array_sum,
     tad_array_sum_res,
@@ -81,6 +83,8 @@ module tad_acc (
   output wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
   output wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
   output wire [TAD_CHANNELS-1:0] tad_acc_seed_ue;
+  // an array row leaves stage s at t + TAD_SEED_LAT + (s + 1) x L
+  output wire [TAD_STAGES-1:0] tad_acc_stage_due;
   // array result at t + TAD_ARRAY_OUT
   input wire tad_array_valid;
   input wire [TAD_CHANNELS*32-1:0] tad_array_sum;
@@ -184,6 +188,15 @@ module tad_acc (
   assign tad_acc_side_s2 = tad_acc_side_pipe[2];
   assign tad_acc_side_out = tad_acc_side_pipe[TAD_ARRAY_OUT];
   assign tad_acc_read_s2 = tad_acc_side_s2[TAD_ACC_SIDE_VALID] && !tad_acc_side_s2[TAD_ACC_SIDE_FIRST];
+
+  genvar s;
+  generate
+    for (s = 0; s < TAD_STAGES; s = s + 1) begin : g_due
+      wire [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_due = tad_acc_side_pipe[TAD_SEED_LAT+(s+1)*TAD_L];
+      assign tad_acc_stage_due[s] = tad_acc_side_due[TAD_ACC_SIDE_VALID]
+          && !tad_acc_side_due[TAD_ACC_SIDE_LANE];
+    end
+  endgenerate
 
   // accumulator array
   wire tad_acc_rd_en;

@@ -6,7 +6,8 @@
 // residues and its parity to the stages of every channel. The result of every
 // channel is the output of its stage 7. The zero, infinity and NaN flags of
 // each stage travel with its sum to the next, and stage 0 takes the flags of
-// its seed, decoded here once.
+// its seed, decoded here once. The output valid of every stage is checked
+// against the row sideband of tad_acc (tad_safe_array_valid).
 module tad_array (
     clk,
     rst_n,
@@ -20,6 +21,7 @@ module tad_array (
     tad_opf_b_res,
     tad_acc_seed,
     tad_acc_seed_res,
+    tad_acc_stage_due,
     tad_res_st_invert,
     tad_res_st_inv_fp,
     tad_array_valid,
@@ -46,6 +48,7 @@ module tad_array (
   input wire [TAD_CHANNELS*TAD_STAGES*2-1:0] tad_opf_b_res;
   input wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
   input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
+  input wire [TAD_STAGES-1:0] tad_acc_stage_due;
   input wire tad_res_st_invert;
   input wire tad_res_st_inv_fp;
   output wire tad_array_valid;
@@ -56,10 +59,10 @@ module tad_array (
   output wire tad_array_st_column;
 
   // Stage outputs, index 8n+s
-  // One valid leaves the array, and the flags of the last stages have no
-  // reader behind the array, so these two buses are partly unloaded.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The flags of the last stages have no reader behind the array, so this
+  // bus is partly unloaded.
   wire [TAD_ARRAY_MACS-1:0] tad_mac_out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TAD_ARRAY_MACS*3-1:0] tad_mac_flags;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TAD_ARRAY_MACS*32-1:0] tad_mac_sum;
@@ -164,6 +167,17 @@ module tad_array (
   // Every channel's last stage shares the same valid timing, so channel 0 speaks for all
   assign tad_array_valid = tad_mac_out_valid[TAD_STAGES-1];
 
+  // Row valid check
+  wire tad_array_valid_alarm;
+
+  tad_safe_array_valid u_valid (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .tad_mac_out_valid         (tad_mac_out_valid),
+      .tad_acc_stage_due         (tad_acc_stage_due),
+      .tad_safe_array_valid_alarm(tad_array_valid_alarm)
+  );
+
   // Alarm collection
   reg tad_array_alm_residue_q;
   reg tad_array_alm_transport_q;
@@ -174,7 +188,7 @@ module tad_array (
       tad_array_alm_transport_q <= 1'b0;
     end else begin
       tad_array_alm_residue_q   <= |tad_mac_alm_residue;
-      tad_array_alm_transport_q <= |tad_mac_alm_transport;
+      tad_array_alm_transport_q <= (|tad_mac_alm_transport) | tad_array_valid_alarm;
     end
   end
 

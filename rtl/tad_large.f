@@ -51,6 +51,7 @@ rtl/tad_ppu_weight.v
 rtl/tad_ram_1r1w.v
 rtl/tad_ram_sp.v
 rtl/tad_res_alarm.v
+rtl/tad_res_bhalf.v
 rtl/tad_res_chk.v
 rtl/tad_res_elem.v
 rtl/tad_res_elem_alarm.v
@@ -62,6 +63,7 @@ rtl/tad_res_selftest.v
 rtl/tad_res_stage.v
 rtl/tad_res_weight.v
 rtl/tad_safe.v
+rtl/tad_safe_array_valid.v
 rtl/tad_safe_burst.v
 rtl/tad_safe_delay.v
 rtl/tad_safe_fold.v
@@ -72,6 +74,7 @@ rtl/tad_safe_lock_dma.v
 rtl/tad_safe_lock_issue.v
 rtl/tad_safe_lock_pix.v
 rtl/tad_safe_lock_bload.v
+rtl/tad_safe_skew.v
 rtl/tad_secded39_dec.v
 rtl/tad_secded39_enc.v
 rtl/tad_secded72_dec.v

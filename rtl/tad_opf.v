@@ -458,6 +458,7 @@ module tad_opf (
   wire tad_opf_bload_b_release;
   wire tad_opf_bload_alarm;
   wire [TAD_STAGES-1:0] tad_opf_skew_bsel;
+  wire [TAD_STAGES-1:0] tad_opf_skew_bsel_copy;
   wire [TAD_ROW_BITS-1:0] tad_opf_skew_lane_row;
   wire [15:0] tad_opf_skew_lane_res;
   reg tad_opf_alm_transport_r;
@@ -700,6 +701,7 @@ module tad_opf (
       .tad_opf_bload_wr_data (tad_opf_bload_wr_data),
       .tad_opf_bload_wr_res  (tad_opf_bload_wr_res),
       .tad_opf_skew_bsel     (tad_opf_skew_bsel),
+      .tad_opf_skew_bsel_copy(tad_opf_skew_bsel_copy),
       .tad_opf_b_word        (tad_opf_b_word),
       .tad_opf_b_res         (tad_opf_b_res)
   );
@@ -774,19 +776,20 @@ module tad_opf (
 
   // Skew and broadcast
   tad_opf_skew u_skew (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .tad_opf_issue_fire   (tad_opf_issue_fire),
-      .tad_opf_issue_lane   (tad_opf_issue_lane),
-      .tad_opf_issue_bsel   (tad_opf_issue_bsel),
-      .tad_opf_aret_head    (tad_opf_aret_head),
-      .tad_opf_aret_head_res(tad_opf_aret_head_res),
-      .tad_opf_stage_valid  (tad_opf_stage_valid),
-      .tad_opf_skew_bsel    (tad_opf_skew_bsel),
-      .tad_opf_a_word       (tad_opf_a_word),
-      .tad_opf_a_res        (tad_opf_a_res),
-      .tad_opf_skew_lane_row(tad_opf_skew_lane_row),
-      .tad_opf_skew_lane_res(tad_opf_skew_lane_res)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tad_opf_issue_fire    (tad_opf_issue_fire),
+      .tad_opf_issue_lane    (tad_opf_issue_lane),
+      .tad_opf_issue_bsel    (tad_opf_issue_bsel),
+      .tad_opf_aret_head     (tad_opf_aret_head),
+      .tad_opf_aret_head_res (tad_opf_aret_head_res),
+      .tad_opf_stage_valid   (tad_opf_stage_valid),
+      .tad_opf_skew_bsel     (tad_opf_skew_bsel),
+      .tad_opf_skew_bsel_copy(tad_opf_skew_bsel_copy),
+      .tad_opf_a_word        (tad_opf_a_word),
+      .tad_opf_a_res         (tad_opf_a_res),
+      .tad_opf_skew_lane_row (tad_opf_skew_lane_row),
+      .tad_opf_skew_lane_res (tad_opf_skew_lane_res)
   );
 
   // Lane bus

@@ -2,7 +2,8 @@
 // word s leaves the issue register and reaches its stage TAD_SEED_LAT + s*L
 // cycles after the issue cycle, with its valid and B half select beside it.
 // A lane row moves down the same lines with its stage valids low, and the
-// lanes take the whole row from the lines at TAD_SEED_LAT.
+// lanes take the whole row from the lines at TAD_SEED_LAT. A second copy of
+// the select line goes to the B buffers, which check each stage's half by it.
 module tad_opf_skew (
     clk,
     rst_n,
@@ -13,6 +14,7 @@ module tad_opf_skew (
     tad_opf_aret_head_res,
     tad_opf_stage_valid,
     tad_opf_skew_bsel,
+    tad_opf_skew_bsel_copy,
     tad_opf_a_word,
     tad_opf_a_res,
     tad_opf_skew_lane_row,
@@ -32,6 +34,7 @@ module tad_opf_skew (
   input wire [15:0] tad_opf_aret_head_res;
   output wire [TAD_STAGES-1:0] tad_opf_stage_valid;
   output wire [TAD_STAGES-1:0] tad_opf_skew_bsel;
+  output wire [TAD_STAGES-1:0] tad_opf_skew_bsel_copy;
   output wire [TAD_ROW_BITS-1:0] tad_opf_a_word;
   output wire [TAD_STAGES*2-1:0] tad_opf_a_res;
   output wire [TAD_ROW_BITS-1:0] tad_opf_skew_lane_row;
@@ -99,5 +102,14 @@ module tad_opf_skew (
       assign tad_opf_skew_lane_res[2*s+:2] = tad_opf_skew_data_line[TAD_SEED_LAT*WORD_BITS-1-:2];
     end
   endgenerate
+
+  // Select copy
+  tad_safe_skew u_copy (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tad_opf_issue_fire(tad_opf_issue_fire),
+      .tad_opf_issue_bsel(tad_opf_issue_bsel),
+      .tad_safe_skew_bsel(tad_opf_skew_bsel_copy)
+  );
 
 endmodule

@@ -398,6 +398,7 @@ module tad_top (
   wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
   wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
   wire [TAD_CHANNELS-1:0] tad_acc_seed_ue;
+  wire [TAD_STAGES-1:0] tad_acc_stage_due;
   wire tad_acc_ppu_valid;
   wire [TAD_CHANNELS*32-1:0] tad_acc_ppu_data;
   wire [TAD_CHANNELS*2-1:0] tad_acc_ppu_res;
@@ -1194,6 +1195,7 @@ module tad_top (
       .tad_opf_b_res(tad_opf_b_res),
       .tad_acc_seed(tad_acc_seed),
       .tad_acc_seed_res(tad_acc_seed_res),
+      .tad_acc_stage_due(tad_acc_stage_due),
       .tad_res_st_invert(tad_res_st_invert),
       .tad_res_st_inv_fp(tad_res_st_inv_fp),
       .tad_array_valid(tad_array_valid),
@@ -1220,6 +1222,7 @@ module tad_top (
       .tad_acc_seed(tad_acc_seed),
       .tad_acc_seed_res(tad_acc_seed_res),
       .tad_acc_seed_ue(tad_acc_seed_ue),
+      .tad_acc_stage_due(tad_acc_stage_due),
       .tad_array_valid(tad_array_valid),
       .tad_array_sum(tad_array_sum),
       .tad_array_sum_res(tad_array_sum_res),

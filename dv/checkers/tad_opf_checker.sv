@@ -218,7 +218,19 @@ bind tad_opf tad_opf_checker u_checker (
     .tad_opf_tinfo_valid   (tad_opf_tinfo_valid),
     .tad_ppu_tinfo_ready   (tad_ppu_tinfo_ready),
     .tad_opf_tinfo_c_base  (tad_opf_tinfo_c_base),
-    .tad_opf_stage_valid   (tad_opf_stage_valid),
+    // The skew's line registers rather than its output, so that a fault a
+    // test puts on the stage valids between the units leaves this checker
+    // to the valid check of the array
+    .tad_opf_stage_valid   ({
+      u_skew.g_word[7].tad_opf_skew_valid_line[TAD_SEED_LAT+7*TAD_L-1],
+      u_skew.g_word[6].tad_opf_skew_valid_line[TAD_SEED_LAT+6*TAD_L-1],
+      u_skew.g_word[5].tad_opf_skew_valid_line[TAD_SEED_LAT+5*TAD_L-1],
+      u_skew.g_word[4].tad_opf_skew_valid_line[TAD_SEED_LAT+4*TAD_L-1],
+      u_skew.g_word[3].tad_opf_skew_valid_line[TAD_SEED_LAT+3*TAD_L-1],
+      u_skew.g_word[2].tad_opf_skew_valid_line[TAD_SEED_LAT+2*TAD_L-1],
+      u_skew.g_word[1].tad_opf_skew_valid_line[TAD_SEED_LAT+TAD_L-1],
+      u_skew.g_word[0].tad_opf_skew_valid_line[TAD_SEED_LAT-1]
+    }),
     .tad_opf_a_res         (tad_opf_a_res),
     .tad_opf_lane_valid    (tad_opf_lane_valid),
     .tad_opf_lane_row_res  (tad_opf_lane_row_res),

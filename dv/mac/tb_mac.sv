@@ -960,6 +960,7 @@ module tb_mac;
   logic [TAD_CHANNELS*TAD_STAGES*2-1:0] array_b_res = '0;
   logic [TAD_CHANNELS*32-1:0] array_seed = '0;
   logic [TAD_CHANNELS*2-1:0] array_seed_res = '0;
+  logic [TAD_STAGES-1:0] array_stage_due = '0;
   wire array_valid;
   wire [TAD_CHANNELS*32-1:0] array_sum;
   wire [TAD_CHANNELS*2-1:0] array_sum_res;
@@ -985,6 +986,7 @@ module tb_mac;
       .tad_opf_b_res          (array_b_res),
       .tad_acc_seed           (array_seed),
       .tad_acc_seed_res       (array_seed_res),
+      .tad_acc_stage_due      (array_stage_due),
       .tad_res_st_invert      (1'b0),
       .tad_res_st_inv_fp      (1'b0),
       .tad_array_valid        (array_valid),
@@ -1015,12 +1017,14 @@ module tb_mac;
     int bad_channel;
   } array_row_t;
 
-  // Rows keyed by the cycle their seed enters stage 0
+  // Rows keyed by the cycle their seed enters stage 0, and those cycles kept
+  // until the row has left the array, for the valid check
   array_row_t array_rows[int];
+  bit array_started[int];
   bit array_transport_due[int];
   bit array_residue_due[int];
   int array_row_count = 0;
-  int array_fault_kinds[4] = '{0, 0, 0, 0};
+  int array_fault_kinds[5] = '{0, 0, 0, 0, 0};
 
   // Present every stage's operands for the rows in flight this cycle
   task automatic array_present();
@@ -1028,10 +1032,17 @@ module tb_mac;
     array_a_word = {TAD_STAGES{$urandom}};
     array_a_res = '0;
     for (int s = 0; s < TAD_STAGES; s++) begin
+      array_stage_due[s] = array_started.exists(cycle - (s + 1) * TAD_L);
+    end
+    if (array_started.exists(cycle - ArrayLat - 1)) array_started.delete(cycle - ArrayLat - 1);
+    for (int s = 0; s < TAD_STAGES; s++) begin
       if (array_rows.exists(cycle - s * TAD_L)) begin
         array_row_t row;
         row = array_rows[cycle - s * TAD_L];
-        array_stage_valid[s] = 1'b1;
+        // Fault 4 drops the row's valid at one stage column, so that column
+        // hands out no row and the valid check must see it
+        array_stage_valid[s] = !(row.fault == 4 && row.bad_stage == s);
+        if (row.fault == 4 && row.bad_stage == s) array_transport_due[cycle+TAD_L+2] = 1'b1;
         array_a_word[32*s+:32] = row.a[s];
         array_a_res[2*s+:2] = residue(row.a[s]);
         for (int n = 0; n < TAD_CHANNELS; n++) begin
@@ -1153,8 +1164,11 @@ module tb_mac;
       if (array_rows.exists(cycle - ArrayLat)) begin
         array_row_t row;
         row = array_rows[cycle - ArrayLat];
-        check(array_valid === 1'b1, "array valid missing");
-        for (int n = 0; n < TAD_CHANNELS; n++) begin
+        // A row that lost a stage is wrong by design and only its alarm counts
+        if (row.fault != 4 || row.bad_stage != TAD_STAGES - 1) begin
+          check(array_valid === 1'b1, "array valid missing");
+        end
+        for (int n = 0; n < TAD_CHANNELS && row.fault != 4; n++) begin
           check(array_sum[32*n+:32] === row.sum[n], $sformatf(
                 "array channel %0d sum %h, expected %h", n, array_sum[32*n+:32], row.sum[n]));
           check(array_sum_res[2*n+:2] === row.sum_res[n], $sformatf(
@@ -1182,7 +1196,10 @@ module tb_mac;
     end
   end
 
+  // A row that lost a stage takes the stage's output of the row before, so
+  // that row must not be the one with the flipped seed (fault 3)
   task automatic array_block(logic [3:0] fmt, bit asigned, bit bsigned, int rows, int fault_rows);
+    int fault_order[4] = '{1, 2, 4, 3};
     int issued;
     array_fmt = fmt;
     array_asigned = asigned;
@@ -1190,7 +1207,8 @@ module tb_mac;
     issued = 0;
     while (issued < rows || array_rows.size() > 0) begin
       if (issued < rows && $urandom_range(3) != 0) begin
-        array_rows[cycle] = array_new_row(issued < fault_rows ? issued % 3 + 1 : 0);
+        array_rows[cycle] = array_new_row(issued < fault_rows ? fault_order[issued] : 0);
+        array_started[cycle] = 1'b1;
         array_fault_kinds[array_rows[cycle].fault]++;
         issued++;
         array_row_count++;
@@ -1208,7 +1226,7 @@ module tb_mac;
     array_clock_on = 1'b1;
     tick();
     for (int cfg = 0; cfg < 8; cfg++) begin
-      array_block(cfg[2] ? TAD_FMT_INT4 : TAD_FMT_INT8, cfg[0], cfg[1], 40, cfg[1] ? 0 : 3);
+      array_block(cfg[2] ? TAD_FMT_INT4 : TAD_FMT_INT8, cfg[0], cfg[1], 40, cfg[1] ? 0 : 4);
     end
     foreach (fp_formats[i]) begin
       array_fp_read(fp_formats[i]);
@@ -1216,7 +1234,7 @@ module tb_mac;
     end
     check(array_transport_due.size() == 0, "array transport alarms outstanding");
     check(array_residue_due.size() == 0, "array residue alarms outstanding");
-    for (int kind = 1; kind < 4; kind++) begin
+    for (int kind = 1; kind < 5; kind++) begin
       check(array_fault_kinds[kind] > 0, $sformatf("array fault kind %0d never injected", kind));
     end
     $display("tb_mac: array rows %0d on %0d channels", array_row_count, TAD_CHANNELS);

@@ -7,7 +7,8 @@
 // shares the write port. Every word carries its row and the generation of
 // the pass that wrote it in its check bits, so a read of a word that missed
 // its last write is uncorrectable. The sideband delay line also names the
-// rows due out of each stage for the array's valid check.
+// rows due out of each stage for the array's valid check, and a copy of the
+// capture and write enables is built from it (tad_safe_acc).
 module tad_acc (
     clk,
     rst_n,
@@ -525,8 +526,25 @@ module tad_acc (
   assign tad_acc_alm_residue = tad_acc_alm_residue_s69;
   assign tad_acc_st_all = tad_acc_st_all_s69;
 
+  // Capture and write enable check
+  wire tad_acc_alm_enable;
+
+  tad_safe_acc u_enable (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tad_acc_out_valid    (tad_acc_side_out[TAD_ACC_SIDE_VALID]),
+      .tad_acc_out_lane     (tad_acc_side_out[TAD_ACC_SIDE_LANE]),
+      .tad_acc_out_last     (tad_acc_side_out[TAD_ACC_SIDE_LAST]),
+      .tad_acc_lane_valid   (tad_acc_side_lane[TAD_ACC_SIDE_VALID]),
+      .tad_acc_lane_lane    (tad_acc_side_lane[TAD_ACC_SIDE_LANE]),
+      .tad_acc_lane_last    (tad_acc_side_lane[TAD_ACC_SIDE_LAST]),
+      .tad_acc_cap_valid_s68(tad_acc_cap_valid_s68),
+      .tad_acc_wr_en_s69    (tad_acc_wr_en_s69),
+      .tad_safe_acc_alarm   (tad_acc_alm_enable)
+  );
+
   // a lane word is checked against its carried residue as it is written
   assign tad_acc_alm_transport = tad_acc_alm_transport_s4 || tad_acc_alm_lane_s69
-      || tad_acc_alm_row_s70;
+      || tad_acc_alm_row_s70 || tad_acc_alm_enable;
 
 endmodule

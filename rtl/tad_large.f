@@ -63,6 +63,7 @@ rtl/tad_res_selftest.v
 rtl/tad_res_stage.v
 rtl/tad_res_weight.v
 rtl/tad_safe.v
+rtl/tad_safe_acc.v
 rtl/tad_safe_array_valid.v
 rtl/tad_safe_burst.v
 rtl/tad_safe_delay.v

@@ -20,8 +20,10 @@
 // register, and the line address at the read port of the RAM macros
 `define TAD_SITE_ACC_ADDR tb_top.dut.u_acc.tad_acc_wr_idx
 `define TAD_SITE_ACC_RD_ADDR tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_line
-// Accumulator RAM write enable register
+// Accumulator RAM write enable register, and the tile row select of the
+// write inside the RAM wrapper, past the checks of the enable and the row
 `define TAD_SITE_ACC_WR_EN tb_top.dut.u_acc.tad_acc_wr_en_s69
+`define TAD_SITE_ACC_WR_SEL tb_top.dut.u_acc.u_ram.g_macros.tad_ram_wr_sel
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
@@ -133,7 +135,8 @@ module tb_faults (
   localparam int SITE_ST_BLIND_ELEM_DIFF = 39;
   localparam int SITE_ST_BLIND_ELEM_SUM = 40;
   localparam int SITE_ST_BLIND_WEIGHT_WORD = 41;
-  localparam int SITES = 42;
+  localparam int SITE_ACC_WR_SEL = 50;
+  localparam int SITES = 51;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -196,6 +199,7 @@ module tb_faults (
       SITE_ST_BLIND_ELEM_DIFF: return "TAD_SITE_ST_BLIND_ELEM_DIFF";
       SITE_ST_BLIND_ELEM_SUM: return "TAD_SITE_ST_BLIND_ELEM_SUM";
       SITE_ST_BLIND_WEIGHT_WORD: return "TAD_SITE_ST_BLIND_WEIGHT_WORD";
+      SITE_ACC_WR_SEL: return "TAD_SITE_ACC_WR_SEL";
       default: return "unknown site";
     endcase
   endfunction
@@ -349,6 +353,9 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_WEIGHT_WORD
       SITE_ST_BLIND_WEIGHT_WORD: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_WEIGHT_WORD)
 `endif
+`ifdef TAD_SITE_ACC_WR_SEL
+      SITE_ACC_WR_SEL: `TAD_FAULT_FORCE(`TAD_SITE_ACC_WR_SEL)
+`endif
       default: ;
     endcase
   endtask
@@ -481,6 +488,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_WEIGHT_WORD
       SITE_ST_BLIND_WEIGHT_WORD: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_WEIGHT_WORD)
+`endif
+`ifdef TAD_SITE_ACC_WR_SEL
+      SITE_ACC_WR_SEL: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_WR_SEL)
 `endif
       default: ;
     endcase

@@ -100,10 +100,25 @@ t + ``TAD_ARRAY_OUT`` + 1          last-pass row at the ``tad_ppu`` input
 t + ``TAD_PPU_OUT``                row leaves the requantizer; its parameters are no longer needed
 =================================  ==========================================
 
-With L = 8, ``TAD_ARRAY_OUT`` is 67 cycles. The pass-spacing distance
-``TAD_PASS_SPACING`` (71 cycles) is the least number of cycles between the
-issue of row m of pass k and the issue of row m of pass k+1. A pass of at
-least ``TAD_PASS_SPACING`` rows never waits on it.
+With L = 8 the latencies are:
+
+====================  ======  ==========================================================================
+latency               cycles  made of
+====================  ======  ==========================================================================
+``TAD_SEED_LAT``      3       accumulator read, read register, seed register
+``TAD_ARRAY_OUT``     67      ``TAD_SEED_LAT`` + 8 x L
+``TAD_ACC_WR_LAT``    69      ``TAD_ARRAY_OUT`` + 2 (capture and RAM write registers)
+``TAD_ELEM_WR_LAT``   10      ``TAD_SEED_LAT`` + ``TAD_ELEM_LAT`` (7), the lane result at the write port
+``TAD_PASS_SPACING``  71      ``TAD_ARRAY_OUT`` + 4
+====================  ======  ==========================================================================
+
+The pass-spacing distance ``TAD_PASS_SPACING`` is the least number of cycles
+between the issue of row m of pass k and the issue of row m of pass k+1. A
+pass of at least ``TAD_PASS_SPACING`` rows never waits on it. It must exceed
+``TAD_ACC_WR_LAT``. Row m of pass k is written into the RAM in cycle t + 69
+and a read sees the new word from cycle t + 70 on, while row m of pass k+1 is
+read at t + 71 at the earliest, which leaves one cycle of margin. A lane
+result is at the write port at t + 10 and in the RAM from t + 12 on.
 
 Scratchpad
 ----------
@@ -474,6 +489,28 @@ and a pass generation bit are folded into the check bits (see Address
 folding): the encoder takes them from the captured sideband of the result
 and the decoder from the sideband delay line, not from the RAM address ports.
 
+The registers of the result side carry the cycle of an array row in their
+suffix: the capture registers (``tad_acc_cap_*_s68``) hold the stage 7
+result and its sideband at t + 68, and the RAM write registers
+(``tad_acc_wr_en_s69``, ``tad_acc_wr_idx_s69``, ``tad_acc_wr_code_s69``)
+write it in cycle t + ``TAD_ACC_WR_LAT`` = t + 69. A lane write passes the
+same write registers at t + 11.
+
+A read of a row in the cycle its write is in the RAM write registers returns
+the word before that write, because ``tad_ram_1r1w`` returns the old data on
+a read and a write of the same row in one cycle, and so does any earlier
+read. The decoder then sees the generation of the write before. It flags the
+word as ``ECC_UE`` when that write came from the writing pass just before
+the one whose write was missed, and takes the word as good otherwise, so
+the issue rule must keep every read of a row after its write (from t + 70
+for an array row and from t + 12 for a lane row). In a job that meets the
+rule no read ever meets its own write.
+
+The sideband delay line also serves two checks of the row control (see Row
+valid, B half and accumulator enable checks): ``tad_acc_stage_due`` tells
+``tad_array`` in which cycle each stage column must hand out a row, and
+``tad_safe_acc`` builds a second copy of the capture and write enables.
+
 Address folding
 ---------------
 
@@ -567,7 +604,7 @@ When the faulty row select lasts over a block of rows, each pair of rows
 that differ in the flipped bit swaps its words, every row is written, and
 the generation sees nothing. So ``tad_acc`` also carries the parity of the
 row from issue beside it in the sideband and compares it with the parity of
-the RAM write address register (``tad_acc_wr_idx_s53``) on every write. A
+the RAM write address register (``tad_acc_wr_idx_s69``) on every write. A
 mismatch raises ``tad_acc_alm_transport`` one cycle later, which ends the
 job with TRANSPORT. That catches any odd number of wrong row bits between
 issue and the RAM write port, for array and lane writes alike.
@@ -578,7 +615,10 @@ the decoder. It does not see a wrong address requested by ``tad_opf`` or
 the accumulator the row parity and the generation cover a write that is
 lost or misdirected after issue (the sideband delay line, the capture
 register, the write row mux and the RAM write port, and the lane write row
-from ``tad_ppu``), with these gaps:
+from ``tad_ppu``). A write lost or added by the capture and write enables
+is flagged as it happens by ``tad_safe_acc`` (see Row valid, B half and
+accumulator enable checks), so the generation is left with the writes lost
+inside the RAM wrapper, past the write enable register. The gaps are:
 
 - an even number of wrong row bits passes the parity, and the row that
   wrongly receives the write then reads its wrong value as good. The job
@@ -587,7 +627,8 @@ from ``tad_ppu``), with these gaps:
 - the generation of the stale word is only known when the writing pass
   before the lost write also wrote that row. A row beyond the pixels of the
   previous writing pass (after the short last tile of a job, for example)
-  holds a word of either generation, and a lost write to it is seen or not
+  holds a word of either generation, and a write to it lost inside the RAM
+  wrapper (its tile row select or a macro's write enable) is seen or not
   depending on the history;
 - a fault in the generation bit or its toggle, on its own, can only raise
   uncorrectable events on good data (or none, between jobs).
@@ -608,8 +649,9 @@ test                      fault                                           cause
 ========================  ==============================================  =========
 ``addr_fault_acc``        bit 0 of the write row (``tad_acc_wr_idx``)     TRANSPORT
                           flipped for 64 cycles
-``addr_fault_acc_lost``   one upset of the write enable register in the   ECC_UE
-                          first pass of tile 1, a lost write
+``addr_fault_acc_lost``   the tile row select of the RAM write flipped    ECC_UE
+                          for one cycle in the first pass of tile 1, so
+                          the write lands 128 rows away
 ``addr_fault_acc_rd``     bit 0 of the line address at the RAM read port  ECC_UE
                           flipped for 64 cycles
 ========================  ==============================================  =========
@@ -982,6 +1024,14 @@ address fold in both codes             RAM address decoders, bank-pair and word 
                                        between the address registers and the decoder
 accumulator generation, row parity     accumulator writes lost or sent to another row
                                        after issue
+row valid check per stage              the stage valids from the skew's first register
+                                       through each stage's valid pipe to its output,
+                                       against the row sideband of ``tad_acc``
+B half tag in the B residues           the B half select of each stage, from the skew's
+                                       first register to the B buffer read of every
+                                       channel
+accumulator enable copy                the capture of array rows and the RAM write
+                                       enable of ``tad_acc``, against the row sideband
 mod-3 transport residue per word       words in flight between ECC decode and use: DMA
                                        FIFOs, A FIFO, skew registers, the A register of
                                        each stage column, B buffers and stage B
@@ -1033,8 +1083,11 @@ No mechanism covers, in this release:
 - a row address of ``tad_ppu`` wrong in an even number of bits between
   ``tad_ppu_pix`` and the buffer write, which its parity misses;
 - an accumulator write row wrong in an even number of bits when two rows
-  swap their words, and a lost accumulator write to a row that the writing
-  pass before it did not write (see Address folding);
+  swap their words, and an accumulator write lost inside the RAM wrapper to
+  a row that the writing pass before it did not write (see Address folding);
+- the first, last, parameter half and end bits of the accumulator's row
+  sideband line, which the datapath and the enable copy read alike (see
+  Row valid, B half and accumulator enable checks);
 - the data and residue fields of the output buffer, which the write-back
   copy does not hold (the write-back residue check covers them);
 - the PPU shift, rounding, zero point, saturation and activation after the
@@ -1049,6 +1102,87 @@ No mechanism covers, in this release:
 - the CSR block, the reset synchronizer and ``tad_safe`` itself;
 - write beats sent while the AW of their burst is presented but not yet
   accepted, whose ``wlast`` the tracker cannot check.
+
+Row valid, B half and accumulator enable checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stage that misses the valid of a row keeps the output of the row before
+in its output register, and the next stage adds its products to that stale
+word. A stage whose B half select is wrong multiplies by the weights of the
+other pass. In both cases every word carries its own right residue, so the
+transport and stage residue checks see nothing and the job would end as a
+success with a wrong output. The check must tie each word to its row and
+its half. We looked at three ways: a second copy of the valid and select
+lines, compared where they are used; a row or half tag folded into a
+residue that is carried anyway; and a count of rows per stage compared at
+the accumulator. A count would say that a row went missing, but only at the
+end of a pass and not which one, and it sees no select fault. So we copy the
+valid and fold the half into the B residue, and we build the copy of the
+valid from registers that already exist.
+
+The row sideband delay line of ``tad_acc`` holds the valid and lane bits of
+every issued row for ``TAD_ARRAY_OUT`` cycles, from its own register
+(``tad_opf_row_valid``), so it already is a second copy of the skew's valid
+lines. ``tad_acc`` hands ``tad_array`` one bit per stage column
+(``tad_acc_stage_due``), taken from the entry ``TAD_SEED_LAT`` + (s + 1) x L
+and set for a valid row that is not a lane row. ``tad_safe_array_valid``
+compares it with the output valid of every stage of every channel
+(``tad_mac_out_valid``), ORs the differences of each column into a register
+and joins the array's transport alarm. A valid lost or raised in the skew's
+first register, in a stage's delay line, on the stage valid wires or in the
+valid pipe of any stage therefore shows at the output of that stage, in
+every channel the fault reached, and the job ends with TRANSPORT two cycles
+later. A valid lost in the sideband line itself shows the same way at the
+next stage column. We compare per channel rather than per column, because a
+column check would not see a fault in one stage's own valid pipe. The
+compare adds one XOR per stage and one register per column, and no copy of
+any valid. Synthesis now keeps the output valid register of every stage,
+which only channel 0's stage 7 had before.
+
+A spurious valid in a stage that holds no row is harmless to the data. Its
+pipeline registers take values they already hold, except the s1 registers,
+which take whatever is on their inputs, and the result reaches the stage's
+output register in a cycle that the next stage does not sample. It is
+flagged all the same.
+
+The B buffers write the residue of each word of half 1 advanced by one (0
+to 1, 1 to 2, 2 to 0) and that of half 0 unchanged (``tad_res_bhalf``).
+``tad_opf_skew`` keeps a second copy of the select line
+(``tad_safe_skew``, one line of ``TAD_SEED_LAT`` + 7 x L registers tapped
+at each stage), and the read path of each stage and channel takes the tag
+off with the copy's bit of that stage. A stage that reads the other half
+than its row names gets a residue one off its word and fails its own B
+transport check in every channel the wrong select reached. For example, a
+stage that should read half 0 but reads a half 1 word of residue 2 receives
+the residue 0 and flags TRANSPORT. The tag costs two bits of logic per stage
+and channel, and no register beyond the copy line.
+
+``tad_safe_acc`` builds the capture enable (a valid array row at the entry
+``TAD_ARRAY_OUT``) and the RAM write enable (that row when it is not in a
+last pass, or a lane row not in a last pass at the entry
+``TAD_ELEM_WR_LAT``) from the same sideband line and compares them with
+``tad_acc_cap_valid_s68`` and ``tad_acc_wr_en_s69``. A capture lost because
+``tad_array_valid`` dropped, and a write lost or added in any pass, raise
+TRANSPORT one cycle after the register they upset. Without it a lost write
+was caught only where the writing pass before had written the same row (see
+Pass generation), and a last-pass row that missed its capture would have
+left ``tad_ppu`` a row short.
+
+These checks miss:
+
+- the first, last, parameter half and end bits of the sideband line, which
+  the capture, the write and the enable copy read alike (a last bit flipped
+  there sends a middle-pass row to ``tad_ppu`` instead of the RAM, which the
+  generation then sees at the next read);
+- a fault inside the B buffer read that moves the word select of some bits
+  but not the residue select, when the difference of the two words is a
+  multiple of 3;
+- a valid lost at the issue together with its sideband, because both
+  copies start there. The issue control is checked by its lockstep.
+
+None of the three checks is part of the start-up self-test. They report
+into the transport alarm, which has no invert input in the array and the
+accumulator.
 
 Delayed lockstep
 ~~~~~~~~~~~~~~~~

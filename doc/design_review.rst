@@ -446,7 +446,10 @@ documents alone, after the RTL of these changes had been written.
      - medium
      - open: add the cross-command condition to the issue rule, with at
        least ``TAD_SEED_LAT + TAD_ELEM_LAT + 1`` (11) cycles for lane jobs
-       and ``TAD_PASS_SPACING`` otherwise
+       and ``TAD_PASS_SPACING`` otherwise. Fixed in the documents:
+       Accumulator states the read-during-write outcome (the word before
+       the write, which the generation flags only where the writing pass
+       before also wrote that row)
      - ``eltwise_short_tile`` (1x1 tensor as the first job after reset),
        ``gemm_ragged`` (K-run case)
    * - T3
@@ -470,10 +473,13 @@ documents alone, after the RTL of these changes had been written.
        suffix convention is t + 53, fourteen cycles before the stage 7 result
        exists at t + 67.
      - low
-     - open: give the three latencies as numbers, check
-       ``TAD_ACC_WR_LAT`` < 71 against them, and name the register by its
-       stage at L = 8
-     - none yet (``pass.m`` runs a scaled timeline)
+     - fixed: the row timeline gives ``TAD_SEED_LAT`` 3,
+       ``TAD_ACC_WR_LAT`` 69 and ``TAD_ELEM_WR_LAT`` 10, a write is seen
+       from t + 70, one cycle before the earliest read at t + 71, and the
+       result side of ``tad_acc`` is named ``_s68``, ``_s69`` and ``_s70``
+       (``tad_acc_wr_idx_s69``)
+     - ``tad_acc_checker`` (read after the write has landed, read spacing)
+       in every top-level test; ``pass.m`` runs a scaled timeline
    * - T5
      - A testbench blinds ``tad_spm_chk_bad[0]``. The DMA step waits until
        the 2,048-cycle limit, and the microarchitecture then runs the

@@ -84,7 +84,10 @@ equivalence to the RTL and the gate-level tests.
   PPU pixel counters to the output buffer; mod-3 residue checks of the integer stage
   sum, every float significand product, the accumulator read-modify-write and
   the requantization multiply; transport residues on every word in flight and
-  a parity check of each stage's A input; delayed lockstep copies of
+  a parity check of each stage's A input; a check of every stage's output
+  valid against the accumulator's row sideband, a half tag in the B word
+  residues that a second copy of the skew's select takes off, and a copy of
+  the accumulator's capture and write enables; delayed lockstep copies of
   `tad_cmd`, `tad_dma_ctrl`, the A address generator, row issue control and B
   loader of `tad_opf` and the pixel address counters and write-back control
   of `tad_ppu`; residue checks of every element lane step; a burst tracker
@@ -194,10 +197,15 @@ parameter, so the eight-cycle stage did not change it.
   check inline in `tad_ppu_lane` are not counted.
 - Unchecked control, each a known failure in the test list (a flip ends the
   job as a success with a wrong output and no alarm): an entry of the
-  `tad_opf` command queue (`cmdq_c_base_fault`), a stage valid
-  (`stage_valid_fault`) and a B half select (`skew_bsel_fault`) after issue,
-  and the lane bus sideband (`dwconv_lane_bus_fault`,
-  `eltwise_lane_bus_fault`).
+  `tad_opf` command queue (`cmdq_c_base_fault`) and the lane bus sideband
+  (`dwconv_lane_bus_fault`, `eltwise_lane_bus_fault`).
+- The first, last, parameter half and end bits of the accumulator's row
+  sideband line are read alike by the datapath and the enable copy, so a
+  flip there is not seen as it happens (a write lost by it is left to the
+  generation). This was found by reasoning, and no test upsets those bits.
+- The synthesis figures above (slack and safety share) were measured before
+  the row valid, B half and accumulator enable checks were added, and have
+  not been measured again.
 - The job open and fetch owed flags of `tad_cmd` are outside its lockstep
   comparison. Upsets of them are known failures: a descriptor request inside
   an open job (`desc_req_job_open_upset`, `drain_job_open_upset`), a lockstep

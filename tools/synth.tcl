@@ -64,7 +64,8 @@ set units {tad_csr tad_cmd tad_dma tad_spm tad_opf tad_array tad_acc tad_ppu
 if {$top eq "tad_top"} {
   set_keep_hierarchy {*}$units
 }
-set_keep_hierarchy tad_res_* tad_secded* tad_dma_res_* tad_spm_res_* tad_safe_lock_* tad_safe_burst
+set_keep_hierarchy tad_res_* tad_secded* tad_dma_res_* tad_spm_res_* tad_safe_lock_* tad_safe_burst \
+    tad_safe_skew tad_safe_array_valid tad_safe_acc
 set_reset_inputs rst_n
 set_thread_count $threads
 

@@ -446,10 +446,7 @@ documents alone, after the RTL of these changes had been written.
      - medium
      - open: add the cross-command condition to the issue rule, with at
        least ``TAD_SEED_LAT + TAD_ELEM_LAT + 1`` (11) cycles for lane jobs
-       and ``TAD_PASS_SPACING`` otherwise. Fixed in the documents:
-       Accumulator states the read-during-write outcome (the word before
-       the write, which the generation flags only where the writing pass
-       before also wrote that row)
+       and ``TAD_PASS_SPACING`` otherwise
      - ``eltwise_short_tile`` (1x1 tensor as the first job after reset),
        ``gemm_ragged`` (K-run case)
    * - T3

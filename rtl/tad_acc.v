@@ -7,8 +7,9 @@
 // shares the write port. Every word carries its row and the generation of
 // the pass that wrote it in its check bits, so a read of a word that missed
 // its last write is uncorrectable. The sideband delay line also names the
-// rows due out of each stage for the array's valid check, and a copy of the
-// capture and write enables is built from it (tad_safe_acc).
+// rows due out of each stage for the array's valid check, and tad_safe_acc
+// builds a copy of the capture and write enables from it and checks its
+// control bits with a parity of their own.
 module tad_acc (
     clk,
     rst_n,
@@ -418,19 +419,45 @@ module tad_acc (
   reg tad_acc_st_all_s69;
   wire tad_acc_array_check;
 
-  assign tad_acc_wr_next = tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s68 && !tad_acc_cap_last_s68);
-  assign tad_acc_wr_idx = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s68;
-  assign tad_acc_wr_data = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_data : tad_acc_cap_sum_s68;
+  // Start-up fill. After reset every row is written once with zero data,
+  // its own row fold and generation 1, the opposite of the first writing
+  // pass, so a row that is read before any pass wrote it, or read in place
+  // of another row, decodes as uncorrectable rather than as stale or unknown
+  // bits. The 256 cycles end well inside the scratchpad's zero-fill, before
+  // which no row is issued.
+  reg tad_acc_fill;
+  reg [TAD_ACC_AW-1:0] tad_acc_fill_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_acc_fill <= 1'b1;
+      tad_acc_fill_row <= {TAD_ACC_AW{1'b0}};
+    end else if (tad_acc_fill) begin
+      tad_acc_fill_row <= tad_acc_fill_row + 1'b1;
+      if (&tad_acc_fill_row) tad_acc_fill <= 1'b0;
+    end
+  end
+
+  wire [TAD_CHANNELS*32-1:0] tad_acc_wr_result;
+  wire tad_acc_fill_parity;
+
+  assign tad_acc_wr_next = tad_acc_fill || tad_ppu_lane_wr_valid
+      || (tad_acc_cap_valid_s68 && !tad_acc_cap_last_s68);
+  assign tad_acc_wr_idx = tad_acc_fill ? tad_acc_fill_row
+                        : tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s68;
+  assign tad_acc_wr_result = tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_data : tad_acc_cap_sum_s68;
+  assign tad_acc_wr_data = tad_acc_wr_result & {(TAD_CHANNELS * 32) {!tad_acc_fill}};
 
   // A lane write lands TAD_ELEM_WR_LAT cycles after its issue, well inside
   // the delay line, so its generation and row parity are taken from there.
   wire [TAD_ACC_SIDE_BITS-1:0] tad_acc_side_lane;
 
   assign tad_acc_side_lane = tad_acc_side_pipe[TAD_ELEM_WR_LAT];
-  assign tad_acc_wr_generation = tad_ppu_lane_wr_valid ? tad_acc_side_lane[TAD_ACC_SIDE_GENERATION]
-                                                       : tad_acc_cap_generation_s68;
-  assign tad_acc_wr_parity = tad_ppu_lane_wr_valid ? tad_acc_side_lane[TAD_ACC_SIDE_PARITY]
-                                                   : tad_acc_cap_parity_s68;
+  assign tad_acc_wr_generation = tad_acc_fill || (tad_ppu_lane_wr_valid
+      ? tad_acc_side_lane[TAD_ACC_SIDE_GENERATION] : tad_acc_cap_generation_s68);
+  assign tad_acc_wr_parity = tad_acc_fill ? tad_acc_fill_parity
+                           : tad_ppu_lane_wr_valid ? tad_acc_side_lane[TAD_ACC_SIDE_PARITY]
+                           : tad_acc_cap_parity_s68;
 
   assign tad_acc_array_check = tad_acc_cap_valid_s68 && !tad_ppu_lane_wr_valid;
 
@@ -453,7 +480,8 @@ module tad_acc (
                           | ({{(TAD_ACC_CODE - 1) {1'b0}}, tad_csr_inj_double} << tad_csr_inj_bit1);
 
   assign tad_acc_inj_hit = tad_csr_inj_arm && tad_csr_inj_target && !tad_acc_inj_done_s69
-                         && tad_acc_wr_next && (tad_csr_inj_addr[7:0] == tad_acc_wr_idx);
+                         && !tad_acc_fill && tad_acc_wr_next
+                         && (tad_csr_inj_addr[7:0] == tad_acc_wr_idx);
 
   generate
     for (n = 0; n < TAD_CHANNELS; n = n + 1) begin : g_wr
@@ -526,21 +554,43 @@ module tad_acc (
   assign tad_acc_alm_residue = tad_acc_alm_residue_s69;
   assign tad_acc_st_all = tad_acc_st_all_s69;
 
-  // Capture and write enable check
+  // Enable copy and control parity
   wire tad_acc_alm_enable;
 
   tad_safe_acc u_enable (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .tad_acc_out_valid    (tad_acc_side_out[TAD_ACC_SIDE_VALID]),
-      .tad_acc_out_lane     (tad_acc_side_out[TAD_ACC_SIDE_LANE]),
-      .tad_acc_out_last     (tad_acc_side_out[TAD_ACC_SIDE_LAST]),
-      .tad_acc_lane_valid   (tad_acc_side_lane[TAD_ACC_SIDE_VALID]),
-      .tad_acc_lane_lane    (tad_acc_side_lane[TAD_ACC_SIDE_LANE]),
-      .tad_acc_lane_last    (tad_acc_side_lane[TAD_ACC_SIDE_LAST]),
-      .tad_acc_cap_valid_s68(tad_acc_cap_valid_s68),
-      .tad_acc_wr_en_s69    (tad_acc_wr_en_s69),
-      .tad_safe_acc_alarm   (tad_acc_alm_enable)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .tad_acc_in_control      ({
+        tad_acc_generation, tad_opf_row_end, tad_opf_row_psel, tad_opf_row_last, tad_opf_row_first
+      }),
+      .tad_acc_s2_valid        (tad_acc_side_s2[TAD_ACC_SIDE_VALID]),
+      .tad_acc_s2_control      ({
+        tad_acc_side_s2[TAD_ACC_SIDE_GENERATION],
+        tad_acc_side_s2[TAD_ACC_SIDE_END],
+        tad_acc_side_s2[TAD_ACC_SIDE_PSEL],
+        tad_acc_side_s2[TAD_ACC_SIDE_LAST],
+        tad_acc_side_s2[TAD_ACC_SIDE_FIRST]
+      }),
+      .tad_acc_out_control     ({
+        tad_acc_side_out[TAD_ACC_SIDE_GENERATION],
+        tad_acc_side_out[TAD_ACC_SIDE_END],
+        tad_acc_side_out[TAD_ACC_SIDE_PSEL],
+        tad_acc_side_out[TAD_ACC_SIDE_LAST],
+        tad_acc_side_out[TAD_ACC_SIDE_FIRST]
+      }),
+      .tad_acc_cap_control_s68 ({
+        tad_acc_cap_generation_s68, tad_acc_cap_end_s68, tad_acc_cap_psel_s68, tad_acc_cap_last_s68
+      }),
+      .tad_acc_out_valid       (tad_acc_side_out[TAD_ACC_SIDE_VALID]),
+      .tad_acc_out_lane        (tad_acc_side_out[TAD_ACC_SIDE_LANE]),
+      .tad_acc_out_last        (tad_acc_side_out[TAD_ACC_SIDE_LAST]),
+      .tad_acc_lane_valid      (tad_acc_side_lane[TAD_ACC_SIDE_VALID]),
+      .tad_acc_lane_lane       (tad_acc_side_lane[TAD_ACC_SIDE_LANE]),
+      .tad_acc_lane_last       (tad_acc_side_lane[TAD_ACC_SIDE_LAST]),
+      .tad_acc_cap_valid_s68   (tad_acc_cap_valid_s68),
+      .tad_acc_wr_en_s69       (tad_acc_wr_en_s69),
+      .tad_safe_acc_fill_parity(tad_acc_fill_parity),
+      .tad_safe_acc_alarm      (tad_acc_alm_enable)
   );
 
   // a lane word is checked against its carried residue as it is written

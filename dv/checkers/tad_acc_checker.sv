@@ -16,7 +16,8 @@ module tad_acc_checker (
     tad_acc_seed_res,
     tad_csr_inj_arm,
     tad_csr_inj_target,
-    tad_acc_inj_done
+    tad_acc_inj_done,
+    tad_acc_fill
 );
 
   `include "tad_defs.vh"
@@ -38,6 +39,7 @@ module tad_acc_checker (
   input wire tad_csr_inj_arm;
   input wire tad_csr_inj_target;
   input wire tad_acc_inj_done;
+  input wire tad_acc_fill;
 
   // Per row: writes issued and not yet landed, and the issue cycle of the
   // last row that will write it
@@ -50,9 +52,13 @@ module tad_acc_checker (
   assign chk_read   = tad_opf_row_valid && !tad_opf_row_first;
   assign chk_writer = tad_opf_row_valid && !tad_opf_row_last;
 
-  // Writes are followed by the row sideband, not by the RAM write port, so a
-  // fault a test puts on the write row is left to the ECC generation fold
-  // and does not upset this bookkeeping.
+  // Array writes are followed by a line of the issued rows kept here, not by
+  // the sideband of tad_acc or its RAM write port, so a fault a test puts on
+  // the write row or the sideband is left to the design's checks and does
+  // not upset this bookkeeping. Entry k holds the row issued k cycles ago.
+  localparam int ChkLine = TAD_ACC_WR_LAT - 1;
+  logic chk_line_wr[1:ChkLine];
+  logic [TAD_ACC_AW-1:0] chk_line_idx[1:ChkLine];
   logic chk_wr_en;
   logic [TAD_ACC_AW-1:0] chk_wr_idx;
 
@@ -60,9 +66,19 @@ module tad_acc_checker (
     if (!rst_n) begin
       chk_wr_en  <= 1'b0;
       chk_wr_idx <= '0;
+      for (int k = 1; k <= ChkLine; k++) begin
+        chk_line_wr[k]  <= 1'b0;
+        chk_line_idx[k] <= '0;
+      end
     end else begin
-      chk_wr_en  <= tad_ppu_lane_wr_valid || (tad_acc_cap_valid_s68 && !tad_acc_cap_last_s68);
-      chk_wr_idx <= tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : tad_acc_cap_idx_s68;
+      chk_line_wr[1]  <= chk_writer && !tad_opf_row_lane;
+      chk_line_idx[1] <= tad_opf_row_idx;
+      for (int k = 2; k <= ChkLine; k++) begin
+        chk_line_wr[k]  <= chk_line_wr[k-1];
+        chk_line_idx[k] <= chk_line_idx[k-1];
+      end
+      chk_wr_en  <= tad_ppu_lane_wr_valid || chk_line_wr[ChkLine];
+      chk_wr_idx <= tad_ppu_lane_wr_valid ? tad_ppu_lane_wr_idx : chk_line_idx[ChkLine];
     end
   end
 
@@ -120,6 +136,10 @@ module tad_acc_checker (
         tad_opf_row_valid, TAD_SEED_LAT
     ) |-> tad_acc_seed_res[n*2+:2] != 2'd3);
   end
+
+  // the start-up fill ends before the first row is issued
+  a_fill_before_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_opf_row_valid |-> !tad_acc_fill);
 
   a_inj_armed :
   assert property (@(posedge clk) disable iff (!rst_n) tad_acc_inj_done |-> $past(

@@ -111,7 +111,7 @@ SITES = {
     "cmd_end_ready": 31, "st_blind_acc": 32, "st_blind_dma_rd": 33, "st_blind_lock_dma": 34,
     "st_blind_elem_word": 35, "st_blind_elem_byte": 36, "st_blind_elem_weight": 37,
     "st_blind_elem_seed": 38, "st_blind_elem_diff": 39, "st_blind_elem_sum": 40,
-    "st_blind_weight_word": 41, "acc_wr_sel": 50,
+    "st_blind_weight_word": 41, "acc_wr_sel": 50, "acc_side": 51,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 # Events that a fault can wait for in the background

@@ -24,6 +24,8 @@
 // write inside the RAM wrapper, past the checks of the enable and the row
 `define TAD_SITE_ACC_WR_EN tb_top.dut.u_acc.tad_acc_wr_en_s69
 `define TAD_SITE_ACC_WR_SEL tb_top.dut.u_acc.u_ram.g_macros.tad_ram_wr_sel
+// Entry 40 of the accumulator's row sideband delay line (bit 2 is the last flag)
+`define TAD_SITE_ACC_SIDE tb_top.dut.u_acc.tad_acc_side_pipe[40]
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
@@ -136,7 +138,8 @@ module tb_faults (
   localparam int SITE_ST_BLIND_ELEM_SUM = 40;
   localparam int SITE_ST_BLIND_WEIGHT_WORD = 41;
   localparam int SITE_ACC_WR_SEL = 50;
-  localparam int SITES = 51;
+  localparam int SITE_ACC_SIDE = 51;
+  localparam int SITES = 52;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -200,6 +203,7 @@ module tb_faults (
       SITE_ST_BLIND_ELEM_SUM: return "TAD_SITE_ST_BLIND_ELEM_SUM";
       SITE_ST_BLIND_WEIGHT_WORD: return "TAD_SITE_ST_BLIND_WEIGHT_WORD";
       SITE_ACC_WR_SEL: return "TAD_SITE_ACC_WR_SEL";
+      SITE_ACC_SIDE: return "TAD_SITE_ACC_SIDE";
       default: return "unknown site";
     endcase
   endfunction
@@ -356,6 +360,9 @@ module tb_faults (
 `ifdef TAD_SITE_ACC_WR_SEL
       SITE_ACC_WR_SEL: `TAD_FAULT_FORCE(`TAD_SITE_ACC_WR_SEL)
 `endif
+`ifdef TAD_SITE_ACC_SIDE
+      SITE_ACC_SIDE: `TAD_FAULT_FORCE(`TAD_SITE_ACC_SIDE)
+`endif
       default: ;
     endcase
   endtask
@@ -491,6 +498,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ACC_WR_SEL
       SITE_ACC_WR_SEL: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_WR_SEL)
+`endif
+`ifdef TAD_SITE_ACC_SIDE
+      SITE_ACC_SIDE: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_SIDE)
 `endif
       default: ;
     endcase

@@ -496,6 +496,16 @@ result and its sideband at t + 68, and the RAM write registers
 write it in cycle t + ``TAD_ACC_WR_LAT`` = t + 69. A lane write passes the
 same write registers at t + 11.
 
+After reset ``tad_acc`` writes every row once, one row per cycle, with zero
+data, the fold of its own row and generation 1, which is the opposite of the
+first writing pass after reset. This start-up fill takes 256 cycles and ends
+well inside the scratchpad's zero-fill, before which no row is issued (the
+checker asserts it). Without it a row that no pass has written holds unknown
+bits, and a read that lands on such a row, because its write was lost or
+because the read row is wrong, decodes as anything from a clean word to a
+correctable error. With it the fold or the generation makes that read
+uncorrectable. Error injection skips the fill writes.
+
 A read of a row in the cycle its write is in the RAM write registers returns
 the word before that write, because ``tad_ram_1r1w`` returns the old data on
 a read and a write of the same row in one cycle, and so does any earlier
@@ -595,9 +605,10 @@ the example above would go unseen.
 
 A stale word from another row with the other generation cancels only when
 the row difference folds to 0x78, which takes five or more differing row
-bits (4 of the 255 differences). The self-test and the zero-free start need
-nothing new, because the self-test's two passes and every job keep the
-write-then-read order.
+bits (4 of the 255 differences). The self-test needs nothing new, because
+its two passes and every job keep the write-then-read order. The start-up
+fill leaves every row with generation 1, so a write lost in the first
+writing pass after reset is seen as well.
 
 A misdirected write also puts a good-looking word into the row it hits.
 When the faulty row select lasts over a block of rows, each pair of rows
@@ -1085,9 +1096,9 @@ No mechanism covers, in this release:
 - an accumulator write row wrong in an even number of bits when two rows
   swap their words, and an accumulator write lost inside the RAM wrapper to
   a row that the writing pass before it did not write (see Address folding);
-- the first, last, parameter half and end bits of the accumulator's row
-  sideband line, which the datapath and the enable copy read alike (see
-  Row valid, B half and accumulator enable checks);
+- an even number of flipped control bits (first, last, parameter half, end,
+  generation) in one entry of the accumulator's row sideband line, which
+  their parity misses;
 - the data and residue fields of the output buffer, which the write-back
   copy does not hold (the write-back residue check covers them);
 - the PPU shift, rounding, zero point, saturation and activation after the
@@ -1168,19 +1179,30 @@ was caught only where the writing pass before had written the same row (see
 Pass generation), and a last-pass row that missed its capture would have
 left ``tad_ppu`` a row short.
 
+``tad_safe_acc`` also runs a parity of the first, last, parameter half, end
+and generation bits of each row beside the sideband line, from the issue
+cycle, and checks it where those bits are used: at entry 2 for the read
+side (seed select, bias half, expected generation), at the entry
+``TAD_ARRAY_OUT`` and in the capture registers for the write and
+``tad_ppu`` side. Only entries that hold an issued row are checked. A flip
+of one of these bits anywhere along the line or in the capture registers
+then raises TRANSPORT in the cycle after the register that uses it, so a
+middle-pass row sent to ``tad_ppu``, a row seeded with the bias or a row
+requantized with the other parameter half ends the job. The start-up fill has its own
+copy of its row counter in ``tad_safe_acc``, which gives the fill writes
+their row parity and the enable copy its fill writes.
+
 These checks miss:
 
-- the first, last, parameter half and end bits of the sideband line, which
-  the capture, the write and the enable copy read alike (a last bit flipped
-  there sends a middle-pass row to ``tad_ppu`` instead of the RAM, which the
-  generation then sees at the next read);
+- an even number of flipped control bits in one sideband entry or in the
+  capture registers;
 - a fault inside the B buffer read that moves the word select of some bits
   but not the residue select, when the difference of the two words is a
   multiple of 3;
 - a valid lost at the issue together with its sideband, because both
   copies start there. The issue control is checked by its lockstep.
 
-None of the three checks is part of the start-up self-test. They report
+None of these checks is part of the start-up self-test. They report
 into the transport alarm, which has no invert input in the array and the
 accumulator.
 

@@ -87,7 +87,9 @@ equivalence to the RTL and the gate-level tests.
   a parity check of each stage's A input; a check of every stage's output
   valid against the accumulator's row sideband, a half tag in the B word
   residues that a second copy of the skew's select takes off, and a copy of
-  the accumulator's capture and write enables; delayed lockstep copies of
+  the accumulator's capture and write enables with a parity on the row
+  sideband's control bits, and a start-up fill of the accumulator; delayed
+  lockstep copies of
   `tad_cmd`, `tad_dma_ctrl`, the A address generator, row issue control and B
   loader of `tad_opf` and the pixel address counters and write-back control
   of `tad_ppu`; residue checks of every element lane step; a burst tracker
@@ -199,10 +201,10 @@ parameter, so the eight-cycle stage did not change it.
   job as a success with a wrong output and no alarm): an entry of the
   `tad_opf` command queue (`cmdq_c_base_fault`) and the lane bus sideband
   (`dwconv_lane_bus_fault`, `eltwise_lane_bus_fault`).
-- The first, last, parameter half and end bits of the accumulator's row
-  sideband line are read alike by the datapath and the enable copy, so a
-  flip there is not seen as it happens (a write lost by it is left to the
-  generation). This was found by reasoning, and no test upsets those bits.
+- The control bits of the accumulator's row sideband line (first, last,
+  parameter half, end, generation) have one parity per row, so an even
+  number of flips in one row is not seen. Found by reasoning; the test
+  `acc_side_last_upset` flips one bit.
 - The synthesis figures above (slack and safety share) were measured before
   the row valid, B half and accumulator enable checks were added, and have
   not been measured again.

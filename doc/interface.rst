@@ -445,7 +445,7 @@ cause  name          event
 10     WR_DECERR     DECERR on a write
 11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator
 12     RESIDUE       arithmetic residue mismatch
-13     TRANSPORT     transport residue mismatch, an accumulator write row whose parity differs from the issued row, or a stage valid, B half or accumulator enable that differs from the row sideband
+13     TRANSPORT     transport residue mismatch, an accumulator write row whose parity differs from the issued row, a stage valid, B half or accumulator enable that differs from the row sideband, or a row sideband control bit that fails its parity
 14     LOCKSTEP      lockstep comparator mismatch
 15     ABORT         software abort
 16     DESC_RD       error response on a descriptor fetch
@@ -639,7 +639,7 @@ bit   name        meaning
 8     ECC_CE      a corrected ECC error occurred
 9     ECC_UE      an uncorrectable ECC error occurred
 10    RESIDUE     arithmetic residue mismatch
-11    TRANSPORT   transport residue mismatch, a row parity mismatch at the accumulator write or the post-processor output buffer, or a stage valid, B half or accumulator enable that differs from the row sideband
+11    TRANSPORT   transport residue mismatch, a row parity mismatch at the accumulator write or the post-processor output buffer, a stage valid, B half or accumulator enable that differs from the row sideband, or a row sideband control bit that fails its parity
 12    LOCKSTEP    lockstep mismatch
 13    SELFTEST    self-test failure
 14    WATCHDOG    abort watchdog expired

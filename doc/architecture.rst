@@ -509,17 +509,18 @@ uncorrectable. Error injection skips the fill writes.
 A read of a row in the cycle its write is in the RAM write registers returns
 the word before that write, because ``tad_ram_1r1w`` returns the old data on
 a read and a write of the same row in one cycle, and so does any earlier
-read. The decoder then sees the generation of the write before. It flags the
-word as ``ECC_UE`` when that write came from the writing pass just before
-the one whose write was missed, and takes the word as good otherwise, so
-the issue rule must keep every read of a row after its write (from t + 70
-for an array row and from t + 12 for a lane row). In a job that meets the
-rule no read ever meets its own write.
+read. The decoder then sees the word of the write before, with its
+generation. It flags the word as ``ECC_UE`` when the pass that wrote it came
+just before the pass whose write the read missed, and takes it as good
+otherwise, so the issue rule must keep every read of a row after its write
+(from t + 70 for an array row and from t + 12 for a lane row). In a job that
+meets the rule no read ever meets its own write.
 
-The sideband delay line also serves two checks of the row control (see Row
-valid, B half and accumulator enable checks): ``tad_acc_stage_due`` tells
+The sideband delay line also serves the checks of the row control (see Row
+valid, B half and accumulator enable checks). ``tad_acc_stage_due`` tells
 ``tad_array`` in which cycle each stage column must hand out a row, and
-``tad_safe_acc`` builds a second copy of the capture and write enables.
+``tad_safe_acc`` builds a second copy of the capture and write enables and
+checks the control bits of each row against a parity of their own.
 
 Address folding
 ---------------

@@ -95,7 +95,7 @@ ACTIONS = {
     "RACE": 15, "MEMCHK": 16, "CNT": 17, "MEASURE": 18, "RDNZ": 19,
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
-    "ZEROSTRB": 31, "RATE": 32,
+    "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -112,12 +112,14 @@ SITES = {
     "st_blind_elem_word": 35, "st_blind_elem_byte": 36, "st_blind_elem_weight": 37,
     "st_blind_elem_seed": 38, "st_blind_elem_diff": 39, "st_blind_elem_sum": 40,
     "st_blind_weight_word": 41,
+    "acc_wr_row": 60, "acc_rd_sel": 61,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 # Events that a fault can wait for in the background
 TRIGGERS = {
     "desc_req": 1, "desc_ar": 2, "aborting": 3, "drain_idle": 4, "report": 5,
     "cmdq_push1": 6, "stage3_row": 7, "lane_row": 8, "ppu_row3": 9,
+    "acc_write": 20, "acc_read": 21,
 }
 EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}
 

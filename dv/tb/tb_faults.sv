@@ -95,6 +95,15 @@
 `define TAD_TRIG_LANE_ROW tb_top.dut.tad_opf_lane_valid
 `define TAD_TRIG_PPU_ROW3 tb_top.dut.u_ppu.tad_ppu_valid_pipe[3]
 
+// Accumulator control: the RAM write row register, and the macro row select
+// of the read (row bit 7, above the line address of TAD_SITE_ACC_RD_ADDR).
+// Triggers: a cycle in which the write enable register is set, and the issue
+// of a row that reads the accumulator.
+`define TAD_SITE_ACC_WR_ROW tb_top.dut.u_acc.tad_acc_wr_idx_s53
+`define TAD_SITE_ACC_RD_SEL tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_sel
+`define TAD_TRIG_ACC_WRITE tb_top.dut.u_acc.tad_acc_wr_en_s53
+`define TAD_TRIG_ACC_READ (tb_top.dut.tad_opf_row_valid && !tb_top.dut.tad_opf_row_first && !tb_top.dut.tad_opf_row_lane)
+
 module tb_faults (
     input logic clk
 );
@@ -133,7 +142,10 @@ module tb_faults (
   localparam int SITE_ST_BLIND_ELEM_DIFF = 39;
   localparam int SITE_ST_BLIND_ELEM_SUM = 40;
   localparam int SITE_ST_BLIND_WEIGHT_WORD = 41;
-  localparam int SITES = 42;
+  // accumulator control
+  localparam int SITE_ACC_WR_ROW = 60;
+  localparam int SITE_ACC_RD_SEL = 61;
+  localparam int SITES = 62;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -148,6 +160,7 @@ module tb_faults (
   localparam int TRIG_DESC_REQ = 1, TRIG_DESC_AR = 2, TRIG_ABORTING = 3, TRIG_DRAIN_IDLE = 4;
   localparam int TRIG_REPORT = 5, TRIG_CMDQ_PUSH1 = 6, TRIG_STAGE3_ROW = 7, TRIG_LANE_ROW = 8;
   localparam int TRIG_PPU_ROW3 = 9;
+  localparam int TRIG_ACC_WRITE = 20, TRIG_ACC_READ = 21;
   localparam int TRIG_LIMIT = 400000;
   logic [63:0] captured;
   logic [63:0] mask;
@@ -196,6 +209,9 @@ module tb_faults (
       SITE_ST_BLIND_ELEM_DIFF: return "TAD_SITE_ST_BLIND_ELEM_DIFF";
       SITE_ST_BLIND_ELEM_SUM: return "TAD_SITE_ST_BLIND_ELEM_SUM";
       SITE_ST_BLIND_WEIGHT_WORD: return "TAD_SITE_ST_BLIND_WEIGHT_WORD";
+      // accumulator control
+      SITE_ACC_WR_ROW: return "TAD_SITE_ACC_WR_ROW";
+      SITE_ACC_RD_SEL: return "TAD_SITE_ACC_RD_SEL";
       default: return "unknown site";
     endcase
   endfunction
@@ -349,6 +365,13 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_WEIGHT_WORD
       SITE_ST_BLIND_WEIGHT_WORD: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_WEIGHT_WORD)
 `endif
+      // accumulator control
+`ifdef TAD_SITE_ACC_WR_ROW
+      SITE_ACC_WR_ROW: `TAD_FAULT_FORCE(`TAD_SITE_ACC_WR_ROW)
+`endif
+`ifdef TAD_SITE_ACC_RD_SEL
+      SITE_ACC_RD_SEL: `TAD_FAULT_FORCE(`TAD_SITE_ACC_RD_SEL)
+`endif
       default: ;
     endcase
   endtask
@@ -482,6 +505,13 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_WEIGHT_WORD
       SITE_ST_BLIND_WEIGHT_WORD: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_WEIGHT_WORD)
 `endif
+      // accumulator control
+`ifdef TAD_SITE_ACC_WR_ROW
+      SITE_ACC_WR_ROW: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_WR_ROW)
+`endif
+`ifdef TAD_SITE_ACC_RD_SEL
+      SITE_ACC_RD_SEL: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_RD_SEL)
+`endif
       default: ;
     endcase
   endtask
@@ -497,6 +527,8 @@ module tb_faults (
       TRIG_STAGE3_ROW: return "TAD_TRIG_STAGE3_ROW";
       TRIG_LANE_ROW: return "TAD_TRIG_LANE_ROW";
       TRIG_PPU_ROW3: return "TAD_TRIG_PPU_ROW3";
+      TRIG_ACC_WRITE: return "TAD_TRIG_ACC_WRITE";
+      TRIG_ACC_READ: return "TAD_TRIG_ACC_READ";
       default: return "unknown trigger";
     endcase
   endfunction
@@ -530,6 +562,12 @@ module tb_faults (
 `endif
 `ifdef TAD_TRIG_PPU_ROW3
       TRIG_PPU_ROW3: return int'(`TAD_TRIG_PPU_ROW3);
+`endif
+`ifdef TAD_TRIG_ACC_WRITE
+      TRIG_ACC_WRITE: return int'(`TAD_TRIG_ACC_WRITE);
+`endif
+`ifdef TAD_TRIG_ACC_READ
+      TRIG_ACC_READ: return int'(`TAD_TRIG_ACC_READ);
 `endif
       default: return -1;
     endcase

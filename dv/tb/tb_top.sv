@@ -15,6 +15,7 @@ module tb_top;
   localparam int A_DESCOUT = 20, A_NOTE = 21, A_MEMBUSY = 22, A_HOLDCOV = 23;
   localparam int A_WRBURSTS = 24, A_FAULT = 25, A_FAULTOFF = 26, A_WAITEV = 27, A_RDSET = 28;
   localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_RATE = 32;
+  localparam int A_SKIPIF = 40, A_WRAT = 41;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
@@ -741,6 +742,62 @@ module tb_top;
           $display("zero-strobe beats %0d", mem.zero_strobe_beats);
           mem.zero_strobes_ok   = a[0];
           mem.zero_strobe_beats = 0;
+        end
+        A_WRAT: begin
+          // A CSR write whose AW and W are taken exactly a cycles (signed)
+          // after the last beat of the next descriptor. The write is placed
+          // from the first beat, so the eight beats must come back to back,
+          // and the offset seen is checked.
+          longint unsigned start = cycle;
+          longint first_beat = -1, last_beat = -1, aw_at = -1, w_at = -1;
+          longint target;
+          while (first_beat < 0 && cycle - start < 100000) begin
+            @(negedge clk);
+            if (m_axi_rvalid && m_axi_rready && m_axi_rid == 4'd1) begin
+              first_beat = longint'(cycle);
+              if (m_axi_rlast) last_beat = first_beat;
+            end
+          end
+          target = first_beat + 7 + longint'(signed'(a));
+          if (first_beat < 0 || target - 1 < first_beat) begin
+            check(0, $sformatf(
+                  "action %0d: no descriptor beat, or offset %0d is too early", i, signed'(a)));
+          end else begin
+            fork
+              begin
+                while ((last_beat < 0 || aw_at < 0 || w_at < 0) && cycle - start < 200000) begin
+                  @(negedge clk);
+                  if (last_beat < 0 && m_axi_rvalid && m_axi_rready && m_axi_rid == 4'd1 &&
+                      m_axi_rlast)
+                    last_beat = longint'(cycle);
+                  if (aw_at < 0 && s_axil_awvalid && s_axil_awready) aw_at = longint'(cycle);
+                  if (w_at < 0 && s_axil_wvalid && s_axil_wready) w_at = longint'(cycle);
+                end
+              end
+              begin
+                while (longint'(cycle) < target - 1) @(negedge clk);
+                host.write(b[11:0], c);
+              end
+            join
+            $display("action %0d: CSR %03h written %0d cycles after the last descriptor beat", i,
+                     b[11:0], (aw_at > w_at ? aw_at : w_at) - last_beat);
+            check(last_beat >= 0 && aw_at == w_at && aw_at - last_beat == longint'(signed'(a)),
+                  $sformatf(
+                  "action %0d: write taken at %0d and %0d, last beat at %0d, offset %0d wanted",
+                  i,
+                  aw_at,
+                  w_at,
+                  last_beat,
+                  signed'(a)
+                  ));
+          end
+        end
+        A_SKIPIF: begin
+          // the branch of a test that accepts more than one outcome
+          csr_read(a[11:0], data);
+          $display("action %0d: CSR %03h = %08h, %0s the next %0d actions", i, a[11:0], data,
+                   (data & b) == c ? "skips" : "runs", d);
+          if ((data & b) == c) i += int'(d);
         end
         default: begin
           $display("ERROR: action %0d: unknown code %0d", i, op);

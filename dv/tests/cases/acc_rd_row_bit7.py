@@ -1,0 +1,14 @@
+# Bit 7 of the accumulator read row flipped at the RAM for one read of a middle K pass
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import acc_ctrl_common as acc  # noqa: E402
+
+SEED = 3147
+
+
+# The bit is the row select of the RAM macros, so the sideband keeps the issued row
+def build(t):
+    acc.run(t, "acc_rd_sel", 0, acc.pass_rows(0, 2, 100), tag=0x3147, mode="flip",
+            trigger="acc_read")

@@ -1,0 +1,12 @@
+# Bit 2 of the accumulator write row register upset in one write of a middle K pass
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import acc_ctrl_common as acc  # noqa: E402
+
+SEED = 3132
+
+
+def build(t):
+    acc.run(t, "acc_wr_row", 2, acc.pass_rows(0, 1, 100), tag=0x3132, trigger="acc_write")

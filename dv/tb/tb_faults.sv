@@ -20,8 +20,10 @@
 // register, and the line address at the read port of the RAM macros
 `define TAD_SITE_ACC_ADDR tb_top.dut.u_acc.tad_acc_wr_idx
 `define TAD_SITE_ACC_RD_ADDR tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_line
-// Accumulator RAM write enable register
+// Accumulator RAM write enable register, and the RAM write row register
+// beside it, whose name follows the enable's
 `define TAD_SITE_ACC_WR_EN tb_top.dut.u_acc.tad_acc_wr_en_s53
+`define TAD_SITE_ACC_WR_ROW tb_top.dut.u_acc.tad_acc_wr_idx_s53
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
@@ -95,13 +97,12 @@
 `define TAD_TRIG_LANE_ROW tb_top.dut.tad_opf_lane_valid
 `define TAD_TRIG_PPU_ROW3 tb_top.dut.u_ppu.tad_ppu_valid_pipe[3]
 
-// Accumulator control: the RAM write row register, and the macro row select
-// of the read (row bit 7, above the line address of TAD_SITE_ACC_RD_ADDR).
-// Triggers: a cycle in which the write enable register is set, and the issue
-// of a row that reads the accumulator.
-`define TAD_SITE_ACC_WR_ROW tb_top.dut.u_acc.tad_acc_wr_idx_s53
+// Accumulator control: the macro row select of the read (row bit 7, above
+// the line address of TAD_SITE_ACC_RD_ADDR). Triggers: a cycle in which the
+// write enable register is set, and the issue of a row that reads the
+// accumulator.
 `define TAD_SITE_ACC_RD_SEL tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_sel
-`define TAD_TRIG_ACC_WRITE tb_top.dut.u_acc.tad_acc_wr_en_s53
+`define TAD_TRIG_ACC_WRITE `TAD_SITE_ACC_WR_EN
 `define TAD_TRIG_ACC_READ (tb_top.dut.tad_opf_row_valid && !tb_top.dut.tad_opf_row_first && !tb_top.dut.tad_opf_row_lane)
 
 module tb_faults (

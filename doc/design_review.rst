@@ -447,8 +447,9 @@ documents alone, after the RTL of these changes had been written.
      - open: add the cross-command condition to the issue rule, with at
        least ``TAD_SEED_LAT + TAD_ELEM_LAT + 1`` (11) cycles for lane jobs
        and ``TAD_PASS_SPACING`` otherwise
-     - ``eltwise_short_tile`` (1x1 tensor as the first job after reset),
-       ``gemm_ragged`` (K-run case)
+     - ``eltwise_1x1_first`` (a 1x1 tensor first after each reset, and four
+       back to back), ``gemm_krun_short`` (K runs after runs of 1 to 40 rows
+       with resident operands), ``eltwise_short_tile``, ``gemm_ragged``
    * - T3
      - 3x3 DWCONV on the large build with tiles of 100 pixels. Tiling in
        the interface says depthwise passes stall only below about 90 rows,
@@ -512,7 +513,9 @@ documents alone, after the RTL of these changes had been written.
        meet state the cycles of the check, that an abort in any of them ends
        the job with ABORT, and that the slot counts are cleared during the
        drain
-     - none yet
+     - ``abort_desc_check`` (an abort taken at each cycle from six before the
+       last descriptor beat to four after the report, then a job with
+       streamed operands)
    * - T8
      - The condition for loading B once is stated three ways. Take the
        28x28x32 to 64 convolution of ``conv_util`` with 12 KiB B slots, so a

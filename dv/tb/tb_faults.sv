@@ -26,6 +26,8 @@
 `define TAD_SITE_ACC_WR_SEL tb_top.dut.u_acc.u_ram.g_macros.tad_ram_wr_sel
 // Entry 40 of the accumulator's row sideband delay line (bit 2 is the last flag)
 `define TAD_SITE_ACC_SIDE tb_top.dut.u_acc.tad_acc_side_pipe[40]
+// Accumulator RAM write row register, beside the write enable
+`define TAD_SITE_ACC_WR_ROW tb_top.dut.u_acc.tad_acc_wr_idx_s69
 `define TAD_SITE_WB_ADDR tb_top.dut.tad_ppu_wb_addr
 // Safety events into tad_safe
 `define TAD_SITE_ACC_ALM_RESIDUE tb_top.dut.tad_acc_alm_residue
@@ -99,6 +101,14 @@
 `define TAD_TRIG_LANE_ROW tb_top.dut.tad_opf_lane_valid
 `define TAD_TRIG_PPU_ROW3 tb_top.dut.u_ppu.tad_ppu_valid_pipe[3]
 
+// Accumulator control: the macro row select of the read (row bit 7, above
+// the line address of TAD_SITE_ACC_RD_ADDR). Triggers: a cycle in which the
+// write enable register is set, and the issue of a row that reads the
+// accumulator.
+`define TAD_SITE_ACC_RD_SEL tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_sel
+`define TAD_TRIG_ACC_WRITE `TAD_SITE_ACC_WR_EN
+`define TAD_TRIG_ACC_READ (tb_top.dut.tad_opf_row_valid && !tb_top.dut.tad_opf_row_first && !tb_top.dut.tad_opf_row_lane)
+
 module tb_faults (
     input logic clk
 );
@@ -139,7 +149,10 @@ module tb_faults (
   localparam int SITE_ST_BLIND_WEIGHT_WORD = 41;
   localparam int SITE_ACC_WR_SEL = 50;
   localparam int SITE_ACC_SIDE = 51;
-  localparam int SITES = 52;
+  // accumulator control
+  localparam int SITE_ACC_WR_ROW = 60;
+  localparam int SITE_ACC_RD_SEL = 61;
+  localparam int SITES = 62;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -154,6 +167,7 @@ module tb_faults (
   localparam int TRIG_DESC_REQ = 1, TRIG_DESC_AR = 2, TRIG_ABORTING = 3, TRIG_DRAIN_IDLE = 4;
   localparam int TRIG_REPORT = 5, TRIG_CMDQ_PUSH1 = 6, TRIG_STAGE3_ROW = 7, TRIG_LANE_ROW = 8;
   localparam int TRIG_PPU_ROW3 = 9;
+  localparam int TRIG_ACC_WRITE = 20, TRIG_ACC_READ = 21;
   localparam int TRIG_LIMIT = 400000;
   logic [63:0] captured;
   logic [63:0] mask;
@@ -204,6 +218,9 @@ module tb_faults (
       SITE_ST_BLIND_WEIGHT_WORD: return "TAD_SITE_ST_BLIND_WEIGHT_WORD";
       SITE_ACC_WR_SEL: return "TAD_SITE_ACC_WR_SEL";
       SITE_ACC_SIDE: return "TAD_SITE_ACC_SIDE";
+      // accumulator control
+      SITE_ACC_WR_ROW: return "TAD_SITE_ACC_WR_ROW";
+      SITE_ACC_RD_SEL: return "TAD_SITE_ACC_RD_SEL";
       default: return "unknown site";
     endcase
   endfunction
@@ -362,6 +379,11 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ACC_SIDE
       SITE_ACC_SIDE: `TAD_FAULT_FORCE(`TAD_SITE_ACC_SIDE)
+      // accumulator control
+`ifdef TAD_SITE_ACC_WR_ROW
+      SITE_ACC_WR_ROW: `TAD_FAULT_FORCE(`TAD_SITE_ACC_WR_ROW)
+`ifdef TAD_SITE_ACC_RD_SEL
+      SITE_ACC_RD_SEL: `TAD_FAULT_FORCE(`TAD_SITE_ACC_RD_SEL)
 `endif
       default: ;
     endcase
@@ -501,6 +523,11 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ACC_SIDE
       SITE_ACC_SIDE: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_SIDE)
+      // accumulator control
+`ifdef TAD_SITE_ACC_WR_ROW
+      SITE_ACC_WR_ROW: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_WR_ROW)
+`ifdef TAD_SITE_ACC_RD_SEL
+      SITE_ACC_RD_SEL: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_RD_SEL)
 `endif
       default: ;
     endcase
@@ -517,6 +544,8 @@ module tb_faults (
       TRIG_STAGE3_ROW: return "TAD_TRIG_STAGE3_ROW";
       TRIG_LANE_ROW: return "TAD_TRIG_LANE_ROW";
       TRIG_PPU_ROW3: return "TAD_TRIG_PPU_ROW3";
+      TRIG_ACC_WRITE: return "TAD_TRIG_ACC_WRITE";
+      TRIG_ACC_READ: return "TAD_TRIG_ACC_READ";
       default: return "unknown trigger";
     endcase
   endfunction
@@ -550,6 +579,12 @@ module tb_faults (
 `endif
 `ifdef TAD_TRIG_PPU_ROW3
       TRIG_PPU_ROW3: return int'(`TAD_TRIG_PPU_ROW3);
+`endif
+`ifdef TAD_TRIG_ACC_WRITE
+      TRIG_ACC_WRITE: return int'(`TAD_TRIG_ACC_WRITE);
+`endif
+`ifdef TAD_TRIG_ACC_READ
+      TRIG_ACC_READ: return int'(`TAD_TRIG_ACC_READ);
 `endif
       default: return -1;
     endcase

@@ -63,8 +63,11 @@ rtl/tad_res_stage.v
 rtl/tad_res_weight.v
 rtl/tad_safe.v
 rtl/tad_safe_burst.v
+rtl/tad_safe_cmdq.v
 rtl/tad_safe_delay.v
 rtl/tad_safe_fold.v
+rtl/tad_safe_lane_chk.v
+rtl/tad_safe_lane_gen.v
 rtl/tad_safe_lock_agen.v
 rtl/tad_safe_lock_wb.v
 rtl/tad_safe_lock_cmd.v

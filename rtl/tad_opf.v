@@ -90,12 +90,14 @@ module tad_opf (
     tad_opf_lane_base,
     tad_opf_lane_row,
     tad_opf_lane_row_res,
+    tad_opf_lane_check,
     tad_opf_lane_w_valid,
     tad_opf_lane_w_half,
     tad_opf_lane_w_ch,
     tad_opf_lane_w_byte,
     tad_opf_lane_w_word,
     tad_opf_lane_w_res,
+    tad_opf_lane_w_check,
     tad_opf_param_valid,
     tad_opf_param_half,
     tad_opf_param_index,
@@ -197,6 +199,10 @@ module tad_opf (
 
   localparam QUEUE_DEPTH = 2;
   localparam QUEUE_BITS = 1;
+  // fields each reader of the queue takes, for the queue parity
+  localparam CMDQ_A_BITS = 235;
+  localparam CMDQ_B_BITS = 118;
+  localparam CMDQ_HEAD_BITS = TAD_CH_BITS + 103;
 
   input wire clk;
   input wire rst_n;
@@ -290,12 +296,14 @@ module tad_opf (
   output wire [4:0] tad_opf_lane_base;
   output wire [TAD_ROW_BITS-1:0] tad_opf_lane_row;
   output wire [TAD_ROW_WORDS*2-1:0] tad_opf_lane_row_res;
+  output wire [1:0] tad_opf_lane_check;
   output wire tad_opf_lane_w_valid;
   output wire tad_opf_lane_w_half;
   output wire [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
   output wire [1:0] tad_opf_lane_w_byte;
   output wire [31:0] tad_opf_lane_w_word;
   output wire [1:0] tad_opf_lane_w_res;
+  output wire [1:0] tad_opf_lane_w_check;
   // parameter table load and tile information to tad_ppu
   output wire tad_opf_param_valid;
   output wire tad_opf_param_half;
@@ -461,6 +469,9 @@ module tad_opf (
   wire [TAD_ROW_BITS-1:0] tad_opf_skew_lane_row;
   wire [15:0] tad_opf_skew_lane_res;
   reg tad_opf_alm_transport_r;
+  wire [4:0] tad_opf_issue_lane_base;
+  wire tad_opf_cmdq_alarm;
+  integer entry;
 
   assign tad_opf_cmdq_wr_idx = tad_opf_cmdq_wr_ptr[QUEUE_BITS-1:0];
   assign tad_opf_cmdq_head_idx = tad_opf_cmdq_head_ptr[QUEUE_BITS-1:0];
@@ -528,7 +539,16 @@ module tad_opf (
       tad_opf_cmdq_c_done[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_c_done;
       tad_opf_cmdq_lane_base[tad_opf_cmdq_wr_idx] <= tad_cmd_tile_lane_base;
     end
-    if (tad_opf_bload_psel_valid) tad_opf_cmdq_psel[tad_opf_cmdq_b_idx] <= tad_opf_bload_psel;
+  end
+
+  // The head reads its parameter half before the B loader has chosen it, so
+  // the select bits are reset to keep them defined for the queue check.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) tad_opf_cmdq_psel[entry] <= 1'b0;
+    end else if (tad_opf_bload_psel_valid) begin
+      tad_opf_cmdq_psel[tad_opf_cmdq_b_idx] <= tad_opf_bload_psel;
+    end
   end
 
   // A address generator
@@ -719,6 +739,130 @@ module tad_opf (
   assign tad_opf_issue_nvalid = tad_opf_cmdq_nvalid[tad_opf_cmdq_head_idx];
   assign tad_opf_issue_c_done = tad_opf_cmdq_c_done[tad_opf_cmdq_head_idx];
 
+  assign tad_opf_issue_lane_base = tad_opf_cmdq_lane_base[tad_opf_cmdq_head_idx];
+
+  // Queue parity
+  tad_safe_cmdq #(
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .QUEUE_BITS (QUEUE_BITS),
+      .A_BITS     (CMDQ_A_BITS),
+      .B_BITS     (CMDQ_B_BITS),
+      .HEAD_BITS  (CMDQ_HEAD_BITS)
+  ) u_cmdq_par (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .tad_opf_cmdq_push       (tad_opf_cmdq_push),
+      .tad_opf_cmdq_wr_idx     (tad_opf_cmdq_wr_idx),
+      .tad_opf_cmdq_wr_a       ({
+        tad_cmd_tile_a_base,
+        tad_cmd_tile_a_pix_stride,
+        tad_cmd_tile_a_line_stride,
+        tad_cmd_tile_band_row0,
+        tad_cmd_tile_in_h,
+        tad_cmd_tile_in_w,
+        tad_cmd_tile_in_c,
+        tad_cmd_tile_oh0,
+        tad_cmd_tile_out_w,
+        tad_cmd_tile_pixels,
+        tad_cmd_tile_kw,
+        tad_cmd_tile_sh,
+        tad_cmd_tile_sw,
+        tad_cmd_tile_dh,
+        tad_cmd_tile_dw,
+        tad_cmd_tile_pt,
+        tad_cmd_tile_pl,
+        tad_cmd_tile_chunks,
+        tad_cmd_tile_pass_count,
+        tad_cmd_tile_kc0,
+        tad_cmd_tile_kr0,
+        tad_cmd_tile_chunk0,
+        tad_cmd_tile_a_release
+      }),
+      .tad_opf_cmdq_wr_b       ({
+        tad_cmd_tile_b_base,
+        tad_cmd_tile_b_ch_stride,
+        tad_cmd_tile_param_addr,
+        tad_cmd_tile_load_params,
+        tad_cmd_tile_pass_count,
+        tad_cmd_tile_chunks,
+        tad_cmd_tile_chunk0,
+        tad_cmd_tile_in_c,
+        tad_cmd_tile_b_release
+      }),
+      .tad_opf_cmdq_wr_head    ({
+        tad_cmd_tile_pixels,
+        tad_cmd_tile_pass_count,
+        tad_cmd_tile_first_run,
+        tad_cmd_tile_last_run,
+        tad_cmd_tile_c_base,
+        tad_cmd_tile_c_pix_stride,
+        tad_cmd_tile_c_line_stride,
+        tad_cmd_tile_out_w,
+        tad_cmd_tile_nvalid,
+        tad_cmd_tile_c_done,
+        tad_cmd_tile_lane_base
+      }),
+      .tad_opf_agen_cmd_avail  (tad_opf_agen_cmd_avail),
+      .tad_opf_cmdq_a_idx      (tad_opf_cmdq_a_idx),
+      .tad_opf_cmdq_rd_a       ({
+        tad_opf_agen_a_base,
+        tad_opf_agen_pix_stride,
+        tad_opf_agen_line_stride,
+        tad_opf_agen_band_row0,
+        tad_opf_agen_in_h,
+        tad_opf_agen_in_w,
+        tad_opf_agen_in_c,
+        tad_opf_agen_oh0,
+        tad_opf_agen_out_w,
+        tad_opf_agen_pixels,
+        tad_opf_agen_kw,
+        tad_opf_agen_sh,
+        tad_opf_agen_sw,
+        tad_opf_agen_dh,
+        tad_opf_agen_dw,
+        tad_opf_agen_pt,
+        tad_opf_agen_pl,
+        tad_opf_agen_chunks,
+        tad_opf_agen_pass_count,
+        tad_opf_agen_kc0,
+        tad_opf_agen_kr0,
+        tad_opf_agen_chunk0,
+        tad_opf_agen_release
+      }),
+      .tad_opf_bload_cmd_avail (tad_opf_bload_cmd_avail),
+      .tad_opf_cmdq_b_idx      (tad_opf_cmdq_b_idx),
+      .tad_opf_cmdq_rd_b       ({
+        tad_opf_bload_b_base,
+        tad_opf_bload_ch_stride,
+        tad_opf_bload_param_addr,
+        tad_opf_bload_load_params,
+        tad_opf_bload_pass_count,
+        tad_opf_bload_chunks,
+        tad_opf_bload_chunk0,
+        tad_opf_bload_in_c,
+        tad_opf_bload_release
+      }),
+      .tad_opf_issue_head_avail(tad_opf_issue_head_avail),
+      .tad_opf_cmdq_head_idx   (tad_opf_cmdq_head_idx),
+      .tad_opf_cmdq_rd_head    ({
+        tad_opf_issue_pixels,
+        tad_opf_issue_pass_count,
+        tad_opf_issue_first_run,
+        tad_opf_issue_last_run,
+        tad_opf_issue_c_base,
+        tad_opf_issue_c_pix_stride,
+        tad_opf_issue_c_line_stride,
+        tad_opf_issue_out_w,
+        tad_opf_issue_nvalid,
+        tad_opf_issue_c_done,
+        tad_opf_issue_lane_base
+      }),
+      .tad_opf_bload_psel_valid(tad_opf_bload_psel_valid),
+      .tad_opf_bload_psel      (tad_opf_bload_psel),
+      .tad_opf_issue_head_psel (tad_opf_issue_head_psel),
+      .tad_opf_cmdq_alarm      (tad_opf_cmdq_alarm)
+  );
+
   tad_opf_issue u_issue (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -795,7 +939,7 @@ module tad_opf (
       .rst_n                  (rst_n),
       .tad_opf_issue_fire     (tad_opf_issue_fire),
       .tad_opf_issue_bsel     (tad_opf_issue_bsel),
-      .tad_opf_issue_lane_base(tad_opf_cmdq_lane_base[tad_opf_cmdq_head_idx]),
+      .tad_opf_issue_lane_base(tad_opf_issue_lane_base),
       .tad_opf_row_lane       (tad_opf_row_lane),
       .tad_opf_row_first      (tad_opf_row_first),
       .tad_opf_row_last       (tad_opf_row_last),
@@ -816,10 +960,32 @@ module tad_opf (
       .tad_opf_lane_row_res   (tad_opf_lane_row_res)
   );
 
+  // Lane bus and weight bus check bits
+  tad_safe_lane_gen u_lane_gen (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .tad_opf_issue_fire     (tad_opf_issue_fire),
+      .tad_opf_issue_bsel     (tad_opf_issue_bsel),
+      .tad_opf_issue_lane_base(tad_opf_issue_lane_base),
+      .tad_opf_row_lane       (tad_opf_row_lane),
+      .tad_opf_row_first      (tad_opf_row_first),
+      .tad_opf_row_last       (tad_opf_row_last),
+      .tad_opf_row_idx        (tad_opf_row_idx),
+      .tad_opf_row_psel       (tad_opf_row_psel),
+      .tad_opf_row_end        (tad_opf_row_end),
+      .tad_opf_lane_w_valid   (tad_opf_lane_w_valid),
+      .tad_opf_lane_w_half    (tad_opf_lane_w_half),
+      .tad_opf_lane_w_ch      (tad_opf_lane_w_ch),
+      .tad_opf_lane_w_byte    (tad_opf_lane_w_byte),
+      .tad_opf_lane_check     (tad_opf_lane_check),
+      .tad_opf_lane_w_check   (tad_opf_lane_w_check)
+  );
+
   // Releases, alarm, idle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tad_opf_alm_transport_r <= 1'b0;
-    else tad_opf_alm_transport_r <= tad_opf_aret_alarm || tad_opf_bload_alarm;
+    else tad_opf_alm_transport_r <= tad_opf_aret_alarm || tad_opf_bload_alarm
+        || tad_opf_cmdq_alarm;
   end
 
   assign tad_opf_alm_transport = tad_opf_alm_transport_r;

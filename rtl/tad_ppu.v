@@ -57,12 +57,14 @@ module tad_ppu (
     tad_opf_lane_base,
     tad_opf_lane_row,
     tad_opf_lane_row_res,
+    tad_opf_lane_check,
     tad_opf_lane_w_valid,
     tad_opf_lane_w_half,
     tad_opf_lane_w_ch,
     tad_opf_lane_w_byte,
     tad_opf_lane_w_word,
     tad_opf_lane_w_res,
+    tad_opf_lane_w_check,
     tad_acc_seed,
     tad_acc_seed_res,
     tad_acc_seed_ue,
@@ -162,12 +164,14 @@ module tad_ppu (
   input wire [4:0] tad_opf_lane_base;
   input wire [TAD_ROW_BITS-1:0] tad_opf_lane_row;
   input wire [TAD_ROW_WORDS*2-1:0] tad_opf_lane_row_res;
+  input wire [1:0] tad_opf_lane_check;
   input wire tad_opf_lane_w_valid;
   input wire tad_opf_lane_w_half;
   input wire [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
   input wire [1:0] tad_opf_lane_w_byte;
   input wire [31:0] tad_opf_lane_w_word;
   input wire [1:0] tad_opf_lane_w_res;
+  input wire [1:0] tad_opf_lane_w_check;
   input wire [TAD_CHANNELS*32-1:0] tad_acc_seed;
   input wire [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
   input wire [TAD_CHANNELS-1:0] tad_acc_seed_ue;
@@ -421,6 +425,7 @@ module tad_ppu (
   wire [TAD_CHANNELS*8-1:0] tad_ppu_weight1;
   wire [TAD_CHANNELS*2-1:0] tad_ppu_weight1_res;
   wire tad_ppu_weight_alm_transport;
+  wire tad_ppu_weight_st_word;
 
   tad_ppu_weight u_weight (
       .clk                         (clk),
@@ -431,12 +436,33 @@ module tad_ppu (
       .tad_opf_lane_w_byte         (tad_opf_lane_w_byte),
       .tad_opf_lane_w_word         (tad_opf_lane_w_word),
       .tad_opf_lane_w_res          (tad_opf_lane_w_res),
+      .tad_opf_lane_w_check        (tad_opf_lane_w_check),
       .tad_res_st_invert           (tad_res_st_invert),
       .tad_ppu_weight0             (tad_ppu_weight0),
       .tad_ppu_weight0_res         (tad_ppu_weight0_res),
       .tad_ppu_weight1             (tad_ppu_weight1),
       .tad_ppu_weight1_res         (tad_ppu_weight1_res),
-      .tad_ppu_weight_alm_transport(tad_ppu_weight_alm_transport)
+      .tad_ppu_weight_alm_transport(tad_ppu_weight_alm_transport),
+      .tad_ppu_weight_st_word      (tad_ppu_weight_st_word)
+  );
+
+  // lane bus sideband check
+  wire tad_ppu_lane_side_bad_s2;
+
+  tad_safe_lane_chk u_lane_chk (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .tad_opf_lane_valid      (tad_opf_lane_valid),
+      .tad_opf_lane_first      (tad_opf_lane_first),
+      .tad_opf_lane_last       (tad_opf_lane_last),
+      .tad_opf_lane_idx        (tad_opf_lane_idx),
+      .tad_opf_lane_psel       (tad_opf_lane_psel),
+      .tad_opf_lane_end        (tad_opf_lane_end),
+      .tad_opf_lane_wsel       (tad_opf_lane_wsel),
+      .tad_opf_lane_base       (tad_opf_lane_base),
+      .tad_opf_lane_check      (tad_opf_lane_check),
+      .tad_res_st_invert       (tad_res_st_invert),
+      .tad_ppu_lane_side_bad_s2(tad_ppu_lane_side_bad_s2)
   );
 
   // element lane row control
@@ -567,6 +593,8 @@ module tad_ppu (
       .tad_ppu_elem_diff_bad_s8    (tad_ppu_elem_diff_bad_s8),
       .tad_ppu_elem_sum_bad_s8     (tad_ppu_elem_sum_bad_s8),
       .tad_ppu_weight_alm_transport(tad_ppu_weight_alm_transport),
+      .tad_ppu_weight_st_word      (tad_ppu_weight_st_word),
+      .tad_ppu_lane_side_bad_s2    (tad_ppu_lane_side_bad_s2),
       .tad_ppu_elem_alm_transport  (tad_ppu_elem_alm_transport),
       .tad_ppu_elem_alm_residue    (tad_ppu_elem_alm_residue),
       .tad_ppu_st_elem             (tad_ppu_st_elem)

@@ -10,12 +10,14 @@ module tad_ppu_weight (
     tad_opf_lane_w_byte,
     tad_opf_lane_w_word,
     tad_opf_lane_w_res,
+    tad_opf_lane_w_check,
     tad_res_st_invert,
     tad_ppu_weight0,
     tad_ppu_weight0_res,
     tad_ppu_weight1,
     tad_ppu_weight1_res,
-    tad_ppu_weight_alm_transport
+    tad_ppu_weight_alm_transport,
+    tad_ppu_weight_st_word
 );
 
   `include "tad_defs.vh"
@@ -28,12 +30,14 @@ module tad_ppu_weight (
   input wire [1:0] tad_opf_lane_w_byte;
   input wire [31:0] tad_opf_lane_w_word;
   input wire [1:0] tad_opf_lane_w_res;
+  input wire [1:0] tad_opf_lane_w_check;
   input wire tad_res_st_invert;
   output wire [TAD_CHANNELS*8-1:0] tad_ppu_weight0;
   output wire [TAD_CHANNELS*2-1:0] tad_ppu_weight0_res;
   output wire [TAD_CHANNELS*8-1:0] tad_ppu_weight1;
   output wire [TAD_CHANNELS*2-1:0] tad_ppu_weight1_res;
   output wire tad_ppu_weight_alm_transport;
+  output wire tad_ppu_weight_st_word;
 
   // load register
   reg tad_ppu_weight_valid_s1;
@@ -99,15 +103,19 @@ module tad_ppu_weight (
       .clk                         (clk),
       .rst_n                       (rst_n),
       .tad_ppu_weight_valid_s1     (tad_ppu_weight_valid_s1),
+      .tad_ppu_weight_half_s1      (tad_ppu_weight_half_s1),
+      .tad_ppu_weight_ch_s1        (tad_ppu_weight_ch_s1),
       .tad_ppu_weight_byte_s1      (tad_ppu_weight_byte_s1),
       .tad_ppu_weight_word_s1      (tad_ppu_weight_word_s1),
       .tad_opf_lane_w_res          (tad_opf_lane_w_res),
+      .tad_opf_lane_w_check        (tad_opf_lane_w_check),
       .tad_ppu_weight_write0       (tad_ppu_weight_write0),
       .tad_ppu_weight_write1       (tad_ppu_weight_write1),
       .tad_res_st_invert           (tad_res_st_invert),
       .tad_ppu_weight0_res         (tad_ppu_weight0_res),
       .tad_ppu_weight1_res         (tad_ppu_weight1_res),
-      .tad_ppu_weight_alm_transport(tad_ppu_weight_alm_transport)
+      .tad_ppu_weight_alm_transport(tad_ppu_weight_alm_transport),
+      .tad_ppu_weight_st_word      (tad_ppu_weight_st_word)
   );
 
 endmodule

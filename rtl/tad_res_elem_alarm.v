@@ -14,6 +14,8 @@ module tad_res_elem_alarm (
     tad_ppu_elem_diff_bad_s8,
     tad_ppu_elem_sum_bad_s8,
     tad_ppu_weight_alm_transport,
+    tad_ppu_weight_st_word,
+    tad_ppu_lane_side_bad_s2,
     tad_ppu_elem_alm_transport,
     tad_ppu_elem_alm_residue,
     tad_ppu_st_elem
@@ -35,6 +37,8 @@ module tad_res_elem_alarm (
   input wire [TAD_CHANNELS-1:0] tad_ppu_elem_diff_bad_s8;
   input wire [TAD_CHANNELS-1:0] tad_ppu_elem_sum_bad_s8;
   input wire tad_ppu_weight_alm_transport;
+  input wire tad_ppu_weight_st_word;
+  input wire tad_ppu_lane_side_bad_s2;
   output wire tad_ppu_elem_alm_transport;
   output wire tad_ppu_elem_alm_residue;
   output wire [TAD_ST_ELEM_CHECKS-1:0] tad_ppu_st_elem;
@@ -61,8 +65,9 @@ module tad_res_elem_alarm (
       tad_ppu_elem_alm_seed_s6 <= 1'b0;
       tad_ppu_elem_alm_prod_s6 <= 1'b0;
     end else begin
-      tad_ppu_elem_alm_transport_s3 <= tad_ppu_elem_valid_s2 && (|(tad_ppu_elem_word_bad_s2
-          | tad_ppu_elem_byte_bad_s2 | tad_ppu_elem_weight_bad_s2));
+      tad_ppu_elem_alm_transport_s3 <= (tad_ppu_elem_valid_s2 && (|(tad_ppu_elem_word_bad_s2
+          | tad_ppu_elem_byte_bad_s2 | tad_ppu_elem_weight_bad_s2)))
+          || tad_ppu_lane_side_bad_s2;
       tad_ppu_elem_alm_seed_s6 <= tad_ppu_elem_valid_s5 && (|tad_ppu_elem_seed_bad_s5);
       tad_ppu_elem_alm_prod_s6 <= tad_ppu_elem_valid_s5 && (|tad_ppu_elem_prod_bad_s5);
     end
@@ -77,18 +82,21 @@ module tad_res_elem_alarm (
   assign tad_ppu_elem_alm_residue = tad_ppu_elem_alm_prod_s6
       || (tad_ppu_elem_valid_s8 && (|(tad_ppu_elem_sum_bad_s8 | tad_ppu_elem_diff_bad_s8)));
 
-  // self-test pulses, every lane
+  // Self-test pulses, every lane. The sideband checks of the lane bus and the
+  // weight bus fire on the same rows as the word checks beside them, so each
+  // is folded into that pulse and a blind one holds the pulse low.
   reg [TAD_ST_ELEM_CHECKS-1:0] tad_ppu_st_elem_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_ppu_st_elem_q <= {TAD_ST_ELEM_CHECKS{1'b0}};
     end else begin
-      tad_ppu_st_elem_q[TAD_ST_ELEM_WORD] <= tad_ppu_elem_valid_s2 && (&tad_ppu_elem_word_bad_s2);
+      tad_ppu_st_elem_q[TAD_ST_ELEM_WORD] <= tad_ppu_elem_valid_s2 && (&tad_ppu_elem_word_bad_s2)
+          && tad_ppu_lane_side_bad_s2;
       tad_ppu_st_elem_q[TAD_ST_ELEM_BYTE] <= tad_ppu_elem_valid_s2 && (&tad_ppu_elem_byte_bad_s2);
       tad_ppu_st_elem_q[TAD_ST_ELEM_WEIGHT] <= tad_ppu_elem_valid_s2
           && (&tad_ppu_elem_weight_bad_s2);
-      tad_ppu_st_elem_q[TAD_ST_ELEM_WEIGHT_WORD] <= tad_ppu_weight_alm_transport;
+      tad_ppu_st_elem_q[TAD_ST_ELEM_WEIGHT_WORD] <= tad_ppu_weight_st_word;
       tad_ppu_st_elem_q[TAD_ST_ELEM_SEED] <= tad_ppu_elem_valid_s5 && (&tad_ppu_elem_seed_bad_s5);
       tad_ppu_st_elem_q[TAD_ST_ELEM_PROD] <= tad_ppu_elem_valid_s5 && (&tad_ppu_elem_prod_bad_s5);
       tad_ppu_st_elem_q[TAD_ST_ELEM_DIFF] <= tad_ppu_elem_valid_s8 && (&tad_ppu_elem_diff_bad_s8);

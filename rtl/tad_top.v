@@ -222,12 +222,14 @@ module tad_top (
   wire [4:0] tad_opf_lane_base;
   wire [TAD_ROW_BITS-1:0] tad_opf_lane_row;
   wire [TAD_ROW_WORDS*2-1:0] tad_opf_lane_row_res;
+  wire [1:0] tad_opf_lane_check;
   wire tad_opf_lane_w_valid;
   wire tad_opf_lane_w_half;
   wire [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
   wire [1:0] tad_opf_lane_w_byte;
   wire [31:0] tad_opf_lane_w_word;
   wire [1:0] tad_opf_lane_w_res;
+  wire [1:0] tad_opf_lane_w_check;
   wire tad_ppu_lane_wr_valid;
   wire [7:0] tad_ppu_lane_wr_idx;
   wire [TAD_CHANNELS*32-1:0] tad_ppu_lane_wr_data;
@@ -1134,12 +1136,14 @@ module tad_top (
       .tad_opf_lane_base(tad_opf_lane_base),
       .tad_opf_lane_row(tad_opf_lane_row),
       .tad_opf_lane_row_res(tad_opf_lane_row_res),
+      .tad_opf_lane_check(tad_opf_lane_check),
       .tad_opf_lane_w_valid(tad_opf_lane_w_valid),
       .tad_opf_lane_w_half(tad_opf_lane_w_half),
       .tad_opf_lane_w_ch(tad_opf_lane_w_ch),
       .tad_opf_lane_w_byte(tad_opf_lane_w_byte),
       .tad_opf_lane_w_word(tad_opf_lane_w_word),
       .tad_opf_lane_w_res(tad_opf_lane_w_res),
+      .tad_opf_lane_w_check(tad_opf_lane_w_check),
       .tad_opf_issue_head_avail(tad_opf_issue_head_avail),
       .tad_opf_issue_pixels(tad_opf_issue_pixels),
       .tad_opf_issue_pass_count(tad_opf_issue_pass_count),
@@ -1332,12 +1336,14 @@ module tad_top (
       .tad_opf_lane_base(tad_opf_lane_base),
       .tad_opf_lane_row(tad_opf_lane_row),
       .tad_opf_lane_row_res(tad_opf_lane_row_res),
+      .tad_opf_lane_check(tad_opf_lane_check),
       .tad_opf_lane_w_valid(tad_opf_lane_w_valid),
       .tad_opf_lane_w_half(tad_opf_lane_w_half),
       .tad_opf_lane_w_ch(tad_opf_lane_w_ch),
       .tad_opf_lane_w_byte(tad_opf_lane_w_byte),
       .tad_opf_lane_w_word(tad_opf_lane_w_word),
       .tad_opf_lane_w_res(tad_opf_lane_w_res),
+      .tad_opf_lane_w_check(tad_opf_lane_w_check),
       .tad_acc_seed(tad_acc_seed),
       .tad_acc_seed_res(tad_acc_seed_res),
       .tad_acc_seed_ue(tad_acc_seed_ue),

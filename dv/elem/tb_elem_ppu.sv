@@ -68,12 +68,14 @@ module tb_elem_ppu (
   logic [4:0] tad_opf_lane_base;
   logic [255:0] tad_opf_lane_row;
   logic [15:0] tad_opf_lane_row_res;
+  logic [1:0] tad_opf_lane_check;
   logic tad_opf_lane_w_valid;
   logic tad_opf_lane_w_half;
   logic [TAD_CH_BITS-1:0] tad_opf_lane_w_ch;
   logic [1:0] tad_opf_lane_w_byte;
   logic [31:0] tad_opf_lane_w_word;
   logic [1:0] tad_opf_lane_w_res;
+  logic [1:0] tad_opf_lane_w_check;
   logic [TAD_CHANNELS*32-1:0] tad_acc_seed;
   logic [TAD_CHANNELS*2-1:0] tad_acc_seed_res;
   logic [TAD_CHANNELS-1:0] tad_acc_seed_ue = '0;
@@ -153,6 +155,24 @@ module tb_elem_ppu (
   int alarm_transport = 0;
   int alarm_lane = 0;
   logic [TAD_ST_ELEM_CHECKS-1:0] st_seen = '0;
+
+  // Check bits of the lane bus and the weight bus, as tad_opf forms them,
+  // with a flip of the parity on one row of job 4 and on the first weight word
+  bit side_flip = 1'b0;
+  bit w_side_flip = 1'b0;
+  int side_fault_row = -1;
+
+  always_comb begin
+    tad_opf_lane_check = {
+      tad_opf_lane_valid,
+      side_flip ^ (^{tad_opf_lane_first, tad_opf_lane_last, tad_opf_lane_idx, tad_opf_lane_psel,
+                     tad_opf_lane_end, tad_opf_lane_wsel, tad_opf_lane_base})
+    };
+    tad_opf_lane_w_check = {
+      tad_opf_lane_w_valid,
+      w_side_flip ^ (^{tad_opf_lane_w_half, tad_opf_lane_w_ch, tad_opf_lane_w_byte})
+    };
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -264,6 +284,7 @@ module tb_elem_ppu (
       for (int n = 0; n < TAD_CHANNELS; n++) begin
         @(negedge clk);
         tad_opf_lane_w_valid = 1'b1;
+        w_side_flip = h == 0 && n == 0;
         tad_opf_lane_w_half = h[0];
         tad_opf_lane_w_ch = n[TAD_CH_BITS-1:0];
         tad_opf_lane_w_byte = 2'($urandom);
@@ -274,6 +295,7 @@ module tb_elem_ppu (
     end
     @(negedge clk);
     tad_opf_lane_w_valid = 1'b0;
+    w_side_flip = 1'b0;
   endtask
 
   // One pass over every pixel. A last pass leaves gaps so that the output
@@ -286,6 +308,7 @@ module tb_elem_ppu (
       logic [255:0] entry;
       @(negedge clk);
       tad_opf_lane_valid = 1'b1;
+      side_flip = last && q == side_fault_row;
       tad_opf_lane_first = first;
       tad_opf_lane_last  = last;
       tad_opf_lane_idx   = 8'(q);
@@ -422,6 +445,7 @@ module tb_elem_ppu (
     nvalid = TAD_CHANNELS - (job % 4);
     passes = ew ? 2 : 1 + job % 4;
     fault_row = (job == 3 || job == 4 || job == SeedUpsetJob) ? Pixels / 2 : -1;
+    side_fault_row = (job == 4) ? Pixels / 2 + 1 : -1;
     seed_upset = job == SeedUpsetJob;
 
     @(negedge clk);
@@ -502,6 +526,10 @@ module tb_elem_ppu (
     if (fault_row < 0) begin
       check(alarm_transport == transport_before, $sformatf("job %0d: transport alarm", job));
     end
+    if (side_fault_row >= 0) begin
+      check(alarm_lane > lane_before, $sformatf(
+            "job %0d: lane bus parity flip raised no lane transport alarm", job));
+    end
     check(tad_ppu_idle === 1'b1, $sformatf("job %0d: post-processor not idle", job));
   endtask
 
@@ -562,6 +590,9 @@ module tb_elem_ppu (
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     load_weights();
+    repeat (4) @(negedge clk);
+    check(alarm_lane == 1, $sformatf(
+          "weight bus parity flip on one word raised %0d lane alarm cycles, expected 1", alarm_lane));
     load_params();
     for (int job = 0; job < Jobs; job++) run_job(job);
     run_flush();

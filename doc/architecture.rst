@@ -286,10 +286,34 @@ A row is issued when:
 - its A row is in the prefetch FIFO (at least 16 rows);
 - its B half is loaded;
 - for a first-run row or a last-run row, its parameter half is loaded;
-- for a pass after the first of the command, row ``q`` of the previous pass was
-  issued at least ``TAD_PASS_SPACING`` cycles earlier;
+- row ``q`` of the previous pass was issued at least ``TAD_PASS_SPACING``
+  cycles earlier, or that pass had no row ``q``;
 - for a last-pass row of a last run, the output buffer has a credit for every
   entry the row will take.
+
+The previous pass is the one issued last, whichever command it belonged
+to, and the rule is the same for array and lane jobs. The issue control
+keeps the row count of that pass across commands and clears it only on
+``tad_cmd_flush``, so after reset or a flush the first pass waits for no
+spacing. The rule needs no term for older passes. Row 0 of every pass has
+a row 0 in the pass before it, so passes start at least
+``TAD_PASS_SPACING`` cycles apart, and a pass starts only after the last row
+of the pass before it. Row ``q`` of the pass two back was therefore issued
+more than ``TAD_PASS_SPACING`` cycles before any row of the current pass.
+Take a K run of 64 rows that follows a run of 16 rows of another tile. Rows
+16 to 63 of the K run find no row in the previous pass and go at once, but
+the pass that wrote them ended before the 16-row run started, and that run
+started at least ``TAD_PASS_SPACING`` cycles before the K run.
+
+An array row writes its accumulator row at ``t + TAD_ACC_WR_LAT``
+(t + 69), and the next pass cannot read it before its own issue cycle, at
+``t + TAD_PASS_SPACING`` (t + 71) at the earliest. A lane row writes at
+``t + TAD_SEED_LAT + TAD_ELEM_LAT`` and would need a spacing of only
+``TAD_SEED_LAT + TAD_ELEM_LAT + 1`` (11) cycles, but it takes the same
+spacing as an array row. A 1x1 ELTWISE tensor, for example, issues its B
+row ``TAD_PASS_SPACING`` cycles after its A row, long after the A row's
+lane write. No read of an accumulator row therefore meets a write of the
+same row in the same cycle.
 
 A row in the last pass of a command with ``last_run`` set goes to the
 post-processor. A row in the first pass of a command with ``first_run`` set
@@ -819,8 +843,9 @@ agree with the choice. Each stored weight byte keeps its own residue, checked
 at every read. The row and weight words are checked against their transport
 residues on arrival, the selected byte against the residues of the checked
 word's bytes, and the seed against its carried residue where it enters the
-arithmetic. Product, sum and difference mismatches raise
-``tad_ppu_alm_residue``; row, byte, weight and seed mismatches raise
+arithmetic. The sideband of both buses is checked too (see Lane bus
+checks). Product, sum and difference mismatches raise
+``tad_ppu_alm_residue``; row, byte, weight, seed and sideband mismatches raise
 ``tad_ppu_alm_lane_transport``, which ``tad_res_alarm`` holds back while the
 self-test runs. ``tad_acc`` checks every lane write word against
 ``tad_ppu_lane_wr_res`` before it encodes it (``tad_acc_alm_transport``), and
@@ -859,12 +884,14 @@ signal                             width   meaning (valid at ``t + TAD_SEED_LAT`
 ``tad_opf_lane_base``              5       ``lane_base`` of the row's command
 ``tad_opf_lane_row``               256     the row, after the element mask and padding
 ``tad_opf_lane_row_res``           16      its word residues
+``tad_opf_lane_check``             2       copy of ``tad_opf_lane_valid`` (bit 1) and parity of the sideband (bit 0)
 ``tad_opf_lane_w_valid``           1       weight word, any cycle
 ``tad_opf_lane_w_half``            1       half written
 ``tad_opf_lane_w_ch``              CH      channel written
 ``tad_opf_lane_w_byte``            2       byte of the word that is the tap weight
 ``tad_opf_lane_w_word``            32      weight word
 ``tad_opf_lane_w_res``             2       its residue
+``tad_opf_lane_w_check``           2       copy of ``tad_opf_lane_w_valid`` (bit 1) and parity of half, channel and byte (bit 0)
 ``tad_ppu_lane_wr_valid``          1       at ``t + TAD_SEED_LAT + TAD_ELEM_LAT``: accumulator write
 ``tad_ppu_lane_wr_idx``            8       accumulator row
 ``tad_ppu_lane_wr_data``           32 TC   one word per channel
@@ -998,6 +1025,11 @@ accumulator read-modify-write residue  the path from the accumulator read throug
 PPU multiplier residue                 the requantization product
 PPU row address parity                 the row address pipe from ``tad_ppu_pix`` to the
                                        output buffer write
+command queue parity                   every field of a ``tad_opf`` queue entry, from the
+                                       push to its last read
+lane bus check bits                    the valid and sideband of the lane bus and the
+                                       lane weight bus, from where they are made to the
+                                       element lanes and the weight register
 delayed lockstep                       ``tad_cmd`` and ``tad_dma_ctrl`` (their outputs and the
                                        job state of ``tad_cmd``), the A address
                                        generator, row issue control and B loader of
@@ -1022,14 +1054,14 @@ No mechanism covers, in this release:
   compared output (the lockstep sees only outputs and the job state);
 - the DMA data path beyond the ``wlast`` check: its read beat counter and
   the scratchpad addresses it generates;
-- the command queue of ``tad_opf``, whose fields reach a primary and its
-  copy alike, so a wrong requested address there reads or writes a valid
-  code word. Of the planned lockstep of the address control,
-  ``tad_opf_agen``, ``tad_opf_issue``, ``tad_opf_bload``, ``tad_ppu_pix``
-  and ``tad_ppu_wb`` are built, and the accumulator writes are checked by
-  the pass generation instead;
-- the lane bus from ``tad_opf`` to the element lanes (valid and sideband),
-  whose row words carry residues but whose control has no check;
+- an even number of flipped bits among the fields that one reader takes
+  from a ``tad_opf`` queue entry, which the queue parity misses;
+- the lane sideband inside ``tad_ppu`` after its check: the last flag,
+  parameter half, end flag and row index on their way through the lane
+  stages, and a sideband wrong in an even number of bits;
+- an upset of the B loader's lane weight valid register seen only by the
+  weight bus check, whose valid copy is taken from that register (the B
+  loader's lockstep copy compares it);
 - a row address of ``tad_ppu`` wrong in an even number of bits between
   ``tad_ppu_pix`` and the buffer write, which its parity misses;
 - an accumulator write row wrong in an even number of bits when two rows
@@ -1070,7 +1102,7 @@ same data path inputs as the primary, and ``tad_opf`` brings out the inputs
 and outputs of ``tad_opf_agen``, ``tad_opf_issue`` and ``tad_opf_bload`` in
 the same way. These three copies take the command at their own pointer of
 the ``tad_opf`` queue (A, head and B), so an upset of the queue storage
-itself reaches both sides and is not caught.
+itself reaches both sides alike and is left to the queue parity.
 
 The issue control and the B loader drive each other (the issue fire, pass
 and command ends against the loaded flags of each half), and each copy takes
@@ -1313,6 +1345,100 @@ tracker sends the 16 missing beats with zero strobes. When the upset makes the
 DMA send surplus beats instead, the tracker closes the burst at its length and
 holds the surplus back, so nothing is left to complete.
 
+Command queue parity
+~~~~~~~~~~~~~~~~~~~~
+
+A tile command waits in the ``tad_opf`` queue while the A address
+generator, the B loader and the issue control each walk it at their own
+pointer, and each of them reads its fields for as long as its pointer holds
+the entry. ``tad_safe_cmdq`` keeps three parity bits per entry, one over
+the fields of each reader, written at the push from the command as
+``tad_cmd`` hands it over:
+
+=====================  ==========================================================
+reader                 fields under its parity bit
+=====================  ==========================================================
+A address generator    A base and strides, band row, input size, ``oh0``,
+                       ``out_w``, pixels, kernel width, strides, dilations,
+                       padding, chunks, pass count, first tap and chunk,
+                       ``a_release`` (235 bits)
+B loader               B base and channel stride, parameter address,
+                       ``load_params``, pass count, chunks, first chunk,
+                       input channels, ``b_release`` (118 bits)
+issue control          pixels, pass count, ``first_run``, ``last_run``, C base
+                       and strides, ``out_w``, ``nvalid``, ``c_done``,
+                       ``lane_base`` (104 bits on the small build, 105 on the
+                       large)
+=====================  ==========================================================
+
+In every cycle in which a pointer holds an entry, the parity of the fields
+read at that pointer is compared with the entry's bit for that reader. A
+field that two readers take (the pass count, for example) is under both
+bits. The parameter half select is written by the B loader after the push,
+so it keeps a copy of its own, written with it and compared at the head.
+The select bits and their copies are reset, because the head reads the
+select before the B loader has written it for a command that loads
+parameters. A mismatch is registered and raises ``tad_opf_alm_transport``,
+so the job ends with TRANSPORT.
+
+A field upset therefore shows at the next cycle in which a pointer that
+reads it holds the entry, before or while the field is used. In
+``cmdq_c_base_fault`` bit 5 of the C base of entry 1 is upset one cycle
+after the push, while the head still issues the tile before it. The check
+fires when the head reaches entry 1, before its tile information leaves for
+``tad_ppu``, and the job ends with TRANSPORT. An upset of a field after its
+last reader has moved on is not seen and does no harm.
+
+We chose parity over a copy of the queue in the lockstep units because one
+bit per reader covers every single upset of an entry for about 900 XOR
+gates and nine flops, where a copy would add the 370 or so bits of every
+entry.
+The parity misses an even number of flipped bits among one reader's fields.
+``tad_opf`` has no self-test invert input, so the queue parity is not part
+of the self-test.
+
+Lane bus checks
+~~~~~~~~~~~~~~~
+
+The lane bus and the lane weight bus each carry two check bits beside their
+sideband, a copy of the valid and a parity bit.
+``tad_safe_lane_gen`` in ``tad_opf`` forms them, and the checks sit where
+the sideband is used: ``tad_safe_lane_chk`` in ``tad_ppu`` for the lane bus
+and ``tad_res_weight`` for the weight bus.
+
+The parity of the lane bus covers the first and last flags, the row index,
+the parameter half, the end flag, the weight half select and the byte
+offset (``lane_base``). Its weight half and byte offset part is taken at the
+issue fire, from the same values that ``tad_opf_lane`` registers, and the
+rest from the row sideband of the issue cycle. The valid copy and the
+parity then go through delay registers of their own to ``t + TAD_SEED_LAT``.
+``tad_safe_lane_chk`` compares the valid with its copy in every cycle, and
+on a lane row the parity of the sideband that the lanes take in that cycle.
+A flipped byte offset or weight half therefore shows wherever it lands,
+in the delay registers of ``tad_opf_lane`` or on the wires to the lanes. The
+result is registered twice to sit beside the row word checks and raises
+``tad_ppu_alm_lane_transport``. In ``dwconv_lane_bus_fault`` the weight half
+select flipped for one depthwise row, and in ``eltwise_lane_bus_fault``
+bit 3 of the byte offset flipped for one element-wise row, each end the job
+with TRANSPORT.
+
+The weight bus fields leave the output registers of the B loader, which its
+lockstep copy compares, so ``tad_safe_lane_gen`` forms their parity (half,
+channel and byte) from those registers. ``tad_res_weight`` registers the
+check bits beside the load register of ``tad_ppu_weight`` and checks the
+valid in every cycle and the parity on every word.
+
+Both checks take ``tad_res_st_invert`` and then expect the inverted parity,
+so they fail on every lane row and every weight word of the lane steps of
+the self-test. The self-test pulse of the row word check
+(``TAD_ST_ELEM_WORD``) needs the lane bus check to fire in the same cycle,
+and that of the weight word check (``TAD_ST_ELEM_WEIGHT_WORD``) needs the
+weight bus check, so a blind sideband check leaves ELEM clear. The valid
+compares are not inverted and are not part of the self-test. The lane
+sideband is not checked again after ``tad_ppu`` has taken it, so the last
+flag, parameter half, end flag and row index are unchecked on their way
+through the lane stages.
+
 Start-up self-test
 ------------------
 
@@ -1372,7 +1498,8 @@ from the sequencer.
 
 In the lane steps the transport checks of the lanes are inverted as well:
 the row word, the selected byte, the stored weight byte, the weight word as
-it is written and the seed. So the depthwise row drives every lane check
+it is written, the seed and the parity checks of the lane bus and the
+weight bus. So the depthwise row drives every lane check
 but the difference check, the A row drives the row word, byte, product and
 result checks (its pass ignores the seed), and the B rows add the seed, the
 difference check of the maximum and of the minimum, and the result check on
@@ -1415,7 +1542,9 @@ copies next to the usual OR:
 - ``tad_res_elem_alarm`` pulses one bit of ``tad_ppu_st_elem`` for each
   lane check (row word, byte, stored weight, weight word, seed, product,
   difference and result) when every lane fired it on the same row, and the
-  weight word bit whenever that check fires. The lane steps run one after
+  weight word bit whenever that check fires. The row word bit also needs
+  the lane bus parity check, and the weight word bit the weight bus parity
+  check, in the same cycle. The lane steps run one after
   another with the lanes idle in between, so every pulse belongs to the
   step that is running. The sequencer keeps a seen flag per check, and for
   the difference and result checks per step: the difference on the maximum and
@@ -1468,7 +1597,11 @@ nothing, are not logged and cannot make the engine fatal.
 ``tad_csr`` does not count the self-test rows. ``tad_cmd`` sees the
 scratchpad as not yet filled until the self-test ends, so a doorbell rung
 during it waits, as it does during the zero-fill. A real ECC event, or a
-transport event outside the DMA step, still reaches ``tad_safe`` as usual.
+transport event outside the DMA step, still reaches ``tad_safe`` as usual,
+except a transport event of the element lanes, which is held back for the
+whole self-test. Those checks are inverted during the lane steps, so a real
+error there cannot be told from the provoked ones, and none of them is
+reported.
 
 A testbench can blind one copy of a checker by forcing its mismatch flop or
 wire low for the whole sequence, which must then fail with only that fired

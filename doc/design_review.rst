@@ -444,9 +444,11 @@ documents alone, after the RTL of these changes had been written.
        written, and the plan states no read-during-write outcome for
        ``tad_acc``.
      - medium
-     - open: add the cross-command condition to the issue rule, with at
-       least ``TAD_SEED_LAT + TAD_ELEM_LAT + 1`` (11) cycles for lane jobs
-       and ``TAD_PASS_SPACING`` otherwise
+     - fixed in the documents: Operand fetch and issue spaces row q from the
+       pass issued last, whichever command it belonged to, by
+       ``TAD_PASS_SPACING`` for array and lane jobs alike, and shows why
+       older passes need no term. The issue control already kept the row
+       count of the previous pass across commands, so the RTL is unchanged
      - ``eltwise_short_tile`` (1x1 tensor as the first job after reset),
        ``gemm_ragged`` (K-run case)
    * - T3
@@ -495,8 +497,9 @@ documents alone, after the RTL of these changes had been written.
        and nothing is reported. The interface says a transport error found
        during the self-test outside the DMA step is reported as usual.
      - low
-     - open: the interface names the lane transport checks beside the DMA
-       checks as not reported during the self-test
+     - fixed in the documents: the interface (Self-test) and Start-up
+       self-test say that the lane transport alarms are held back for the
+       whole self-test, so a real error there is not reported
      - none yet
    * - T7
      - A descriptor with an illegal opcode is fetched, and software writes

@@ -445,7 +445,7 @@ cause  name          event
 10     WR_DECERR     DECERR on a write
 11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator
 12     RESIDUE       arithmetic residue mismatch
-13     TRANSPORT     transport residue mismatch, or an accumulator write row whose parity differs from the issued row
+13     TRANSPORT     transport residue mismatch, an accumulator write row whose parity differs from the issued row, or a parity or valid mismatch of the operand stager's command queue or lane buses
 14     LOCKSTEP      lockstep comparator mismatch
 15     ABORT         software abort
 16     DESC_RD       error response on a descriptor fetch
@@ -550,9 +550,11 @@ and its rows do not count in ROWS or MAC_ACTIVE. Its DMA beat makes no AXI
 transfer and counts in neither DMA byte counter. Its lockstep step covers
 the ten cycles just before STDONE is set, and every lockstep or burst tracker
 mismatch in it is dropped in the same way and cannot make the engine
-fatal. An ECC error, or a
-transport error outside the DMA step, found during the self-test is
-reported as usual.
+fatal. An ECC error found during the self-test is
+reported as usual, and so is a transport error outside the DMA step,
+except one of the element lanes. The lane transport checks are inverted
+during the lane steps, so they are held back for the whole self-test, as the
+DMA checks are during the DMA step, and a real error there is not reported.
 
 At the end, STATUS.STDONE is set and STPASS tells the result.
 SELFTEST_FIRED (RO) holds one bit per checker, set when that checker fired
@@ -577,12 +579,14 @@ ELEM is set only when each of these checks fired in every lane on the
 same row during the self-test (the weight word check, of which there is
 one for all lanes, on at least one word):
 
-- the transport check of the row word a lane reads;
+- the transport check of the row word a lane reads, on a row on which the
+  parity check of the lane bus sideband fired as well;
 - the check of the selected byte against the residues of the checked word;
 - the check of the stored weight byte against its stored residue (depthwise
   row);
 - the transport check of each weight word as it is written into the weight
-  register;
+  register, on a word on which the parity check of the weight bus sideband
+  fired as well;
 - the seed check where the seed enters the lane arithmetic;
 - the product check of ``m = c x d``;
 - the difference check of a maximum and of a minimum, through its residue
@@ -639,7 +643,7 @@ bit   name        meaning
 8     ECC_CE      a corrected ECC error occurred
 9     ECC_UE      an uncorrectable ECC error occurred
 10    RESIDUE     arithmetic residue mismatch
-11    TRANSPORT   transport residue mismatch, or a row parity mismatch at the accumulator write or the post-processor output buffer
+11    TRANSPORT   transport residue mismatch, a row parity mismatch at the accumulator write or the post-processor output buffer, or a parity or valid mismatch of the operand stager's command queue or lane buses
 12    LOCKSTEP    lockstep mismatch
 13    SELFTEST    self-test failure
 14    WATCHDOG    abort watchdog expired

@@ -69,7 +69,8 @@ module tad_opf_checker (
   always_comb begin
     int pass_now;
     pass_now = (tad_opf_row_idx == 8'd0) ? pass_number + 1 : pass_number;
-    spacing_bad = tad_opf_row_valid && (row_pass[tad_opf_row_idx] == pass_now - 1)
+    spacing_bad = tad_opf_row_valid && (row_pass[tad_opf_row_idx] >= 0)
+        && (row_pass[tad_opf_row_idx] < pass_now)
         && (cycle - row_time[tad_opf_row_idx] < TAD_PASS_SPACING);
   end
 
@@ -145,7 +146,8 @@ module tad_opf_checker (
       {tad_opf_bload_pass_count, tad_opf_bload_chunks, tad_opf_bload_in_c, tad_cmd_cfg_afmt}
   ));
 
-  // Pass spacing between row q of consecutive passes
+  // Pass spacing between row q of a pass and of every earlier pass, of any
+  // command
   spacing_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !spacing_bad);
 

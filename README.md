@@ -193,11 +193,11 @@ parameter, so the eight-cycle stage did not change it.
   (14.79%). The row address parity of `tad_ppu` and the requantizer
   check inline in `tad_ppu_lane` are not counted.
 - Unchecked control, each a known failure in the test list (a flip ends the
-  job as a success with a wrong output and no alarm): an entry of the
-  `tad_opf` command queue (`cmdq_c_base_fault`), a stage valid
-  (`stage_valid_fault`) and a B half select (`skew_bsel_fault`) after issue,
-  and the lane bus sideband (`dwconv_lane_bus_fault`,
-  `eltwise_lane_bus_fault`).
+  job as a success with a wrong output and no alarm): a stage valid
+  (`stage_valid_fault`) and a B half select (`skew_bsel_fault`) after issue.
+  The `tad_opf` command queue parity misses an even number of flipped bits
+  among one reader's fields, and the lane sideband is unchecked inside
+  `tad_ppu` after the lanes take it.
 - The job open and fetch owed flags of `tad_cmd` are outside its lockstep
   comparison. Upsets of them are known failures: a descriptor request inside
   an open job (`desc_req_job_open_upset`, `drain_job_open_upset`), a lockstep
@@ -249,11 +249,10 @@ parameter, so the eight-cycle stage did not change it.
   survives every test, including `fatal_burst_drain_w_stall`, and the
   burst module alone is not equivalent to it, so no test yet reaches the
   case it changes.
-- The third design review (`doc/design_review.rst`) has five open rows,
+- The third design review (`doc/design_review.rst`) has three open rows,
   each a gap in the specification that a test written from it would trip
-  on: the spacing between passes of different commands (T2), the values of
-  the accumulator write timeline (T4), lane transport alarms held during the
-  self-test (T6), the outcome of an abort during the descriptor check (T7)
-  and the rule for loading B once (T8).
+  on: the values of the accumulator write timeline (T4), the outcome of an
+  abort during the descriptor check (T7) and the rule for loading B once
+  (T8).
 - `make faultgrade`, `make formal`, `make formal-ctrl`, `make pnr`,
   `make eqcheck` and `make gls` run outside CI.

@@ -741,7 +741,118 @@ module tad_opf (
 
   assign tad_opf_issue_lane_base = tad_opf_cmdq_lane_base[tad_opf_cmdq_head_idx];
 
-  // Queue parity
+  // Queue parity, over the fields each reader takes
+  wire [CMDQ_A_BITS-1:0] tad_opf_cmdq_wr_a;
+  wire [CMDQ_B_BITS-1:0] tad_opf_cmdq_wr_b;
+  wire [CMDQ_HEAD_BITS-1:0] tad_opf_cmdq_wr_head;
+  wire [CMDQ_A_BITS-1:0] tad_opf_cmdq_rd_a;
+  wire [CMDQ_B_BITS-1:0] tad_opf_cmdq_rd_b;
+  wire [CMDQ_HEAD_BITS-1:0] tad_opf_cmdq_rd_head;
+
+  assign tad_opf_cmdq_wr_a = {
+    tad_cmd_tile_a_base,
+    tad_cmd_tile_a_pix_stride,
+    tad_cmd_tile_a_line_stride,
+    tad_cmd_tile_band_row0,
+    tad_cmd_tile_in_h,
+    tad_cmd_tile_in_w,
+    tad_cmd_tile_in_c,
+    tad_cmd_tile_oh0,
+    tad_cmd_tile_out_w,
+    tad_cmd_tile_pixels,
+    tad_cmd_tile_kw,
+    tad_cmd_tile_sh,
+    tad_cmd_tile_sw,
+    tad_cmd_tile_dh,
+    tad_cmd_tile_dw,
+    tad_cmd_tile_pt,
+    tad_cmd_tile_pl,
+    tad_cmd_tile_chunks,
+    tad_cmd_tile_pass_count,
+    tad_cmd_tile_kc0,
+    tad_cmd_tile_kr0,
+    tad_cmd_tile_chunk0,
+    tad_cmd_tile_a_release
+  };
+
+  assign tad_opf_cmdq_wr_b = {
+    tad_cmd_tile_b_base,
+    tad_cmd_tile_b_ch_stride,
+    tad_cmd_tile_param_addr,
+    tad_cmd_tile_load_params,
+    tad_cmd_tile_pass_count,
+    tad_cmd_tile_chunks,
+    tad_cmd_tile_chunk0,
+    tad_cmd_tile_in_c,
+    tad_cmd_tile_b_release
+  };
+
+  assign tad_opf_cmdq_wr_head = {
+    tad_cmd_tile_pixels,
+    tad_cmd_tile_pass_count,
+    tad_cmd_tile_first_run,
+    tad_cmd_tile_last_run,
+    tad_cmd_tile_c_base,
+    tad_cmd_tile_c_pix_stride,
+    tad_cmd_tile_c_line_stride,
+    tad_cmd_tile_out_w,
+    tad_cmd_tile_nvalid,
+    tad_cmd_tile_c_done,
+    tad_cmd_tile_lane_base
+  };
+
+  assign tad_opf_cmdq_rd_a = {
+    tad_opf_agen_a_base,
+    tad_opf_agen_pix_stride,
+    tad_opf_agen_line_stride,
+    tad_opf_agen_band_row0,
+    tad_opf_agen_in_h,
+    tad_opf_agen_in_w,
+    tad_opf_agen_in_c,
+    tad_opf_agen_oh0,
+    tad_opf_agen_out_w,
+    tad_opf_agen_pixels,
+    tad_opf_agen_kw,
+    tad_opf_agen_sh,
+    tad_opf_agen_sw,
+    tad_opf_agen_dh,
+    tad_opf_agen_dw,
+    tad_opf_agen_pt,
+    tad_opf_agen_pl,
+    tad_opf_agen_chunks,
+    tad_opf_agen_pass_count,
+    tad_opf_agen_kc0,
+    tad_opf_agen_kr0,
+    tad_opf_agen_chunk0,
+    tad_opf_agen_release
+  };
+
+  assign tad_opf_cmdq_rd_b = {
+    tad_opf_bload_b_base,
+    tad_opf_bload_ch_stride,
+    tad_opf_bload_param_addr,
+    tad_opf_bload_load_params,
+    tad_opf_bload_pass_count,
+    tad_opf_bload_chunks,
+    tad_opf_bload_chunk0,
+    tad_opf_bload_in_c,
+    tad_opf_bload_release
+  };
+
+  assign tad_opf_cmdq_rd_head = {
+    tad_opf_issue_pixels,
+    tad_opf_issue_pass_count,
+    tad_opf_issue_first_run,
+    tad_opf_issue_last_run,
+    tad_opf_issue_c_base,
+    tad_opf_issue_c_pix_stride,
+    tad_opf_issue_c_line_stride,
+    tad_opf_issue_out_w,
+    tad_opf_issue_nvalid,
+    tad_opf_issue_c_done,
+    tad_opf_issue_lane_base
+  };
+
   tad_safe_cmdq #(
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .QUEUE_BITS (QUEUE_BITS),
@@ -753,110 +864,18 @@ module tad_opf (
       .rst_n                   (rst_n),
       .tad_opf_cmdq_push       (tad_opf_cmdq_push),
       .tad_opf_cmdq_wr_idx     (tad_opf_cmdq_wr_idx),
-      .tad_opf_cmdq_wr_a       ({
-        tad_cmd_tile_a_base,
-        tad_cmd_tile_a_pix_stride,
-        tad_cmd_tile_a_line_stride,
-        tad_cmd_tile_band_row0,
-        tad_cmd_tile_in_h,
-        tad_cmd_tile_in_w,
-        tad_cmd_tile_in_c,
-        tad_cmd_tile_oh0,
-        tad_cmd_tile_out_w,
-        tad_cmd_tile_pixels,
-        tad_cmd_tile_kw,
-        tad_cmd_tile_sh,
-        tad_cmd_tile_sw,
-        tad_cmd_tile_dh,
-        tad_cmd_tile_dw,
-        tad_cmd_tile_pt,
-        tad_cmd_tile_pl,
-        tad_cmd_tile_chunks,
-        tad_cmd_tile_pass_count,
-        tad_cmd_tile_kc0,
-        tad_cmd_tile_kr0,
-        tad_cmd_tile_chunk0,
-        tad_cmd_tile_a_release
-      }),
-      .tad_opf_cmdq_wr_b       ({
-        tad_cmd_tile_b_base,
-        tad_cmd_tile_b_ch_stride,
-        tad_cmd_tile_param_addr,
-        tad_cmd_tile_load_params,
-        tad_cmd_tile_pass_count,
-        tad_cmd_tile_chunks,
-        tad_cmd_tile_chunk0,
-        tad_cmd_tile_in_c,
-        tad_cmd_tile_b_release
-      }),
-      .tad_opf_cmdq_wr_head    ({
-        tad_cmd_tile_pixels,
-        tad_cmd_tile_pass_count,
-        tad_cmd_tile_first_run,
-        tad_cmd_tile_last_run,
-        tad_cmd_tile_c_base,
-        tad_cmd_tile_c_pix_stride,
-        tad_cmd_tile_c_line_stride,
-        tad_cmd_tile_out_w,
-        tad_cmd_tile_nvalid,
-        tad_cmd_tile_c_done,
-        tad_cmd_tile_lane_base
-      }),
+      .tad_opf_cmdq_wr_a       (tad_opf_cmdq_wr_a),
+      .tad_opf_cmdq_wr_b       (tad_opf_cmdq_wr_b),
+      .tad_opf_cmdq_wr_head    (tad_opf_cmdq_wr_head),
       .tad_opf_agen_cmd_avail  (tad_opf_agen_cmd_avail),
       .tad_opf_cmdq_a_idx      (tad_opf_cmdq_a_idx),
-      .tad_opf_cmdq_rd_a       ({
-        tad_opf_agen_a_base,
-        tad_opf_agen_pix_stride,
-        tad_opf_agen_line_stride,
-        tad_opf_agen_band_row0,
-        tad_opf_agen_in_h,
-        tad_opf_agen_in_w,
-        tad_opf_agen_in_c,
-        tad_opf_agen_oh0,
-        tad_opf_agen_out_w,
-        tad_opf_agen_pixels,
-        tad_opf_agen_kw,
-        tad_opf_agen_sh,
-        tad_opf_agen_sw,
-        tad_opf_agen_dh,
-        tad_opf_agen_dw,
-        tad_opf_agen_pt,
-        tad_opf_agen_pl,
-        tad_opf_agen_chunks,
-        tad_opf_agen_pass_count,
-        tad_opf_agen_kc0,
-        tad_opf_agen_kr0,
-        tad_opf_agen_chunk0,
-        tad_opf_agen_release
-      }),
+      .tad_opf_cmdq_rd_a       (tad_opf_cmdq_rd_a),
       .tad_opf_bload_cmd_avail (tad_opf_bload_cmd_avail),
       .tad_opf_cmdq_b_idx      (tad_opf_cmdq_b_idx),
-      .tad_opf_cmdq_rd_b       ({
-        tad_opf_bload_b_base,
-        tad_opf_bload_ch_stride,
-        tad_opf_bload_param_addr,
-        tad_opf_bload_load_params,
-        tad_opf_bload_pass_count,
-        tad_opf_bload_chunks,
-        tad_opf_bload_chunk0,
-        tad_opf_bload_in_c,
-        tad_opf_bload_release
-      }),
+      .tad_opf_cmdq_rd_b       (tad_opf_cmdq_rd_b),
       .tad_opf_issue_head_avail(tad_opf_issue_head_avail),
       .tad_opf_cmdq_head_idx   (tad_opf_cmdq_head_idx),
-      .tad_opf_cmdq_rd_head    ({
-        tad_opf_issue_pixels,
-        tad_opf_issue_pass_count,
-        tad_opf_issue_first_run,
-        tad_opf_issue_last_run,
-        tad_opf_issue_c_base,
-        tad_opf_issue_c_pix_stride,
-        tad_opf_issue_c_line_stride,
-        tad_opf_issue_out_w,
-        tad_opf_issue_nvalid,
-        tad_opf_issue_c_done,
-        tad_opf_issue_lane_base
-      }),
+      .tad_opf_cmdq_rd_head    (tad_opf_cmdq_rd_head),
       .tad_opf_bload_psel_valid(tad_opf_bload_psel_valid),
       .tad_opf_bload_psel      (tad_opf_bload_psel),
       .tad_opf_issue_head_psel (tad_opf_issue_head_psel),
@@ -984,8 +1003,7 @@ module tad_opf (
   // Releases, alarm, idle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tad_opf_alm_transport_r <= 1'b0;
-    else tad_opf_alm_transport_r <= tad_opf_aret_alarm || tad_opf_bload_alarm
-        || tad_opf_cmdq_alarm;
+    else tad_opf_alm_transport_r <= tad_opf_aret_alarm || tad_opf_bload_alarm || tad_opf_cmdq_alarm;
   end
 
   assign tad_opf_alm_transport = tad_opf_alm_transport_r;

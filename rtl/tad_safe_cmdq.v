@@ -93,8 +93,8 @@ module tad_safe_cmdq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tad_safe_cmdq_alarm_q <= 1'b0;
-    else tad_safe_cmdq_alarm_q <= tad_safe_cmdq_a_bad || tad_safe_cmdq_b_bad
-        || tad_safe_cmdq_head_bad;
+    else
+      tad_safe_cmdq_alarm_q <= tad_safe_cmdq_a_bad || tad_safe_cmdq_b_bad || tad_safe_cmdq_head_bad;
   end
 
   assign tad_opf_cmdq_alarm = tad_safe_cmdq_alarm_q;

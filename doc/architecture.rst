@@ -1059,9 +1059,6 @@ No mechanism covers, in this release:
 - the lane sideband inside ``tad_ppu`` after its check: the last flag,
   parameter half, end flag and row index on their way through the lane
   stages, and a sideband wrong in an even number of bits;
-- an upset of the B loader's lane weight valid register seen only by the
-  weight bus check, whose valid copy is taken from that register (the B
-  loader's lockstep copy compares it);
 - a row address of ``tad_ppu`` wrong in an even number of bits between
   ``tad_ppu_pix`` and the buffer write, which its parity misses;
 - an accumulator write row wrong in an even number of bits when two rows
@@ -1385,8 +1382,8 @@ A field upset therefore shows at the next cycle in which a pointer that
 reads it holds the entry, before or while the field is used. In
 ``cmdq_c_base_fault`` bit 5 of the C base of entry 1 is upset one cycle
 after the push, while the head still issues the tile before it. The check
-fires when the head reaches entry 1, before its tile information leaves for
-``tad_ppu``, and the job ends with TRANSPORT. An upset of a field after its
+fires in the first cycle in which the head holds entry 1, and the job ends
+with an uncorrectable alarm instead of a success. An upset of a field after its
 last reader has moved on is not seen and does no harm.
 
 We chose parity over a copy of the queue in the lockstep units because one
@@ -1417,16 +1414,18 @@ on a lane row the parity of the sideband that the lanes take in that cycle.
 A flipped byte offset or weight half therefore shows wherever it lands,
 in the delay registers of ``tad_opf_lane`` or on the wires to the lanes. The
 result is registered twice to sit beside the row word checks and raises
-``tad_ppu_alm_lane_transport``. In ``dwconv_lane_bus_fault`` the weight half
-select flipped for one depthwise row, and in ``eltwise_lane_bus_fault``
-bit 3 of the byte offset flipped for one element-wise row, each end the job
-with TRANSPORT.
+``tad_ppu_alm_lane_transport``. The weight half select flipped for one
+depthwise row (``dwconv_lane_bus_fault``) and bit 3 of the byte offset
+flipped for one element-wise row (``eltwise_lane_bus_fault``) are both
+caught here, and the job ends with an uncorrectable alarm.
 
 The weight bus fields leave the output registers of the B loader, which its
 lockstep copy compares, so ``tad_safe_lane_gen`` forms their parity (half,
 channel and byte) from those registers. ``tad_res_weight`` registers the
 check bits beside the load register of ``tad_ppu_weight`` and checks the
-valid in every cycle and the parity on every word.
+valid in every cycle and the parity on every word. The valid copy comes
+from the B loader's valid register itself, so an upset of that register is
+left to the lockstep copy.
 
 Both checks take ``tad_res_st_invert`` and then expect the inverted parity,
 so they fail on every lane row and every weight word of the lane steps of

@@ -1387,9 +1387,9 @@ with an uncorrectable alarm instead of a success. An upset of a field after its
 last reader has moved on is not seen and does no harm.
 
 We chose parity over a copy of the queue in the lockstep units because one
-bit per reader covers every single upset of an entry for about 900 XOR
-gates and nine flops, where a copy would add the 370 or so bits of every
-entry.
+bit per reader covers every single upset of an entry with six parity trees
+(three at the push and one at each pointer) and nine flops, where a copy
+would hold every bit of every entry a second time.
 The parity misses an even number of flipped bits among one reader's fields.
 ``tad_opf`` has no self-test invert input, so the queue parity is not part
 of the self-test.

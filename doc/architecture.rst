@@ -900,8 +900,9 @@ whole input rows when the input is one pixel wide or its pixel stride equals
 the padded pixel, and a 3-D transfer otherwise. An A or B slot is full when the read transfer that
 fills it has completed, and free again on the ``release`` pulse of the last
 command that reads it. A C slot is full on ``tad_ppu_c_done``. A resident
-tensor needs no slot. When the B staging region holds every group of the
-layer, B is loaded once for the job. The loop order is pixel tile outer,
+tensor needs no slot. When one B slot holds every group of the layer
+together (the rule of the interface's Tiling section), B is loaded once for
+the job. The loop order is pixel tile outer,
 channel group inside it and K runs innermost.
 
 A B loaded once comes in two transfers when A streams and the layer has more
@@ -947,11 +948,34 @@ event in that window fails the job. Waiting for the releases matters: the
 release of a job's last B slot can arrive after its last C tile is done, and
 it must not be counted in the next job.
 
-During an abort every done, release and ``c_done`` is expected and dropped.
+``tad_cmd_check`` checks the descriptor in the cycles between the last
+descriptor beat and the job start. It decodes the fields (three cycles),
+forms its 19 products with one shift-and-add multiplier, and sums and
+evaluates them (five cycles). Each product takes one cycle more than the bit
+length of its multiplier, so 19 to 323 cycles, and the check reports
+(``tad_cmd_chk_done``) 29 to 333 cycles after the cycle of the last beat.
+A failure event in the check state moves the job to the abort state, and
+``tad_cmd_aborting`` drops the check in flight, so a software abort in any
+cycle up to and including the report ends the job with ABORT (in the cycle
+of the report by the priority of causes). Once the check has failed its
+cause is recorded first, and a later abort keeps it.
+
+During an abort every done, release and ``c_done`` is expected and dropped,
+and the slot counts of the three semaphores are held at their start values
+(both slots free, none full) for as long as ``tad_cmd_aborting`` is high.
 The abort ends only when ``tad_opf``, ``tad_ppu`` and the DMA are all idle,
 so nothing from the aborted job reaches the next one. In the fatal state the
 abort ends without waiting for them, because no job can start before a reset
 and the burst tracker completes the bus.
+
+An abort is pending (``tad_cmd_abort_pending``) from the cycle after the job
+records its first failure until the job ends: while a fetch waits for its
+last descriptor beat, while the abort state waits for its cause, and through
+the drain. ``tad_safe`` counts the abort watchdog over exactly these cycles
+and makes the engine fatal at ``TAD_ABORT_WATCHDOG``. In the fatal state the
+fetch states go to the abort state without their beats, and the abort state
+drains for its three cycles and ends whatever a fetch still owes, so the job
+always ends once the watchdog has expired.
 
 Minimum full-rate pass length
 -----------------------------
@@ -1013,13 +1037,18 @@ burst tracker at ``m_axi``             the write framing of the DMA data path (`
 start-up self-test                     the stage, accumulator, PPU, element lane and DMA
                                        FIFO checkers and the seven lockstep comparators, after
                                        reset and on request
-abort watchdog                         an abort drain that never ends (fatal state)
+duplicated job flags of ``tad_cmd``    upsets of the job open and fetch owed flags,
+                                       corrected in the cycle of the upset
+abort watchdog                         an abort that never ends, from the recorded
+                                       failure to the job end, the wait for the last
+                                       descriptor beat included (fatal state)
 =====================================  =====================================================
 
 No mechanism covers, in this release:
 
 - a fault in ``tad_cmd`` or ``tad_dma_ctrl`` state that has not yet reached a
-  compared output (the lockstep sees only outputs and the job state);
+  compared output (the lockstep sees only outputs, the job state and the job
+  flags of ``tad_cmd``);
 - the DMA data path beyond the ``wlast`` check: its read beat counter and
   the scratchpad addresses it generates;
 - the command queue of ``tad_opf``, whose fields reach a primary and its
@@ -1109,8 +1138,9 @@ taken inside a tile, before that row's write reaches the buffer
 (``addr_fault_pix``).
 
 The comparator takes every output of the primary, plus the job state of
-``tad_cmd`` (``tad_cmd_job_state``), which we compare so that an upset of the
-job sequencer is seen within cycles rather than at the job end. A payload is
+``tad_cmd`` (``tad_cmd_job_state``), its fetch owed flag and its abort
+pending flag, which we compare so that an upset of the job sequencer is seen
+within cycles rather than at the job end. A payload is
 compared only while its valid is high (a tile command with
 ``tad_cmd_tile_valid``, an AW with ``awvalid``, a read beat's scratchpad
 address only on a data beat taken from ``m_axi``), because payload registers
@@ -1167,7 +1197,8 @@ request, which then moves it to the abort state:
 - the abort state with no cause recorded, or with descriptor beats still
   owed, neither drains nor raises ``tad_cmd_aborting``, so the primary starts
   the flush and DMA abort in the same cycle as the copy (an abort during a
-  fetch waits for the last beat);
+  fetch waits for the last beat). In the fatal state it drains without the
+  beats;
 - the end state entered any other way reports nothing.
 
 With no job open, the primary goes back to idle in the cycle after any other
@@ -1207,13 +1238,48 @@ two copies end the abort in different cycles and the engine becomes fatal
 with STATUS.DRAINED set. An upset at the report leaves the job reported
 good with the right output and logs LOCKSTEP against the next head.
 
-The three flags that guard the state (job open, fetch owed, end ready) are
-not compared by the lockstep copy. The ``desc_req_*``, ``drain_*`` and
-``report_*`` flag upset tests show that an upset of the job open or fetch
-owed flag can request a descriptor again inside an open job, leave the
-lockstep pair out of step, make the engine fatal or, for fetch owed during
-an abort drain, hang the engine with the abort watchdog not running. These
-are known failures in the test list.
+The job open and fetch owed flags guard the state, so an upset of one of
+them must be neither trusted nor left to the lockstep, which would see it
+only three cycles later. A flag that is cleared under an open job would let
+the primary request the head descriptor again within two cycles, and a fetch
+owed set during a drain would stop the drain for beats that never come. We
+therefore keep each flag in two flops: the flag in ``tad_cmd_fetch`` and its
+duplicate in ``tad_safe_cmd_flags``, which both load the same next value.
+``tad_safe_cmd_flags`` compares the two in every cycle. When they differ,
+one of them was upset in this cycle, and the job state, which a single upset
+cannot have hit as well, gives the right value: a job is open in every state
+but idle, and a fetch is owed exactly in the fetch data state. The
+controller acts on that voted value in the same cycle and both flops take
+the next value formed from it, so a flag upset changes nothing that the
+primary does and the pair is in step again in the next cycle. The
+disagreement (``tad_cmd_flag_err``) goes to ``tad_safe`` as a lockstep event
+of its own, so the alarm, the log entry, one cycle in the LOCKSTEP counter
+and the abort request come as for a comparator mismatch, three cycles
+sooner. It never makes the engine fatal, because the primary and the copy
+stay in step. The copy of ``tad_cmd`` has its own flag pairs, and the voted
+flags reach the comparator as ``tad_cmd_busy`` (job open) and
+``tad_cmd_fetch_owed``, beside ``tad_cmd_abort_pending``. A fault in the
+next-value logic that both flops share is therefore seen as a mismatch of
+compared outputs.
+
+With the vote, the abort request that follows a flag upset finds known
+state. The job that is open then ends with LOCKSTEP (or keeps its earlier
+cause, such as ABORT in a drain) and the engine stays out of the fatal
+state. An upset in the cycle of a job report, or with no job open, raises
+the alarm against the ring head and ends no job. In the tests
+``desc_req_job_open_upset``, ``desc_req_fetch_owed_upset``,
+``drain_job_open_upset``, ``drain_fetch_owed_upset``,
+``report_job_open_upset`` and ``report_fetch_owed_upset`` each upset gives
+exactly this outcome.
+
+The flag pairs miss two upsets in one cycle that hit a flag and its
+duplicate, or a flag and the job state, and a stuck duplicate raises an
+alarm in every cycle in which the flag changes. The end ready flag has no
+duplicate, because the rules above already cover it: an end state without
+it reports nothing and waits for the lockstep abort
+(``desc_req_end_ready_upset``, ``drain_end_ready_upset`` and
+``report_end_ready_upset``). The self-test does not reach the flag compare,
+because its lockstep step flips only the comparator folds.
 
 A verification test can upset these registers (paths from the top level):
 

@@ -113,6 +113,18 @@ An abort during a descriptor fetch waits for the last beat and ends the job
 with ABORT. A rising ``ENABLE`` resets the head even in the cycle a job ends,
 and does not clear HALTED. The fatal state only keeps new jobs from starting.
 
+The descriptor check starts in the cycle after the last descriptor beat and
+reports in a single cycle, 29 to 333 cycles after the beat depending on the
+descriptor fields (see the microarchitecture document, Command processor). An abort
+that reaches the engine in any cycle from the first descriptor beat up to
+and including the cycle of that report ends the job with ABORT and
+``ERR_ADDR`` zero, whatever the check would have found: in the cycle of the
+report it wins by the order above, and before it the abort drops the check.
+An abort after a failed check leaves the job with the check's cause, and an
+abort after a passed check ends the running job with ABORT. For example, a
+descriptor with an illegal opcode and ``CTRL.ABORT`` written one cycle after
+its last beat ends with ABORT, not OPCODE.
+
 Job end waits for the safety checks of the job. A job ends only after its
 last write response has returned (or, with resident output, its last
 write-back has been committed) and a further 16 cycles have passed; the
@@ -335,10 +347,13 @@ A resident tensor is used in place. A tensor in DRAM moves through its
 staging region of two slots. The A slot must hold the input band of one tile,
 which is every input row its output rows reach, for every pixel of those rows
 at the padded pixel size. The B slot must hold one run: ``TAD_CHANNELS x 32``
-bytes per pass of the run plus the parameter block. When one slot holds
-every group of the layer, B is loaded once per job; otherwise groups (or
-runs of a group) stream through the two slots and are reloaded for every
-tile. A K run lets layers with very long K (a 3x3 convolution of 512 INT8
+bytes per pass of the run plus the parameter block. B in DRAM is loaded
+once per job when one B slot, half the staging region, holds every group of
+the layer together: ``ceil(N / TAD_CHANNELS)`` groups, each its weights and
+its parameter block, must fit in the B slot field. This is the only rule for
+it, and it applies to GEMM, CONV and DWCONV. Otherwise groups (or runs of a
+group) stream through the two slots and are reloaded for every tile, even
+when each group fits in a slot on its own. A K run lets layers with very long K (a 3x3 convolution of 512 INT8
 channels on the small build, for example) run with slots far smaller than a
 group. The C slot must hold one tile at the padded output pixel size. A C
 tile in DRAM is written as lines of whole output rows, so its DRAM pixel
@@ -431,8 +446,8 @@ of the scratchpad. The tile is the smaller of the tile
 field and the output height (GEMM: M); a tile field over 256 fails SHAPE. A
 streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R
 passes; R of zero, or at least the pass count, is a whole group. More than
-65,535 passes or 4,095 channel chunks per pixel fail SHAPE. For GEMM, CONV
-and DWCONV, B is loaded once for the job when every group fits in one B slot.
+65,535 passes or 4,095 channel chunks per pixel fail SHAPE. Whether B is
+loaded once is decided by the rule in Tiling and is never a check failure.
 
 Errors during a job use the remaining causes:
 
@@ -449,7 +464,7 @@ cause  name          event
 14     LOCKSTEP      lockstep comparator mismatch
 15     ABORT         software abort
 16     DESC_RD       error response on a descriptor fetch
-17     WATCHDOG      abort drain past its watchdog (the engine is then fatal)
+17     WATCHDOG      abort pending past its watchdog (the engine is then fatal)
 =====  ============  =====================================================
 
 Control and status registers
@@ -642,7 +657,7 @@ bit   name        meaning
 11    TRANSPORT   transport residue mismatch, or a row parity mismatch at the accumulator write or the post-processor output buffer
 12    LOCKSTEP    lockstep mismatch
 13    SELFTEST    self-test failure
-14    WATCHDOG    abort watchdog expired
+14    WATCHDOG    abort watchdog expired (the engine is then fatal)
 ====  ==========  ============================================
 
 An uncorrectable accumulator word read as a seed sets ECC_UE and no other
@@ -663,19 +678,38 @@ presented only once the AW of its burst is accepted or presented.
 Fatal state
 -----------
 
-The engine enters the fatal state when an abort drains for more than 4,096
-cycles, or when the lockstep comparator finds a mismatch in outputs that the
-command processor or DMA control produced while aborting (the controller
-that drains the abort is then not trusted to finish it). STATUS.FATAL and
-IRQ_STATUS.FATAL are set, the running job ends at once with the cause of its
-abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), and no job runs until
-reset. A mismatch before the abort only aborts the job. An upset of the
+The engine enters the fatal state when an abort has been pending for more
+than 4,096 cycles, or when the lockstep comparator finds a mismatch in outputs
+that the command processor or DMA control produced while aborting (the
+controller that drains the abort is then not trusted to finish it). An abort
+is pending from the cycle after a job records its first failure until the job
+ends. This takes in the wait of an abort during a descriptor fetch for the
+last beat as well as the drain (STATUS.ABORTING), so every abort is bounded
+while STATUS.BUSY is set. When the watchdog expires, ALARM.WATCHDOG and
+ALARM.UE are set and the error log records WATCHDOG if it is empty.
+STATUS.FATAL and IRQ_STATUS.FATAL are set, the running job ends at once with
+the cause of its abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even
+when it still waits for a descriptor beat, and no job runs until reset. A
+mismatch before the abort only aborts the job. An upset of the
 command processor's job state never lets its job end successfully or a
 further descriptor fetch start. During the descriptor fetch and check, while
 the job runs and while it waits out its end window, such an upset only
 aborts the job with LOCKSTEP. During an abort drain it can make the engine
 fatal. With no job open, it sets the LOCKSTEP alarm, logged against the ring
 head, and no job ends.
+
+The command processor keeps two flags of its own beside the job state (a job
+is open, and a descriptor fetch is owed) in two flops each. An upset of
+either flag is corrected in the cycle it happens and changes nothing that
+the engine does. It raises the LOCKSTEP alarm in that cycle (ALARM.LOCKSTEP
+and ALARM.UE, one cycle in the LOCKSTEP counter and an entry in the error
+log) and the abort request follows in the next cycle. A job still open then
+ends with LOCKSTEP, or with its own cause if it had already failed (an abort
+being drained keeps ABORT), and the ring halts at it. The engine does not
+become fatal, so once software has cleared the alarm, RESUME runs the job
+again in full. An upset in the last cycle of a job, or with no job open,
+leaves the job reported as it would have been, and the alarm is logged
+against the ring head with no job ended.
 
 In the fatal state the engine completes every burst already accepted on
 ``m_axi`` by itself: no new address is issued (one already presented stays
@@ -765,6 +799,9 @@ abort in the same cycle as job completion   a job whose end has not been
                                             reported ends with cause ABORT;
                                             an abort with no job running does
                                             nothing
+abort during the descriptor check, up to    the job ends with ABORT and
+the cycle in which the check reports        ``ERR_ADDR`` zero, whatever the
+                                            check would have found
 RESUME and SKIP in one write                SKIP acts first, then RESUME
 two scratchpad ports on one bank pair       the arbitration order of the
                                             scratchpad, with ageing

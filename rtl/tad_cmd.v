@@ -19,6 +19,9 @@ module tad_cmd (
     tad_cmd_idle,
     tad_cmd_halted,
     tad_cmd_aborting,
+    tad_cmd_fetch_owed,
+    tad_cmd_abort_pending,
+    tad_cmd_flag_err,
     tad_cmd_job_done,
     tad_cmd_job_irq,
     tad_cmd_job_error,
@@ -163,6 +166,9 @@ module tad_cmd (
   output wire tad_cmd_idle;
   output wire tad_cmd_halted;
   output wire tad_cmd_aborting;
+  output wire tad_cmd_fetch_owed;
+  output wire tad_cmd_abort_pending;
+  output wire tad_cmd_flag_err;
   output wire tad_cmd_job_done;
   output wire tad_cmd_job_irq;
   output wire tad_cmd_job_error;
@@ -643,6 +649,9 @@ module tad_cmd (
       .tad_cmd_job_run(tad_cmd_job_run),
       .tad_cmd_ring_head(tad_cmd_ring_head),
       .tad_cmd_busy(tad_cmd_busy),
+      .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
+      .tad_cmd_abort_pending(tad_cmd_abort_pending),
+      .tad_cmd_flag_err(tad_cmd_flag_err),
       .tad_cmd_idle(tad_cmd_idle),
       .tad_cmd_halted(tad_cmd_halted),
       .tad_cmd_aborting(tad_cmd_aborting),

@@ -43,6 +43,9 @@ module tad_cmd_fetch (
     tad_cmd_job_run,
     tad_cmd_ring_head,
     tad_cmd_busy,
+    tad_cmd_fetch_owed,
+    tad_cmd_abort_pending,
+    tad_cmd_flag_err,
     tad_cmd_idle,
     tad_cmd_halted,
     tad_cmd_aborting,
@@ -107,6 +110,9 @@ module tad_cmd_fetch (
   output wire tad_cmd_job_run;
   output reg [15:0] tad_cmd_ring_head;
   output wire tad_cmd_busy;
+  output wire tad_cmd_fetch_owed;
+  output wire tad_cmd_abort_pending;
+  output wire tad_cmd_flag_err;
   output reg tad_cmd_idle;
   output reg tad_cmd_halted;
   output wire tad_cmd_aborting;
@@ -127,6 +133,10 @@ module tad_cmd_fetch (
   reg [1:0] drain_count;
   reg job_open;
   reg fetch_owed;
+  reg job_open_next;
+  reg fetch_owed_next;
+  wire job_open_now;
+  wire fetch_owed_now;
   reg end_ready;
   reg err_valid;
   reg [4:0] err_cause;
@@ -141,9 +151,9 @@ module tad_cmd_fetch (
   wire enable_rise = tad_csr_enable && !enable_q;
   wire [15:0] head_inc = tad_cmd_ring_head + 16'd1;
   wire [15:0] head_next = (head_inc >= tad_csr_ring_size) ? 16'd0 : head_inc;
-  wire in_job = (job_state != JOB_IDLE) || job_open;
+  wire in_job = (job_state != JOB_IDLE) || job_open_now;
   wire can_start = enable_q && tad_csr_enable && tad_spm_filled && !tad_cmd_halted &&
-      !tad_safe_fatal && !job_open && (tad_cmd_ring_head != tad_csr_ring_tail);
+      !tad_safe_fatal && !job_open_now && (tad_cmd_ring_head != tad_csr_ring_tail);
   wire beat_bad = tad_dma_df_beat_valid && tad_dma_df_resp[1];
   wire check_pass = tad_cmd_chk_done && (tad_cmd_chk_cause == TAD_ERR_NONE);
   wire check_fail = tad_cmd_chk_done && (tad_cmd_chk_cause != TAD_ERR_NONE);
@@ -151,10 +161,55 @@ module tad_cmd_fetch (
   wire job_end = (job_state == JOB_END) && end_ready;
 
   assign tad_cmd_job_start = (job_state == JOB_CHECK) && check_pass && !fail_now;
-  assign tad_cmd_job_run = (job_state == JOB_RUN) && job_open;
-  assign tad_cmd_busy = job_open;
-  assign tad_cmd_aborting = (job_state == JOB_ABORT) && err_valid && !fetch_owed;
+  assign tad_cmd_job_run = (job_state == JOB_RUN) && job_open_now;
+  assign tad_cmd_busy = job_open_now;
+  assign tad_cmd_fetch_owed = fetch_owed_now;
+  assign tad_cmd_abort_pending = err_valid && in_job;
+  assign tad_cmd_aborting = (job_state == JOB_ABORT) && err_valid &&
+      (!fetch_owed_now || tad_safe_fatal);
   assign tad_cmd_job_state = job_state;
+
+  // Both flags live in two flops, voted with the job state
+  tad_safe_cmd_flags u_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tad_cmd_job_open_q(job_open),
+      .tad_cmd_fetch_owed_q(fetch_owed),
+      .tad_cmd_job_open_next(job_open_next),
+      .tad_cmd_fetch_owed_next(fetch_owed_next),
+      .tad_cmd_state_open(job_state != JOB_IDLE),
+      .tad_cmd_state_fetch(job_state == JOB_FETCH_DATA),
+      .tad_safe_job_open(job_open_now),
+      .tad_safe_fetch_owed(fetch_owed_now),
+      .tad_safe_flag_err(tad_cmd_flag_err)
+  );
+
+  // Next flag values: a job opens with its fetch request and closes with its
+  // report, and a fetch is owed from the request taken to its last beat. A
+  // job that ends in the fatal state may leave beats owed, and its end
+  // drops them, because no job can start before a reset.
+  always @(*) begin
+    job_open_next = job_open_now;
+    if ((job_state == JOB_IDLE) && can_start) begin
+      job_open_next = 1'b1;
+    end
+    if (job_end) begin
+      job_open_next = 1'b0;
+    end
+  end
+
+  always @(*) begin
+    fetch_owed_next = fetch_owed_now;
+    if (tad_cmd_df_valid && tad_dma_df_ready) begin
+      fetch_owed_next = 1'b1;
+    end
+    if (fetch_owed_now && tad_dma_df_beat_valid && tad_dma_df_beat_last) begin
+      fetch_owed_next = 1'b0;
+    end
+    if (job_end) begin
+      fetch_owed_next = 1'b0;
+    end
+  end
 
   // Failure events of this cycle, safety first
   always @(*) begin
@@ -176,7 +231,7 @@ module tad_cmd_fetch (
         event_cause  = tad_dma_wr_resp[0] ? TAD_ERR_WR_DECERR : TAD_ERR_WR_SLVERR;
         event_addr   = tad_dma_wr_err_addr;
         event_detail = tad_dma_wr_resp;
-      end else if (beat_bad && fetch_owed) begin
+      end else if (beat_bad && fetch_owed_now) begin
         event_valid  = 1'b1;
         event_cause  = TAD_ERR_DESC_RD;
         event_addr   = tad_cmd_df_addr;
@@ -241,19 +296,17 @@ module tad_cmd_fetch (
       if (!tad_cmd_aborting) begin
         drain_count <= 2'd0;
       end
-      end_ready <= 1'b0;
+      end_ready  <= 1'b0;
+      job_open   <= job_open_next;
+      fetch_owed <= fetch_owed_next;
 
       // Descriptor request and its beats
       if (tad_cmd_df_valid && tad_dma_df_ready) begin
         tad_cmd_df_valid <= 1'b0;
-        fetch_owed <= 1'b1;
         beat_count <= 3'd0;
       end
-      if (fetch_owed && tad_dma_df_beat_valid) begin
+      if (fetch_owed_now && tad_dma_df_beat_valid) begin
         beat_count <= beat_count + 3'd1;
-        if (tad_dma_df_beat_last) begin
-          fetch_owed <= 1'b0;
-        end
       end
 
       case (job_state)
@@ -261,14 +314,13 @@ module tad_cmd_fetch (
         // fetch and waits for the abort request of the lockstep, which sees
         // the same state within four cycles.
         JOB_IDLE: begin
-          if (job_open) begin
+          if (job_open_now) begin
             if (fail_now) begin
               job_state <= JOB_ABORT;
             end
           end else begin
             err_valid <= 1'b0;
             if (can_start) begin
-              job_open <= 1'b1;
               tad_cmd_df_valid <= 1'b1;
               tad_cmd_df_addr <= tad_csr_ring_base + {17'd0, tad_cmd_ring_head, 7'd0};
               job_state <= JOB_FETCH_REQ;
@@ -278,8 +330,12 @@ module tad_cmd_fetch (
 
         // An abort during the fetch waits for the last beat. Either state
         // with no fetch on offer or owed is an upset and waits for its cause.
+        // In the fatal state no beat may come, so the abort goes on at once.
         JOB_FETCH_REQ: begin
-          if (tad_cmd_df_valid) begin
+          if (tad_safe_fatal && fail_now) begin
+            tad_cmd_df_valid <= 1'b0;
+            job_state <= JOB_ABORT;
+          end else if (tad_cmd_df_valid) begin
             if (tad_dma_df_ready) begin
               job_state <= JOB_FETCH_DATA;
             end
@@ -288,7 +344,9 @@ module tad_cmd_fetch (
           end
         end
         JOB_FETCH_DATA: begin
-          if (!fetch_owed) begin
+          if (tad_safe_fatal && fail_now) begin
+            job_state <= JOB_ABORT;
+          end else if (!fetch_owed_now) begin
             if (fail_now) begin
               job_state <= JOB_ABORT;
             end
@@ -365,7 +423,6 @@ module tad_cmd_fetch (
               tad_cmd_job_addr   <= event_addr;
               tad_cmd_job_detail <= {30'd0, event_detail};
             end
-            job_open  <= 1'b0;
             job_state <= JOB_IDLE;
           end else if (fail_now) begin
             job_state <= JOB_ABORT;
@@ -377,7 +434,7 @@ module tad_cmd_fetch (
 
       // With no job open, any other state is an upset. Going back to idle at
       // once puts the primary in step with its copy again.
-      if (!job_open && (job_state != JOB_IDLE)) begin
+      if (!job_open_now && (job_state != JOB_IDLE)) begin
         job_state <= JOB_IDLE;
       end
 
@@ -399,7 +456,7 @@ module tad_cmd_fetch (
 
   // Descriptor words, not reset: nothing reads them before a fetch
   always @(posedge clk) begin
-    if (fetch_owed && tad_dma_df_beat_valid) begin
+    if (fetch_owed_now && tad_dma_df_beat_valid) begin
       tad_cmd_desc[{beat_count, 7'd0}+:128] <= tad_dma_df_beat;
     end
   end

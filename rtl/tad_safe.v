@@ -1,8 +1,8 @@
 // Safety event aggregation. ECC, residue, transport and lockstep events set
 // sticky alarm bits that software clears in ALARM, every uncorrectable event
 // asks tad_cmd to abort the running job and leaves an entry for the error
-// log, and an abort that drains for longer than the watchdog, or that sees a
-// lockstep mismatch, makes the engine fatal until reset.
+// log, and an abort that stays pending for longer than the watchdog, or that
+// sees a lockstep mismatch while it drains, makes the engine fatal until reset.
 module tad_safe (
     clk,
     rst_n,
@@ -24,7 +24,9 @@ module tad_safe (
     tad_safe_lock_bload_mismatch,
     tad_safe_lock_pix_mismatch,
     tad_safe_burst_mismatch,
+    tad_cmd_flag_err,
     tad_cmd_aborting,
+    tad_cmd_abort_pending,
     tad_res_st_fail,
     tad_res_st_lock_step,
     alarm_ce,
@@ -72,7 +74,9 @@ module tad_safe (
   input wire tad_safe_lock_bload_mismatch;
   input wire tad_safe_lock_pix_mismatch;
   input wire tad_safe_burst_mismatch;
+  input wire tad_cmd_flag_err;
   input wire tad_cmd_aborting;
+  input wire tad_cmd_abort_pending;
   input wire tad_res_st_fail;
   input wire tad_res_st_lock_step;
   output wire alarm_ce;
@@ -130,20 +134,23 @@ module tad_safe (
   assign tad_safe_ue_event = tad_spm_ue | tad_acc_ue;
 
   // The mismatches that the self-test provokes in its lockstep step are
-  // dropped here, as its residue alarms are in tad_res_alarm
-  assign tad_safe_lockstep_event = tad_safe_lockstep_mismatch && !tad_res_st_lock_step;
+  // dropped here, as its residue alarms are in tad_res_alarm. A job flag
+  // that disagrees with its duplicate counts as a lockstep event, but never
+  // as a fatal one, because tad_cmd has already acted on the right value.
+  assign tad_safe_lockstep_event = (tad_safe_lockstep_mismatch || tad_cmd_flag_err) &&
+      !tad_res_st_lock_step;
 
   assign tad_safe_abort_event = tad_safe_ue_event | tad_res_alm_residue |
       tad_res_alm_transport | tad_safe_lockstep_event;
 
-  // Abort watchdog
-  assign tad_safe_wdog_expire = tad_cmd_aborting && !tad_safe_fatal_q &&
+  // Abort watchdog, over the wait for a last descriptor beat as well as the drain
+  assign tad_safe_wdog_expire = tad_cmd_abort_pending && !tad_safe_fatal_q &&
       (tad_safe_wdog_count == WDOG_LIMIT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_safe_wdog_count <= {WDOG_BITS{1'b0}};
-    end else if (!tad_cmd_aborting) begin
+    end else if (!tad_cmd_abort_pending) begin
       tad_safe_wdog_count <= {WDOG_BITS{1'b0}};
     end else if (tad_safe_wdog_count != WDOG_LIMIT) begin
       tad_safe_wdog_count <= tad_safe_wdog_count + 1'b1;

@@ -43,6 +43,8 @@ module tad_safe_lock_cmd (
     tad_cmd_idle,
     tad_cmd_halted,
     tad_cmd_aborting,
+    tad_cmd_fetch_owed,
+    tad_cmd_abort_pending,
     tad_cmd_job_done,
     tad_cmd_job_irq,
     tad_cmd_job_error,
@@ -145,7 +147,7 @@ module tad_safe_lock_cmd (
   `include "tad_defs.vh"
 
   localparam IN_BITS = 313;
-  localparam OUT_BITS = 1121 + (TAD_CH_BITS + 1);
+  localparam OUT_BITS = 1123 + (TAD_CH_BITS + 1);
   localparam FOLD_BITS = 32;
   localparam TILE_BITS = 378 + TAD_CH_BITS + 1;
   localparam RD_BITS = 216;
@@ -193,6 +195,8 @@ module tad_safe_lock_cmd (
   input wire tad_cmd_idle;
   input wire tad_cmd_halted;
   input wire tad_cmd_aborting;
+  input wire tad_cmd_fetch_owed;
+  input wire tad_cmd_abort_pending;
   input wire tad_cmd_job_done;
   input wire tad_cmd_job_irq;
   input wire tad_cmd_job_error;
@@ -332,6 +336,9 @@ module tad_safe_lock_cmd (
   wire tad_safe_copy_cmd_idle;
   wire tad_safe_copy_cmd_halted;
   wire tad_safe_copy_cmd_aborting;
+  wire tad_safe_copy_cmd_fetch_owed;
+  wire tad_safe_copy_cmd_abort_pending;
+  wire tad_safe_copy_cmd_flag_err;
   wire tad_safe_copy_cmd_job_done;
   wire tad_safe_copy_cmd_job_irq;
   wire tad_safe_copy_cmd_job_error;
@@ -572,6 +579,9 @@ module tad_safe_lock_cmd (
       .tad_cmd_idle(tad_safe_copy_cmd_idle),
       .tad_cmd_halted(tad_safe_copy_cmd_halted),
       .tad_cmd_aborting(tad_safe_copy_cmd_aborting),
+      .tad_cmd_fetch_owed(tad_safe_copy_cmd_fetch_owed),
+      .tad_cmd_abort_pending(tad_safe_copy_cmd_abort_pending),
+      .tad_cmd_flag_err(tad_safe_copy_cmd_flag_err),
       .tad_cmd_job_done(tad_safe_copy_cmd_job_done),
       .tad_cmd_job_irq(tad_safe_copy_cmd_job_irq),
       .tad_cmd_job_error(tad_safe_copy_cmd_job_error),
@@ -740,6 +750,8 @@ module tad_safe_lock_cmd (
     tad_cmd_idle,
     tad_cmd_halted,
     tad_cmd_aborting,
+    tad_cmd_fetch_owed,
+    tad_cmd_abort_pending,
     tad_cmd_job_done,
     tad_cmd_job_irq,
     tad_cmd_job_error,
@@ -854,6 +866,8 @@ module tad_safe_lock_cmd (
     tad_safe_copy_cmd_idle,
     tad_safe_copy_cmd_halted,
     tad_safe_copy_cmd_aborting,
+    tad_safe_copy_cmd_fetch_owed,
+    tad_safe_copy_cmd_abort_pending,
     tad_safe_copy_cmd_job_done,
     tad_safe_copy_cmd_job_irq,
     tad_safe_copy_cmd_job_error,

@@ -180,6 +180,9 @@ module tad_top (
   wire tad_cmd_idle;
   wire tad_cmd_halted;
   wire tad_cmd_aborting;
+  wire tad_cmd_fetch_owed;
+  wire tad_cmd_abort_pending;
+  wire tad_cmd_flag_err;
   wire tad_cmd_job_done;
   wire tad_cmd_job_irq;
   wire tad_cmd_job_error;
@@ -720,6 +723,9 @@ module tad_top (
       .tad_cmd_idle(tad_cmd_idle),
       .tad_cmd_halted(tad_cmd_halted),
       .tad_cmd_aborting(tad_cmd_aborting),
+      .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
+      .tad_cmd_abort_pending(tad_cmd_abort_pending),
+      .tad_cmd_flag_err(tad_cmd_flag_err),
       .tad_cmd_job_done(tad_cmd_job_done),
       .tad_cmd_job_irq(tad_cmd_job_irq),
       .tad_cmd_job_error(tad_cmd_job_error),
@@ -1368,7 +1374,9 @@ module tad_top (
       .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
       .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
+      .tad_cmd_flag_err(tad_cmd_flag_err),
       .tad_cmd_aborting(tad_cmd_aborting),
+      .tad_cmd_abort_pending(tad_cmd_abort_pending),
       .tad_res_st_fail(tad_res_st_fail),
       .tad_res_st_lock_step(tad_res_st_lock_step),
       .alarm_ce(alarm_ce),
@@ -1431,6 +1439,8 @@ module tad_top (
       .tad_cmd_idle(tad_cmd_idle),
       .tad_cmd_halted(tad_cmd_halted),
       .tad_cmd_aborting(tad_cmd_aborting),
+      .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
+      .tad_cmd_abort_pending(tad_cmd_abort_pending),
       .tad_cmd_job_done(tad_cmd_job_done),
       .tad_cmd_job_irq(tad_cmd_job_irq),
       .tad_cmd_job_error(tad_cmd_job_error),

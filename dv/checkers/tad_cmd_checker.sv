@@ -52,6 +52,9 @@ module tad_cmd_checker (
     input logic [19:0] tad_cmd_wr_spm,
     input logic tad_cmd_idle,
     input logic [2:0] tad_cmd_job_state,
+    input logic tad_cmd_busy,
+    input logic tad_cmd_abort_pending,
+    input logic tad_cmd_flag_err,
     input logic tad_safe_abort_req
 );
 
@@ -61,8 +64,12 @@ module tad_cmd_checker (
   int  c_hold;
   int  jobs_open;
   bit  enable_q;
+  bit  df_valid_q;
 
   wire tile_fire = tad_cmd_tile_valid && tad_opf_tile_ready;
+
+  // A job opens with its descriptor request, which the fatal state can withdraw
+  wire fetch_start = tad_cmd_df_valid && !df_valid_q;
 
   // An element-wise tile's last command frees its A and B bands with one release
   wire job_ew = (tad_cmd_cfg_mode == 2'd2);
@@ -76,8 +83,10 @@ module tad_cmd_checker (
       c_hold <= 0;
       jobs_open <= 0;
       enable_q <= 1'b0;
+      df_valid_q <= 1'b0;
     end else begin
-      enable_q <= tad_csr_enable;
+      enable_q   <= tad_csr_enable;
+      df_valid_q <= tad_cmd_df_valid;
       if (tad_cmd_job_start) begin
         a_hold <= 0;
         b_hold <= 0;
@@ -87,7 +96,7 @@ module tad_cmd_checker (
         b_hold <= b_hold + int'(tad_cmd_seq_b_take) - int'(b_freed);
         c_hold <= c_hold + int'(tad_cmd_seq_c_take) - int'(tad_ppu_c_done && !tad_cmd_chk_cres);
       end
-      jobs_open <= jobs_open + int'(tad_cmd_df_valid && tad_dma_df_ready) - int'(tad_cmd_job_done);
+      jobs_open <= jobs_open + int'(fetch_start) - int'(tad_cmd_job_done);
     end
   end
 
@@ -146,7 +155,15 @@ module tad_cmd_checker (
   one_job :
   assert property (@(posedge clk) disable iff (!rst_n) jobs_open >= 0 && jobs_open <= 1);
   fetch_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_df_valid |-> jobs_open == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_start |-> jobs_open == 0);
+  report_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_job_done |-> jobs_open == 1);
+
+  // A job flag upset is voted away at once, and the drain belongs to an open job
+  flag_err_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_flag_err |=> !tad_cmd_flag_err);
+  aborting_is_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_aborting |-> tad_cmd_busy);
 
   // The job result is consistent
   error_has_cause :
@@ -194,18 +211,22 @@ module tad_cmd_checker (
   localparam logic [2:0] JOB_HOLD = 3'd5;
   localparam logic [2:0] JOB_ABORT = 3'd6;
   localparam int ABORT_LIMIT = 4096 + 2;
+  localparam int PENDING_LIMIT = 4096 + 8;
 
   int abort_age;
+  int pending_age;
   bit aborted;
   bit alarm_in_job;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_age <= 0;
+      pending_age <= 0;
       aborted <= 1'b0;
       alarm_in_job <= 1'b0;
     end else begin
-      abort_age <= (tad_cmd_job_state == JOB_ABORT) ? abort_age + 1 : 0;
+      abort_age   <= (tad_cmd_job_state == JOB_ABORT) ? abort_age + 1 : 0;
+      pending_age <= tad_cmd_abort_pending ? pending_age + 1 : 0;
       if (tad_cmd_job_state == JOB_ABORT) begin
         aborted <= 1'b1;
       end else if (tad_cmd_job_state == JOB_RUN) begin
@@ -222,6 +243,11 @@ module tad_cmd_checker (
   // The watchdog makes the engine fatal, and the drain then ends at once
   abort_drain_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) abort_age <= ABORT_LIMIT);
+
+  // The watchdog also bounds the wait of an abort for its last descriptor
+  // beat: the fatal state follows it, and the job then ends in a few cycles
+  abort_pending_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_age <= PENDING_LIMIT);
 
   // An aborted job leaves every slot free by the time the engine is idle
   abort_returns_slots :
@@ -294,5 +320,8 @@ bind tad_cmd tad_cmd_checker u_tad_cmd_checker (
     .tad_cmd_wr_spm       (tad_cmd_wr_spm),
     .tad_cmd_idle         (tad_cmd_idle),
     .tad_cmd_job_state    (tad_cmd_job_state),
+    .tad_cmd_busy         (tad_cmd_busy),
+    .tad_cmd_abort_pending(tad_cmd_abort_pending),
+    .tad_cmd_flag_err     (tad_cmd_flag_err),
     .tad_safe_abort_req   (tad_safe_abort_req)
 );

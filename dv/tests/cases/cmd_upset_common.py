@@ -6,6 +6,10 @@ STATE_BITS = [("cmd_state", 0), ("cmd_state", 1), ("cmd_state", 2)]
 
 ST_SETTLED = tm.ST_BUSY | tm.ST_ABORTING
 
+# Flags kept in two flops and voted with the state: an upset changes nothing
+# the engine does, raises LOCKSTEP at once and never makes the engine fatal
+FLAG_SITES = ("cmd_job_open", "cmd_fetch_owed")
+
 
 def settle(t, timeout=30000):
     """Waits until no job is fetched, run or aborted; a hang fails here."""
@@ -66,7 +70,7 @@ def fresh(t, number, seed):
 def desc_req_cases(t, sites, tag_base):
     """An upset in the first cycle of the descriptor request, and one in the
     cycle of its AR at m_axi. The fetch has begun, so the job is open, and a
-    state upset must only abort it with LOCKSTEP."""
+    state or voted flag upset must only abort it with LOCKSTEP."""
     number = 0
     for site, bit in sites:
         for point in ("desc_req", "desc_ar"):
@@ -77,7 +81,7 @@ def desc_req_cases(t, sites, tag_base):
             index, = t.submit(case["job"])
             t.act("NOTE", tag, note="%s bit %d at %s" % (site, bit, point))
             t.fault(site, bit, trigger=point)
-            if site == "cmd_state":
+            if site == "cmd_state" or site in FLAG_SITES:
                 t.doorbell(outcomes={index: tm.CAUSE["LOCKSTEP"]})
                 t.wait_irq()
                 t.fault_off(site)
@@ -108,7 +112,9 @@ def drain_cases(t, sites, tag_base):
     units it waits for are idle. The job keeps the cause ABORT, the LOCKSTEP
     alarm must rise for a state upset, and the engine may become fatal, which
     it must be when the units are already idle. The bus must then be quiet,
-    so the engine alone is reset, and the same job runs in full."""
+    so the engine alone is reset, and the same job runs in full. A voted
+    flag upset raises LOCKSTEP, logged ahead of the job's own error, and
+    never makes the engine fatal."""
     number = 0
     for site, bit in sites:
         for point, delay in (("aborting", 0), ("aborting", 24), ("drain_idle", 0)):
@@ -137,7 +143,10 @@ def drain_cases(t, sites, tag_base):
             t.rd("LAST_CAUSE", tm.CAUSE["ABORT"], 0x1F)
             t.rd_set("ERR_INFO", [tm.CAUSE["ABORT"], tm.CAUSE["LOCKSTEP"]], 0x1F)
             t.rd("ERR_INFO", tm.ERRI_VALID, tm.ERRI_VALID)
-            if site == "cmd_state":
+            if site in FLAG_SITES:
+                t.rd("ERR_INFO", tm.CAUSE["LOCKSTEP"], 0x1F)
+                t.rd("STATUS", 0, tm.ST_FATAL)
+            if site == "cmd_state" or site in FLAG_SITES:
                 t.rd("ALARM", tm.ALM_UE | tm.ALM_LOCKSTEP, 0x7F03)
             else:
                 t.rd("ALARM", 0, 0x7F03 & ~(tm.ALM_UE | tm.ALM_LOCKSTEP), note="no other alarm")
@@ -158,10 +167,10 @@ def drain_cases(t, sites, tag_base):
 
 def report_cases(t, sites, tag_base):
     """Upsets in the cycle in which tad_cmd reports a job end, and in the
-    cycle after. The job was decided before, so it ends well. A state upset
-    with no job open raises LOCKSTEP, logged against the new head, and ends
-    no job. The next job then runs in full; after a flag upset it may fail
-    with LOCKSTEP first and run in full on a resume."""
+    cycle after. The job was decided before, so it ends well. A state or
+    voted flag upset with no job open raises LOCKSTEP, logged against the
+    new head, and ends no job. The next job then runs in full; after an end
+    ready upset it may fail with LOCKSTEP first and run in full on a resume."""
     number = 0
     for site, bit in sites:
         for delay in (0, 1):
@@ -178,7 +187,8 @@ def report_cases(t, sites, tag_base):
             t.act("WAITIRQ", 20000)
             t.wait(100)
             t.fault_off(site)
-            if site == "cmd_state":
+            strict = site == "cmd_state" or site in FLAG_SITES
+            if strict:
                 t.alarm |= tm.ALM_UE | tm.ALM_LOCKSTEP
                 t.irq_status |= tm.IRQ_ALARM_UE
                 t.err_info = tm.CAUSE["LOCKSTEP"] | tm.ERRI_VALID | t.head << 16
@@ -205,7 +215,7 @@ def report_cases(t, sites, tag_base):
             second = tm.Descriptor(**dict(case["job"].f, tag=tag | 0x80))
             second.set("c_addr", t.alloc(size))
             t.poke(second.c_addr, t.garbage(size))
-            if site == "cmd_state":
+            if strict:
                 t.run_jobs(second)
                 t.check_alarms()
                 t.counter("LOCKSTEP", 0, 0)

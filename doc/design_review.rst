@@ -508,10 +508,13 @@ documents alone, after the RTL of these changes had been written.
        whether the job ends with ABORT (ERR_ADDR zero) or OPCODE (ERR_ADDR
        the descriptor address).
      - medium
-     - open: Command processor and the interface's table of requests that
-       meet state the cycles of the check, that an abort in any of them ends
-       the job with ABORT, and that the slot counts are cleared during the
-       drain
+     - fixed in the documents: the interface (Descriptor ring and doorbell,
+       and the table of requests that meet) gives the check as 29 to 333
+       cycles after the last beat and an abort up to and including its
+       report as ending the job with ABORT and ERR_ADDR zero; Command
+       processor gives the cycles of the check, the abort that drops it and
+       the slot counts held at two free and none full during the drain. The
+       RTL already behaved so.
      - none yet
    * - T8
      - The condition for loading B once is stated three ways. Take the
@@ -523,8 +526,10 @@ documents alone, after the RTL of these changes had been written.
        once in the two transfers of this release (18,944 bytes). The DMA
        read byte counter and the utilization differ between the readings.
      - low
-     - open: one rule, stated once in the interface, that the staging region
-       must hold every group
+     - fixed in the documents: the RTL loads B once when one B slot holds
+       every group of the layer together, so Tiling now states that rule
+       once, Descriptor checks refers to it, and Command processor uses the
+       same words. The conv_util case above streams B, as Tiling said.
      - none yet
 
 We found no fault that we could show in the two-cycle lane multiply with its

@@ -57,6 +57,9 @@ module tad_job_fv (
   logic tad_cmd_idle;
   logic tad_cmd_halted;
   logic tad_cmd_aborting;
+  logic tad_cmd_fetch_owed;
+  logic tad_cmd_abort_pending;
+  logic tad_cmd_flag_err;
   logic tad_cmd_job_done;
   logic tad_cmd_job_irq;
   logic tad_cmd_job_error;
@@ -104,6 +107,7 @@ module tad_job_fv (
 
   logic past_valid = 1'b0;
   logic [ABORT_AGE_BITS-1:0] abort_age;
+  logic [ABORT_AGE_BITS-1:0] pending_age;
   logic alarm_in;
   logic alarm_in_hold;
 
@@ -146,6 +150,9 @@ module tad_job_fv (
       .tad_cmd_job_run(tad_cmd_job_run),
       .tad_cmd_ring_head(tad_cmd_ring_head),
       .tad_cmd_busy(tad_cmd_busy),
+      .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
+      .tad_cmd_abort_pending(tad_cmd_abort_pending),
+      .tad_cmd_flag_err(tad_cmd_flag_err),
       .tad_cmd_idle(tad_cmd_idle),
       .tad_cmd_halted(tad_cmd_halted),
       .tad_cmd_aborting(tad_cmd_aborting),
@@ -181,7 +188,9 @@ module tad_job_fv (
       .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
       .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
+      .tad_cmd_flag_err(tad_cmd_flag_err),
       .tad_cmd_aborting(tad_cmd_aborting),
+      .tad_cmd_abort_pending(tad_cmd_abort_pending),
       .tad_res_st_fail(tad_res_st_fail),
       .tad_res_st_lock_step(tad_res_st_lock_step),
       .alarm_ce(alarm_ce),
@@ -218,16 +227,23 @@ module tad_job_fv (
            || tad_safe_lock_wb_mismatch || tad_safe_lock_issue_mismatch || tad_safe_lock_bload_mismatch
            || tad_safe_lock_pix_mismatch || tad_safe_burst_mismatch) && !tad_res_st_lock_step);
 
-  // Cycles spent in the abort drain, and alarms seen while the job ran or held its end
+  // Cycles spent in the abort drain and with an abort pending, and alarms
+  // seen while the job ran or held its end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_age <= '0;
+      pending_age <= '0;
       alarm_in_hold <= 1'b0;
     end else begin
       if (tad_cmd_job_state != JOB_ABORT) begin
         abort_age <= '0;
       end else if (abort_age != '1) begin
         abort_age <= abort_age + 1'b1;
+      end
+      if (!tad_cmd_abort_pending) begin
+        pending_age <= '0;
+      end else if (pending_age != '1) begin
+        pending_age <= pending_age + 1'b1;
       end
       if (tad_cmd_job_done) begin
         alarm_in_hold <= 1'b0;
@@ -241,22 +257,37 @@ module tad_job_fv (
   always @(posedge clk) begin
     if (rst_n && past_valid) begin
 `ifdef FV_ABORT
-      // the drain ends within the watchdog, fatal or not
+      // the drain ends within the watchdog, fatal or not, and so does every
+      // pending abort, the wait for a last descriptor beat included
       assert (abort_age <= TAD_ABORT_WATCHDOG + 2);
+      assert (!tad_cmd_abort_pending || (pending_age <= TAD_ABORT_WATCHDOG + 6));
 
-      // Strengthening for the induction. The drain state always has its
-      // cause and no descriptor owed, and the watchdog and drain counts
-      // follow our own count of the drain.
+      // Strengthening for the induction. Each flag agrees with its
+      // duplicate and the state, the drain state always has its cause and
+      // owes no descriptor beat outside the fatal state, and the watchdog
+      // and drain counts follow our own counts.
       assert (!u_fetch.tad_cmd_df_valid || (tad_cmd_job_state == JOB_FETCH_REQ));
-      assert (!u_fetch.fetch_owed || (tad_cmd_job_state == JOB_FETCH_DATA));
-      assert (u_fetch.job_open || (tad_cmd_job_state == JOB_IDLE));
+      assert (u_fetch.job_open == u_fetch.u_flags.tad_safe_job_open_dup);
+      assert (u_fetch.fetch_owed == u_fetch.u_flags.tad_safe_fetch_owed_dup);
+      assert (!u_fetch.fetch_owed || (tad_cmd_job_state == JOB_FETCH_DATA) ||
+              (tad_safe_fatal && ((tad_cmd_job_state == JOB_ABORT) || (tad_cmd_job_state == JOB_END))));
+      assert (u_fetch.job_open == (tad_cmd_job_state != JOB_IDLE));
       assert (u_fetch.end_ready == (tad_cmd_job_state == JOB_END));
       if (tad_cmd_job_state == JOB_ABORT) begin
-        assert (u_fetch.err_valid && !u_fetch.fetch_owed && u_fetch.job_open);
+        assert (u_fetch.err_valid && u_fetch.job_open);
+        assert (u_fetch.drain_count == ((abort_age > 3) ? 2'd3 : abort_age[1:0]));
+        assert (pending_age >= abort_age);
+        assert (pending_age <= TAD_ABORT_WATCHDOG + 2 + ((abort_age > 3) ? 3 : abort_age));
       end
-      assert (u_safe.tad_safe_wdog_count == ((abort_age > TAD_ABORT_WATCHDOG) ? TAD_ABORT_WATCHDOG : abort_age));
-      assert (u_fetch.drain_count == ((abort_age > 3) ? 2'd3 : abort_age[1:0]));
-      if (abort_age > TAD_ABORT_WATCHDOG) begin
+      if (tad_cmd_abort_pending) begin
+        assert ((tad_cmd_job_state == JOB_FETCH_REQ) || (tad_cmd_job_state == JOB_FETCH_DATA) ||
+                (tad_cmd_job_state == JOB_ABORT) || (tad_cmd_job_state == JOB_END));
+      end
+      if ((tad_cmd_job_state == JOB_FETCH_REQ) || (tad_cmd_job_state == JOB_FETCH_DATA)) begin
+        assert (pending_age <= TAD_ABORT_WATCHDOG + 1);
+      end
+      assert (u_safe.tad_safe_wdog_count == ((pending_age > TAD_ABORT_WATCHDOG) ? TAD_ABORT_WATCHDOG : pending_age));
+      if (pending_age > TAD_ABORT_WATCHDOG) begin
         assert (tad_safe_fatal);
       end
 `endif

@@ -131,6 +131,7 @@ module tad_cmd_fetch (
   reg [2:0] beat_count;
   reg [4:0] hold_count;
   reg [1:0] drain_count;
+  reg desc_held;
   reg job_open;
   reg fetch_owed;
   reg job_open_next;
@@ -254,6 +255,7 @@ module tad_cmd_fetch (
       beat_count         <= 3'd0;
       hold_count         <= 5'd0;
       drain_count        <= 2'd0;
+      desc_held          <= 1'b0;
       job_open           <= 1'b0;
       fetch_owed         <= 1'b0;
       end_ready          <= 1'b0;
@@ -307,6 +309,9 @@ module tad_cmd_fetch (
       end
       if (fetch_owed_now && tad_dma_df_beat_valid) begin
         beat_count <= beat_count + 3'd1;
+        if (tad_dma_df_beat_last) begin
+          desc_held <= 1'b1;
+        end
       end
 
       case (job_state)
@@ -321,6 +326,7 @@ module tad_cmd_fetch (
           end else begin
             err_valid <= 1'b0;
             if (can_start) begin
+              desc_held <= 1'b0;
               tad_cmd_df_valid <= 1'b1;
               tad_cmd_df_addr <= tad_csr_ring_base + {17'd0, tad_cmd_ring_head, 7'd0};
               job_state <= JOB_FETCH_REQ;
@@ -410,10 +416,10 @@ module tad_cmd_fetch (
         JOB_END: begin
           if (end_ready) begin
             tad_cmd_job_done  <= 1'b1;
-            tad_cmd_job_irq   <= tad_cmd_desc[TAD_D_IRQ_BIT];
+            tad_cmd_job_irq   <= desc_held && tad_cmd_desc[TAD_D_IRQ_BIT];
             tad_cmd_job_error <= fail_now;
             tad_cmd_job_index <= tad_cmd_ring_head;
-            tad_cmd_job_tag   <= tad_cmd_desc[TAD_D_TAG_LSB+:16];
+            tad_cmd_job_tag   <= desc_held ? tad_cmd_desc[TAD_D_TAG_LSB+:16] : 16'd0;
             if (err_valid) begin
               tad_cmd_job_cause  <= err_cause;
               tad_cmd_job_addr   <= err_addr;
@@ -454,7 +460,8 @@ module tad_cmd_fetch (
     end
   end
 
-  // Descriptor words, not reset: nothing reads them before a fetch
+  // Descriptor words, not reset: nothing reads them before a fetch, and a
+  // job that the fatal state ends without its beats reports tag 0
   always @(posedge clk) begin
     if (fetch_owed_now && tad_dma_df_beat_valid) begin
       tad_cmd_desc[{beat_count, 7'd0}+:128] <= tad_dma_df_beat;

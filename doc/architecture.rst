@@ -975,7 +975,16 @@ the drain. ``tad_safe`` counts the abort watchdog over exactly these cycles
 and makes the engine fatal at ``TAD_ABORT_WATCHDOG``. In the fatal state the
 fetch states go to the abort state without their beats, and the abort state
 drains for its three cycles and ends whatever a fetch still owes, so the job
-always ends once the watchdog has expired.
+always ends once the watchdog has expired. Such a job may end before its
+descriptor has arrived, and the descriptor registers have no reset, so the
+report takes the tag and the interrupt request bit only once the last beat
+of the job's own fetch has arrived, and gives zero otherwise. Without that,
+the first job after a reset would report an unknown tag, and the two copies
+of the lockstep would disagree on it. In ``fetch_abort_watchdog`` the
+descriptor read takes 6,000 cycles and software aborts the job while it
+waits. The job ends with ABORT about 4,100 cycles after the abort, with
+WATCHDOG logged and the engine fatal, and the late beats are then taken by
+the burst tracker.
 
 Minimum full-rate pass length
 -----------------------------

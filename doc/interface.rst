@@ -689,7 +689,9 @@ while STATUS.BUSY is set. When the watchdog expires, ALARM.WATCHDOG and
 ALARM.UE are set and the error log records WATCHDOG if it is empty.
 STATUS.FATAL and IRQ_STATUS.FATAL are set, the running job ends at once with
 the cause of its abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even
-when it still waits for a descriptor beat, and no job runs until reset. A
+when it still waits for a descriptor beat, and no job runs until reset. A job
+ended so before its descriptor arrived reports tag 0 in ``LAST_JOB``, and
+the late beats are taken by the drain of the bus described below. A
 mismatch before the abort only aborts the job. An upset of the
 command processor's job state never lets its job end successfully or a
 further descriptor fetch start. During the descriptor fetch and check, while

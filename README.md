@@ -198,13 +198,10 @@ parameter, so the eight-cycle stage did not change it.
   (`stage_valid_fault`) and a B half select (`skew_bsel_fault`) after issue,
   and the lane bus sideband (`dwconv_lane_bus_fault`,
   `eltwise_lane_bus_fault`).
-- The job open and fetch owed flags of `tad_cmd` are outside its lockstep
-  comparison. Upsets of them are known failures: a descriptor request inside
-  an open job (`desc_req_job_open_upset`, `drain_job_open_upset`), a lockstep
-  pair left out of step and a fatal engine (`desc_req_fetch_owed_upset`,
-  `report_job_open_upset`), and a hang with BUSY set and the abort watchdog
-  not running (`drain_fetch_owed_upset`). The abort watchdog does not count
-  the wait of an abort for the last descriptor beat.
+- The job open and fetch owed flags of `tad_cmd` are each kept in two flops
+  and voted with the job state. Two upsets in one cycle (a flag and its
+  duplicate, or a flag and the state) defeat the vote, the end ready flag
+  has no duplicate, and the self-test does not reach the flag compare.
 - The accumulator address control has no lockstep. Its row parity misses an
   even number of wrong write row bits, and its pass generation bit then
   catches the lost write only where the writing pass before it wrote the
@@ -249,11 +246,11 @@ parameter, so the eight-cycle stage did not change it.
   survives every test, including `fatal_burst_drain_w_stall`, and the
   burst module alone is not equivalent to it, so no test yet reaches the
   case it changes.
-- The third design review (`doc/design_review.rst`) has five open rows,
+- The third design review (`doc/design_review.rst`) has three open rows,
   each a gap in the specification that a test written from it would trip
   on: the spacing between passes of different commands (T2), the values of
-  the accumulator write timeline (T4), lane transport alarms held during the
-  self-test (T6), the outcome of an abort during the descriptor check (T7)
-  and the rule for loading B once (T8).
+  the accumulator write timeline (T4) and lane transport alarms held during
+  the self-test (T6). No test checks the outcome of an abort during the
+  descriptor check (T7) yet.
 - `make faultgrade`, `make formal`, `make formal-ctrl`, `make pnr`,
   `make eqcheck` and `make gls` run outside CI.

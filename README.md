@@ -250,7 +250,7 @@ parameter, so the eight-cycle stage did not change it.
   each a gap in the specification that a test written from it would trip
   on: the spacing between passes of different commands (T2), the values of
   the accumulator write timeline (T4) and lane transport alarms held during
-  the self-test (T6). No test checks the outcome of an abort during the
-  descriptor check (T7) yet.
+  the self-test (T6). The case of T7, an illegal descriptor aborted during
+  its check, has no test yet.
 - `make faultgrade`, `make formal`, `make formal-ctrl`, `make pnr`,
   `make eqcheck` and `make gls` run outside CI.

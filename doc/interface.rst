@@ -683,9 +683,9 @@ than 4,096 cycles, or when the lockstep comparator finds a mismatch in outputs
 that the command processor or DMA control produced while aborting (the
 controller that drains the abort is then not trusted to finish it). An abort
 is pending from the cycle after a job records its first failure until the job
-ends. This takes in the wait of an abort during a descriptor fetch for the
-last beat as well as the drain (STATUS.ABORTING), so every abort is bounded
-while STATUS.BUSY is set. When the watchdog expires, ALARM.WATCHDOG and
+ends. This includes the wait of an abort during a descriptor fetch for the
+last beat as well as the drain (STATUS.ABORTING), so no abort keeps
+STATUS.BUSY set for longer than the watchdog. When the watchdog expires, ALARM.WATCHDOG and
 ALARM.UE are set and the error log records WATCHDOG if it is empty.
 STATUS.FATAL and IRQ_STATUS.FATAL are set, the running job ends at once with
 the cause of its abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even

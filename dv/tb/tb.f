@@ -12,6 +12,7 @@ dv/checkers/tad_safe_checker.sv
 dv/checkers/tad_res_selftest_checker.sv
 dv/checkers/tad_cov_checker.sv
 dv/checkers/tad_mac_checker.sv
+dv/checkers/tad_mac_mul_checker.sv
 dv/tb/tb_binds.sv
 dv/tb/tad_axil_master.sv
 dv/tb/tad_axi_mem.sv

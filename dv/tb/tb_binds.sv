@@ -122,3 +122,40 @@ bind tad_top tad_cov_checker u_cov_checker (
 );
 
 bind tad_mac tad_mac_checker u_mac_checker (.*);
+
+// Multiplier facts that the stage proofs take of their free stand-ins
+bind tad_mac tad_mac_mul_checker u_mul_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .tad_mac_valid_s1   (tad_mac_valid_s1),
+    .tad_mac_int_s1     (tad_mac_int_s1),
+    .tad_mac_fp_valid_s2(tad_mac_valid_s2),
+    .tad_mac_fp_s2      (u_fp.tad_mac_fp_s2),
+    .tad_mac_imul_a     ({
+        tad_mac_a_hi[3], tad_mac_a_hi[3], tad_mac_a_lo[3], tad_mac_a_lo[3],
+        tad_mac_a_hi[2], tad_mac_a_hi[2], tad_mac_a_lo[2], tad_mac_a_lo[2],
+        tad_mac_a_hi[1], tad_mac_a_hi[1], tad_mac_a_lo[1], tad_mac_a_lo[1],
+        tad_mac_a_hi[0], tad_mac_a_hi[0], tad_mac_a_lo[0], tad_mac_a_lo[0]
+    }),
+    .tad_mac_imul_b     ({
+        tad_mac_b_hi[3], tad_mac_b_lo[3], tad_mac_b_hi[3], tad_mac_b_lo[3],
+        tad_mac_b_hi[2], tad_mac_b_lo[2], tad_mac_b_hi[2], tad_mac_b_lo[2],
+        tad_mac_b_hi[1], tad_mac_b_lo[1], tad_mac_b_hi[1], tad_mac_b_lo[1],
+        tad_mac_b_hi[0], tad_mac_b_lo[0], tad_mac_b_hi[0], tad_mac_b_lo[0]
+    }),
+    .tad_mac_imul_p     ({
+        tad_mac_hh[3], tad_mac_hl[3], tad_mac_lh[3], tad_mac_ll[3], tad_mac_hh[2],
+        tad_mac_hl[2], tad_mac_lh[2], tad_mac_ll[2], tad_mac_hh[1], tad_mac_hl[1],
+        tad_mac_lh[1], tad_mac_ll[1], tad_mac_hh[0], tad_mac_hl[0], tad_mac_lh[0],
+        tad_mac_ll[0]
+    }),
+    .tad_mac_fp_mul_a   ({
+        u_fp.tad_mac_fp_a_sig_s2[3], u_fp.tad_mac_fp_a_sig_s2[2],
+        u_fp.tad_mac_fp_a_sig_s2[1], u_fp.tad_mac_fp_a_sig_s2[0]
+    }),
+    .tad_mac_fp_mul_b   ({
+        u_fp.tad_mac_fp_b_sig_s2[3], u_fp.tad_mac_fp_b_sig_s2[2],
+        u_fp.tad_mac_fp_b_sig_s2[1], u_fp.tad_mac_fp_b_sig_s2[0]
+    }),
+    .tad_mac_fp_mul_p   (u_fp.tad_mac_fp_sig_prod)
+);

@@ -108,14 +108,17 @@ mutants-equiv:
 	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv
 
 # Multiplier, stage and alarm proofs, outside CI
-FORMAL_JOBS ?= 4
+# The multiplier sweep is an exhaustive simulation of every operand pair
+FORMAL_JOBS ?= 3
 FORMAL_TASKS ?= .
 FORMAL_LIMIT ?= 0
 formal:
 	@mkdir -p $(OUT)/formal
 	python3 formal/run.py --out $(OUT)/formal -j $(FORMAL_JOBS) --tasks '$(FORMAL_TASKS)' \
-	  --limit $(FORMAL_LIMIT) \
-	  formal/mac/tad_mac_mul.sby formal/mac/tad_mac_stage.sby formal/mac/tad_mac_residue.sby
+	  --limit $(FORMAL_LIMIT) --sweep '$(SIM) -I formal/mac formal/mac/tad_mac_fv_pkg.sv \
+	  rtl/tad_mac_imul.v rtl/tad_mac_fp_mul.v formal/mac/tad_mac_mul_sweep.sv --top tad_mac_mul_sweep' \
+	  formal/mac/tad_mac_mul.sby formal/mac/tad_mac_int.sby formal/mac/tad_mac_stage.sby \
+	  formal/mac/tad_mac_residue.sby
 
 # Reference of the stage proofs against the testbench model, outside CI
 formal-ref:

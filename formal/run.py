@@ -106,6 +106,26 @@ def run_task(sby, task, out, cap):
     return name, task, verdict, spent, status
 
 
+def run_sweep(command, out):
+    # The sweep simulates every operand pair, so its pass is a proof of the
+    # facts it checks. Only the simulator's exit code together with the
+    # sweep's own pass line counts.
+    start = time.monotonic()
+    log_path = os.path.join(out, "tad_mac_mul_sweep.log")
+    with open(log_path, "w") as log:
+        try:
+            done = subprocess.run(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=1800)
+        except subprocess.TimeoutExpired:
+            return "tad_mac_mul", "sweep", "undecided", time.monotonic() - start, "stopped"
+    spent = time.monotonic() - start
+    with open(log_path) as log:
+        passed = "tad_mac_mul_sweep: PASS" in log.read()
+    if done.returncode == 0 and passed:
+        return "tad_mac_mul", "sweep", "proved", spent, "exhaustive simulation"
+    return "tad_mac_mul", "sweep", "failed", spent, "exit %d" % done.returncode
+
+
 def interrupt(signum, frame):
     interrupted.set()
     with running_lock:
@@ -120,10 +140,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("sby", nargs="+")
     parser.add_argument("--out", required=True)
-    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("-j", "--jobs", type=int, default=3)
     parser.add_argument("--tasks", help="regular expression on file:task")
     parser.add_argument("--limit", type=int, default=0,
                         help="seconds; stops a task earlier than its own timeout")
+    parser.add_argument("--sweep", help="simulator command of the multiplier sweep")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
@@ -146,6 +167,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_task, sby, task, os.path.abspath(args.out), args.limit)
                    for sby, task in work]
+        if args.sweep and (not args.tasks or re.search(args.tasks, "tad_mac_mul:sweep")):
+            futures.append(pool.submit(run_sweep, args.sweep, os.path.abspath(args.out)))
         for future in concurrent.futures.as_completed(futures):
             name, task, verdict, spent, detail = future.result()
             counts[verdict] += 1

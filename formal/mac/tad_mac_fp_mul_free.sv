@@ -13,6 +13,8 @@ module tad_mac_fp_mul (
 
 `ifdef TAD_FV_EXACT
   assign tad_mac_fp_mul_p = 22'(tad_mac_fp_mul_a) * 22'(tad_mac_fp_mul_b);
+`elsif TAD_FV_FP_EXACT
+  assign tad_mac_fp_mul_p = 22'(tad_mac_fp_mul_a) * 22'(tad_mac_fp_mul_b);
 `else
   assign tad_mac_fp_mul_p = `TAD_FV_TOP.fp_table[{tad_mac_fp_mul_a, tad_mac_fp_mul_b}];
 `endif

@@ -1,17 +1,17 @@
 # Multipliers of the stage, and the facts that the stage and alarm proofs take
 # of their free stand-ins, each for every operand pair. Every task is
-# combinational, so one step covers it.
+# combinational, so one step covers it. The residue fact of the significand
+# product is proved by the exhaustive sweep (tad_mac_mul_sweep.sv) instead.
 [tasks]
 imul
 fp_mul
 int_facts
 fp_facts
-fp_residue
 
 [options]
 mode bmc
 depth 1
-timeout 1800
+timeout 300
 
 [engines]
 smtbmc yices
@@ -21,7 +21,6 @@ imul: read_slang -D TAD_FV_IMUL tad_mac_fv_pkg.sv tad_mac_mul_fv.sv tad_mac_imul
 fp_mul: read_slang -D TAD_FV_FP_MUL tad_mac_fv_pkg.sv tad_mac_mul_fv.sv tad_mac_fp_mul.v --top tad_mac_mul_fv
 int_facts: read_slang -D TAD_FV_INT_FACTS tad_mac_fv_pkg.sv tad_mac_mul_fv.sv --top tad_mac_mul_fv
 fp_facts: read_slang -D TAD_FV_FP_FACTS tad_mac_fv_pkg.sv tad_mac_mul_fv.sv --top tad_mac_mul_fv
-fp_residue: read_slang -D TAD_FV_FP_RESIDUE tad_mac_fv_pkg.sv tad_mac_mul_fv.sv --top tad_mac_mul_fv
 prep -top tad_mac_mul_fv
 
 [files]

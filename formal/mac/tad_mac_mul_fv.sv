@@ -42,8 +42,4 @@ module tad_mac_mul_fv
   always_comb assert (fp_product_fact(fp_a, fp_b, 22'(fp_a) * 22'(fp_b)));
 `endif
 
-`ifdef TAD_FV_FP_RESIDUE
-  always_comb assert (fp_product_residue(fp_a, fp_b, 22'(fp_a) * 22'(fp_b)));
-`endif
-
 endmodule

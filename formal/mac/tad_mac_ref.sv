@@ -17,6 +17,10 @@ module tad_mac_ref (
     output logic         tad_mac_ref_inf_nan,
     output logic         tad_mac_ref_tiny,
     output logic         tad_mac_ref_inf_zero,
+    output logic [ 34:0] tad_mac_ref_int_wide,
+    output logic [  4:0] tad_mac_ref_term_live,
+    output logic [  2:0] tad_mac_ref_term_top,
+    output logic [ 11:0] tad_mac_ref_term_reach,
     output logic [ 31:0] tad_mac_ref_sum,
     output logic [  2:0] tad_mac_ref_flags
 );
@@ -115,15 +119,15 @@ module tad_mac_ref (
   // Integer path
   logic [ 4:0] int_op_a     [16];
   logic [ 4:0] int_op_b     [16];
-  logic [31:0] int_sum;
+  logic [34:0] int_wide;
   logic        int_all_zero;
   logic        int_any_zero;
 
   always_comb begin
     logic [ 7:0] a_byte;
     logic [ 7:0] b_byte;
-    logic [31:0] products;
-    logic [31:0] part     [4];
+    logic [34:0] products;
+    logic [34:0] part     [4];
     logic        int4;
     int4 = tad_mac_ref_fmt == TAD_FMT_INT4;
     products = '0;
@@ -145,7 +149,7 @@ module tad_mac_ref (
       int_op_b[4*slot+3] = int_op_b[4*slot+1];
 
       for (int pair = 0; pair < 4; pair++) begin
-        part[pair] = 32'(signed'(tad_mac_ref_int_prod[10*(4*slot+pair)+:10]));
+        part[pair] = 35'(signed'(tad_mac_ref_int_prod[10*(4*slot+pair)+:10]));
       end
 
       if (int4) begin
@@ -161,7 +165,8 @@ module tad_mac_ref (
       end
     end
 
-    int_sum = tad_mac_ref_acc + products;
+    // Exact sum, which the output wraps to 32 bits
+    int_wide = 35'(signed'(tad_mac_ref_acc)) + products;
   end
 
   // Float terms
@@ -174,6 +179,9 @@ module tad_mac_ref (
   logic            fp_any_inf_nan;
   logic            fp_tiny;
   logic            fp_inf_zero;
+  logic     [ 4:0] term_live;
+  logic     [ 2:0] term_top;
+  logic     [11:0] term_reach;
 
   always_comb begin
     int count;
@@ -288,6 +296,20 @@ module tad_mac_ref (
       finite_any |= live[term];
     end
 
+    // Term of the largest exponent (the first on a tie) and the largest
+    // distance of another live term below it
+    term_top = '0;
+    term_reach = '0;
+    for (int term = 4; term >= 0; term--) begin
+      if (live[term] && exponent[term] == largest) term_top = 3'(term);
+    end
+    for (int term = 0; term < 5; term++) begin
+      term_live[term] = live[term];
+      if (live[term] && 12'(largest - exponent[term]) > term_reach) begin
+        term_reach = 12'(largest - exponent[term]);
+      end
+    end
+
     // Aligned sum; a product carries 2F fraction bits, the incoming value 23
     total = '0;
     for (int term = 0; term < 5; term++) begin
@@ -348,11 +370,15 @@ module tad_mac_ref (
   end
 
   assign tad_mac_ref_fp_live = fp_live;
+  assign tad_mac_ref_term_live = term_live;
+  assign tad_mac_ref_term_top = term_top;
+  assign tad_mac_ref_term_reach = term_reach;
   assign tad_mac_ref_special = int_row ? int_any_zero : fp_any_special;
   assign tad_mac_ref_inf_nan = !int_row && fp_any_inf_nan;
   assign tad_mac_ref_tiny = !int_row && fp_tiny;
   assign tad_mac_ref_inf_zero = !int_row && fp_inf_zero;
-  assign tad_mac_ref_sum = int_row ? int_sum : fp_sum;
+  assign tad_mac_ref_int_wide = int_wide;
+  assign tad_mac_ref_sum = int_row ? int_wide[31:0] : fp_sum;
 
   always_comb begin
     tad_mac_ref_flags = '0;

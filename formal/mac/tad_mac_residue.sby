@@ -17,19 +17,23 @@ acc_word_int4 acc_word
 mode bmc
 depth 10
 skip 9
-timeout 1800
+int8: timeout 240
+int4: timeout 240
+acc_word: timeout 240
+fp8: timeout 600
+fp16: timeout 600
 vcd off
 
 [engines]
 smtbmc --nopresat yices
 
 [script]
-int8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS tad_mac_fv_pkg.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-int4: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-fp8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_FP8 tad_mac_fv_pkg.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-fp16: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_FP16 tad_mac_fv_pkg.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-acc_word_int8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_ACC_WORD tad_mac_fv_pkg.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-acc_word_int4: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_ACC_WORD -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+int8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+int4: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+fp8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_FP8 tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+fp16: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_FP16 tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+acc_word_int8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_ACC_WORD tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+acc_word_int4: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_ACC_WORD -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
 prep -top tad_mac_residue_fv
 # Map the small register arrays but keep the product tables as arrays, whose
 # contents stay fixed because nothing writes them
@@ -41,6 +45,7 @@ async2sync
 
 [files]
 tad_mac_fv_pkg.sv
+tad_mac_ref.sv
 tad_mac_residue_fv.sv
 tad_mac_imul_free.sv
 tad_mac_fp_mul_free.sv

@@ -140,6 +140,73 @@ module tad_mac_residue_fv (
 
   always @(posedge clk) if (step == 4'd1) expect_alarm <= flip_row;
 
+  // Sum of an integer row, assumed right
+  // An integer task takes the s4 lemma of tad_mac_int.sby for the checked row
+  // (its untruncated sum in s4 is the reference's), so only the residue logic
+  // is left to prove. The lemma is proved there for each signedness pair, and
+  // the row here takes any pair.
+  logic         int_row;
+  logic [ 31:0] ref_a;
+  logic [ 31:0] ref_b;
+  logic [ 31:0] ref_acc;
+  logic [ 79:0] ref_int_op_a;
+  logic [ 79:0] ref_int_op_b;
+  logic [159:0] ref_int_prod;
+  logic [ 34:0] ref_int_wide;
+  logic [ 34:0] hold_int_wide;
+  logic         hold_int_valid;
+
+  assign int_row = afmt == TAD_FMT_INT4 || afmt == TAD_FMT_INT8;
+  assign ref_a = step == 4'd1 ? a : '0;
+  assign ref_b = step == 4'd1 ? b : '0;
+  assign ref_acc = step == 4'd1 ? acc_seen : '0;
+
+  tad_mac_ref u_ref (
+      .tad_mac_ref_fmt     (afmt),
+      .tad_mac_ref_asigned (asigned),
+      .tad_mac_ref_bsigned (bsigned),
+      .tad_mac_ref_a       (ref_a),
+      .tad_mac_ref_b       (ref_b),
+      .tad_mac_ref_acc     (ref_acc),
+      .tad_mac_ref_int_prod(ref_int_prod),
+      .tad_mac_ref_fp_prod ('0),
+      .tad_mac_ref_int_op_a(ref_int_op_a),
+      .tad_mac_ref_int_op_b(ref_int_op_b),
+      .tad_mac_ref_fp_op_a (),
+      .tad_mac_ref_fp_op_b (),
+      .tad_mac_ref_fp_live (),
+      .tad_mac_ref_special (),
+      .tad_mac_ref_inf_nan (),
+      .tad_mac_ref_tiny    (),
+      .tad_mac_ref_inf_zero(),
+      .tad_mac_ref_term_live(),
+      .tad_mac_ref_term_top(),
+      .tad_mac_ref_term_reach(),
+      .tad_mac_ref_int_wide(ref_int_wide),
+      .tad_mac_ref_sum     (),
+      .tad_mac_ref_flags   ()
+  );
+
+  always_comb begin
+    for (int index = 0; index < 16; index++) begin
+      ref_int_prod[10*index+:10] = int_table[{ref_int_op_a[5*index+:5], ref_int_op_b[5*index+:5]}];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step == 4'd1) begin
+      hold_int_wide  <= ref_int_wide;
+      hold_int_valid <= in_valid && int_row;
+    end
+  end
+
+  always_comb begin
+    if (step == 4'd5 && hold_int_valid) begin
+      assume (u_mac.tad_mac_valid_s4 && u_mac.tad_mac_int_s4 &&
+              u_mac.tad_mac_sum_s4 == hold_int_wide);
+    end
+  end
+
   always @(*) begin
     if (step == 4'(1 + TAD_L)) begin
       assert (alm_residue == expect_alarm);

@@ -1,8 +1,6 @@
-# Stage against the reference, small build
-# One task per format (INT4 and INT8 with each signedness pair, E4M3, E5M2,
-# BF16, FP16) and row class, and the classes of a format cover its whole
-# operand space. An integer plain task takes every row with no zero element
-# and a bypass task every row with one. A float plain task takes every row
+# Float rows of the stage against the reference, small build
+# One task per format (E4M3, E5M2, BF16, FP16) and row class, and the classes
+# of a format cover its whole operand space. A plain task takes every row
 # with no zero, infinity or NaN among its A and B elements and incoming value,
 # a zero task every row with a zero but no infinity or NaN, and a special task
 # every row with an infinity or NaN. A float corners task searches for the
@@ -27,29 +25,16 @@ fp16_plain fp16 plain
 fp16_zero fp16 zero
 fp16_special fp16 special
 fp16_corners fp16 corners
-int4_uu_plain int4 uu plain
-int4_uu_bypass int4 uu bypass
-int4_us_plain int4 us plain
-int4_us_bypass int4 us bypass
-int4_su_plain int4 su plain
-int4_su_bypass int4 su bypass
-int4_ss_plain int4 ss plain
-int4_ss_bypass int4 ss bypass
-int8_uu_plain int8 uu plain
-int8_uu_bypass int8 uu bypass
-int8_us_plain int8 us plain
-int8_us_bypass int8 us bypass
-int8_su_plain int8 su plain
-int8_su_bypass int8 su bypass
-int8_ss_plain int8 ss plain
-int8_ss_bypass int8 ss bypass
 
 [options]
 ~corners: mode bmc
 corners: mode cover
 depth 10
 ~corners: skip 9
-timeout 1800
+plain: timeout 150
+zero: timeout 150
+special: timeout 600
+corners: timeout 600
 vcd off
 
 [engines]
@@ -65,22 +50,11 @@ async2sync
 
 [file tad_fv_task.vh]
 `define TAD_FV_DEPTH 10
-int4: `define TAD_FV_FMT 0
-int8: `define TAD_FV_FMT 1
 e4m3: `define TAD_FV_FMT 2
 e5m2: `define TAD_FV_FMT 3
 bf16: `define TAD_FV_FMT 4
 fp16: `define TAD_FV_FMT 5
-uu: `define TAD_FV_ASIGNED 0
-uu: `define TAD_FV_BSIGNED 0
-us: `define TAD_FV_ASIGNED 0
-us: `define TAD_FV_BSIGNED 1
-su: `define TAD_FV_ASIGNED 1
-su: `define TAD_FV_BSIGNED 0
-ss: `define TAD_FV_ASIGNED 1
-ss: `define TAD_FV_BSIGNED 1
 plain: `define TAD_FV_ROWS 0
-bypass: `define TAD_FV_ROWS 1
 zero: `define TAD_FV_ROWS 1
 special: `define TAD_FV_ROWS 3
 corners: `define TAD_FV_ROWS 2

@@ -146,6 +146,8 @@ module tad_mac_stage_fv (
   logic         ref_inf_zero;
   logic [ 31:0] ref_sum;
   logic [  2:0] ref_flags;
+  logic [  2:0] ref_term_top;
+  logic [ 11:0] ref_term_reach;
 
   tad_mac_ref u_ref (
       .tad_mac_ref_fmt     (FORMAT),
@@ -165,6 +167,10 @@ module tad_mac_stage_fv (
       .tad_mac_ref_inf_nan (ref_inf_nan),
       .tad_mac_ref_tiny    (ref_tiny),
       .tad_mac_ref_inf_zero(ref_inf_zero),
+      .tad_mac_ref_term_live(),
+      .tad_mac_ref_term_top(ref_term_top),
+      .tad_mac_ref_term_reach(ref_term_reach),
+      .tad_mac_ref_int_wide(),
       .tad_mac_ref_sum     (ref_sum),
       .tad_mac_ref_flags   (ref_flags)
   );
@@ -210,6 +216,25 @@ module tad_mac_stage_fv (
       endcase
     end
   end
+
+  // Split of a float task
+  // A split task takes the rows whose largest exponent is held first by term
+  // TOP (products 0 to 3, then the incoming value as 4) and whose other live
+  // terms lie at most REACH below it: 0 for every live term at the largest
+  // exponent, 1 for a largest distance inside the 44-bit window, 2 for one
+  // beyond it. The tasks of every TOP and REACH cover the class.
+`ifdef TAD_FV_TOP_TERM
+  always_comb begin
+    if (check_in && in_valid) begin
+      assume (ref_term_top == 3'(`TAD_FV_TOP_TERM));
+      case (`TAD_FV_REACH)
+        0: assume (ref_term_reach == 12'd0);
+        1: assume (ref_term_reach != 12'd0 && ref_term_reach <= 12'd44);
+        default: assume (ref_term_reach > 12'd44);
+      endcase
+    end
+  end
+`endif
 
   // Corner cases of the requirements, on the checked row
   logic corner_low_products;

@@ -63,20 +63,45 @@ module tad_mac_mul_checker (
     assign top_product = top_bit(longint'(product < 0 ? -product : product));
 
     assert property (tad_mac_valid_s1 && tad_mac_int_s1 |-> product == op_a * op_b)
-    else $error("tad_mac: sub-product %0d of %0d and %0d is %0d", index, op_a, op_b, product);
+    else
+      $error(
+          "tad_mac: sub-product %0d of %0d and %0d is %0d",
+          index,
+          $sampled(op_a),
+          $sampled(op_b),
+          $sampled(product)
+      );
 
     assert property (tad_mac_valid_s1 && tad_mac_int_s1 |->
                      (product == 0) == (op_a == 0 || op_b == 0) &&
                      (product == 0 || product[9] == (op_a[4] ^ op_b[4])))
-    else $error("tad_mac: sub-product %0d of %0d and %0d: zero or sign", index, op_a, op_b);
+    else
+      $error(
+          "tad_mac: sub-product %0d of %0d and %0d: zero or sign",
+          index,
+          $sampled(op_a),
+          $sampled(op_b)
+      );
 
     assert property (tad_mac_valid_s1 && tad_mac_int_s1 && op_a != 0 && op_b != 0 |->
                      top_product >= top_a + top_b && top_product <= top_a + top_b + 1)
-    else $error("tad_mac: sub-product %0d of %0d and %0d out of range", index, op_a, op_b);
+    else
+      $error(
+          "tad_mac: sub-product %0d of %0d and %0d out of range",
+          index,
+          $sampled(op_a),
+          $sampled(op_b)
+      );
 
     assert property (tad_mac_valid_s1 && tad_mac_int_s1 |->
                      mod3(longint'(product)) == mod3(longint'(op_a) * longint'(op_b)))
-    else $error("tad_mac: sub-product %0d of %0d and %0d: residue", index, op_a, op_b);
+    else
+      $error(
+          "tad_mac: sub-product %0d of %0d and %0d: residue",
+          index,
+          $sampled(op_a),
+          $sampled(op_b)
+      );
   end
 
   // Significand products
@@ -93,16 +118,35 @@ module tad_mac_mul_checker (
     assign top_product = top_bit(longint'(product));
 
     assert property (tad_mac_fp_valid_s2 && tad_mac_fp_s2 |-> product == 22'(op_a) * 22'(op_b))
-    else $error("tad_mac: significand product %0d of %h and %h is %h", slot, op_a, op_b, product);
+    else
+      $error(
+          "tad_mac: significand product %0d of %h and %h is %h",
+          slot,
+          $sampled(op_a),
+          $sampled(op_b),
+          $sampled(product)
+      );
 
     assert property (tad_mac_fp_valid_s2 && tad_mac_fp_s2 |->
                      (product == 0) == (op_a == 0 || op_b == 0) && (product == 0 ||
                      top_product >= top_a + top_b && top_product <= top_a + top_b + 1))
-    else $error("tad_mac: significand product %0d of %h and %h out of range", slot, op_a, op_b);
+    else
+      $error(
+          "tad_mac: significand product %0d of %h and %h out of range",
+          slot,
+          $sampled(op_a),
+          $sampled(op_b)
+      );
 
     assert property (tad_mac_fp_valid_s2 && tad_mac_fp_s2 |->
                      mod3(longint'(product)) == mod3(longint'(op_a) * longint'(op_b)))
-    else $error("tad_mac: significand product %0d of %h and %h: residue", slot, op_a, op_b);
+    else
+      $error(
+          "tad_mac: significand product %0d of %h and %h: residue",
+          slot,
+          $sampled(op_a),
+          $sampled(op_b)
+      );
   end
 
   // Products checked, read by the testbench so that a silent checker fails it

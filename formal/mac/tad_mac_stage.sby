@@ -5,6 +5,11 @@
 # a zero task every row with a zero but no infinity or NaN, and a special task
 # every row with an infinity or NaN. A float corners task searches for the
 # corner cases of the requirements as cover statements, over every row.
+# FP16 plain rows are split further by the term that first holds the largest
+# exponent (t0 and t1 the products, t4 the incoming value; slots 2 and 3 only
+# carry FP8 products) and by the largest distance of another term below it
+# (r0 none, r1 up to the 44-bit window, r2 beyond it). The nine tasks
+# together take every FP16 plain row.
 # The multipliers are free tables shared with the reference, and their own
 # proofs are in tad_mac_mul.sby. Registers start free and one row is checked
 # as it leaves, so a bounded run of TAD_L + 2 steps is a full proof.
@@ -21,7 +26,15 @@ bf16_plain bf16 plain
 bf16_zero bf16 zero
 bf16_special bf16 special
 bf16_corners bf16 corners
-fp16_plain fp16 plain
+fp16_plain_t0_r0 fp16 split t0 r0
+fp16_plain_t0_r1 fp16 split t0 r1
+fp16_plain_t0_r2 fp16 split t0 r2
+fp16_plain_t1_r0 fp16 split t1 r0
+fp16_plain_t1_r1 fp16 split t1 r1
+fp16_plain_t1_r2 fp16 split t1 r2
+fp16_plain_t4_r0 fp16 split t4 r0
+fp16_plain_t4_r1 fp16 split t4 r1
+fp16_plain_t4_r2 fp16 split t4 r2
 fp16_zero fp16 zero
 fp16_special fp16 special
 fp16_corners fp16 corners
@@ -32,6 +45,7 @@ corners: mode cover
 depth 10
 ~corners: skip 9
 plain: timeout 150
+split: timeout 90
 zero: timeout 150
 special: timeout 600
 corners: timeout 600
@@ -49,12 +63,19 @@ memory_map r:SIZE<1024
 async2sync
 
 [file tad_fv_task.vh]
+t0: `define TAD_FV_TOP_TERM 0
+t1: `define TAD_FV_TOP_TERM 1
+t4: `define TAD_FV_TOP_TERM 4
+r0: `define TAD_FV_REACH 0
+r1: `define TAD_FV_REACH 1
+r2: `define TAD_FV_REACH 2
 `define TAD_FV_DEPTH 10
 e4m3: `define TAD_FV_FMT 2
 e5m2: `define TAD_FV_FMT 3
 bf16: `define TAD_FV_FMT 4
 fp16: `define TAD_FV_FMT 5
 plain: `define TAD_FV_ROWS 0
+split: `define TAD_FV_ROWS 0
 zero: `define TAD_FV_ROWS 1
 special: `define TAD_FV_ROWS 3
 corners: `define TAD_FV_ROWS 2

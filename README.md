@@ -110,7 +110,7 @@ equivalence to the RTL and the gate-level tests.
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) | at least 90% | `make faultgrade` |
 | line and branch coverage per unit, small build | every unit at least 96.3% line and 98.0% branch, on the tree before the eight-cycle stage and the lane changes (`dv/coverage/README.rst`) | 90% each | `make coverage` |
 | cover point bins | 117 of 124 hit (same run) | every bin | `make coverage` |
-| stage proofs | 13 tasks proved (multipliers, product facts, float special rows, corner covers, FP8 and FP16 alarms), 29 undecided at a 420 s limit per task (`formal/README.rst`) | every task proved | `make formal` |
+| stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 5 proved unbounded (abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state), 2 bounded (slot semaphores, to depths 40 and 50) | proved | `make formal-ctrl` |
 | routed setup slack at WC and hold at BC, small build by unit | `tad_spm` +13.3 / +11.8 ps, `tad_mac` (one stage) +676.7 / +28.6 ps; `tad_acc` and `tad_ppu` not routed | no negative slack | `make pnr-small-<unit>` |
 | routed netlist against RTL | proved for `tad_spm`, `tad_mac` and `tad_acc` | proved | `make eqcheck-small-<unit>` |
@@ -165,13 +165,12 @@ parameter, so the eight-cycle stage did not change it.
   `mac_fp_cancel` (`make test`, targets `known-mac-fp_cancel-*`) checks the
   bound on that example and on the random stage vectors that meet the
   condition, and fails on each of them.
-- Stage proofs: the 16 integer stage tasks, the float plain and zero tasks,
-  `fp_residue` and the integer alarm tasks were undecided at a 420 s limit
-  (`make formal FORMAL_LIMIT=420`), so they count as not passed. The FP8 and
-  FP16 alarm proofs rest on the product residue fact that `fp_residue` did
-  not decide. The proofs hold reset inactive and fix the format per task.
-  The multiplier properties run only in the proofs and in tb_mac's forced
-  faults, not as concurrent assertions in the top-level tests.
+- Stage proofs: the integer s3 lemma (the compressor tree adds up to the
+  reference's sum), the float plain and zero tasks (FP16 plain split nine
+  ways) and the integer alarm tasks were undecided (`make formal`), so they
+  count as not passed, and the integer s4, output and alarm tasks rest on the
+  s3 lemma. The float lemma chain is not written. The proofs hold reset
+  inactive and fix the format per task.
 - The slot semaphore proofs are bounded (depths 40 and 50 cover a job start
   and early aborts, not a whole job). They found two faults that are fixed in
   this release: a descriptor check left running by an abort could start the

@@ -36,6 +36,19 @@ def worst_path(text, delay):
     return corner.group(1), float(slack.group(1))
 
 
+def corner_slacks(path):
+    """Worst setup and hold slack of each corner, with the failing endpoint count."""
+    if not path.exists():
+        raise Missing(f"no {path}")
+    found = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"^corner (\S+) (setup|hold) (-?[\d.]+) failing (\d+)$", line)
+        if not match:
+            raise Missing(f"unparsed line in {path.name}: {line}")
+        found[(match.group(1), match.group(2))] = (float(match.group(3)), int(match.group(4)))
+    return found
+
+
 def summarize(work, top):
     reports = work / "reports/asap7" / top / "base"
     logs = work / "logs/asap7" / top / "base"
@@ -52,6 +65,12 @@ def summarize(work, top):
     corners = list(dict.fromkeys(re.findall(r"^read_liberty -corner (\S+) ", route, re.M)))
     if not corners:
         raise Missing("no corners named in the route log")
+    by_corner = corner_slacks(reports / "6_corners.rpt")
+    for corner in corners:
+        for check in ("setup", "hold"):
+            if (corner, check) not in by_corner:
+                raise Missing(f"no {check} slack at corner {corner}")
+    corner_names = corners
     corners = " and ".join(corners)
     setup_corner, setup = worst_path(text, "max")
     hold_corner, hold = worst_path(text, "min")
@@ -65,6 +84,7 @@ def summarize(work, top):
         "utilization": "finish__design__instance__utilization",
         "cells": "finish__design__instance__count__stdcell",
         "macros": "finish__design__instance__count__macros",
+        "area": "finish__design__instance__area",
     }
     for key in keys.values():
         if key not in figures:
@@ -91,7 +111,14 @@ def summarize(work, top):
         f"total negative slack   {tns:.1f} ps",
         f"setup violations       {setup_count:.0f}",
         f"hold violations        {hold_count:.0f}",
+    ]
+    for corner in corner_names:
+        for check in ("setup", "hold"):
+            slack, failing = by_corner[(corner, check)]
+            lines.append(f"{check} slack at {corner:<9s} {slack:.1f} ps, {failing} failing endpoints")
+    lines += [
         f"utilization            {100 * figures[keys['utilization']]:.1f}%",
+        f"cell and macro area    {figures[keys['area']]:.0f} um^2",
         f"standard cells         {figures[keys['cells']]} (taps included)",
         f"macros                 {figures[keys['macros']]}",
         f"router DRC violations  {drc}",

@@ -25,12 +25,14 @@ define PNR_SYNTH
 		|| (tail -20 $(3)/synth/synth.log; exit 1)
 endef
 
-# The flow copies the netlist in place of its own synthesis
+# The flow copies the netlist in place of its own synthesis. The port clock
+# of the constraints follows the clock tree from its first step on.
 # $(1) top, $(2) folder
 define PNR_FLOW
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 		WORK_HOME=$(abspath $(2)) DESIGN_NAME=$(1) OPENROAD_EXE=$(LAYPNR) \
 		SYNTH_NETLIST_FILES=$(abspath $(2)/synth/$(1).v) NUM_CORES=$(PNR_CORES) \
+		POST_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl) \
 		> $(2)/flow.log 2>&1 || (tail -30 $(2)/flow.log; exit 1)
 endef
 

@@ -13,12 +13,19 @@ set tad_in_min 50
 set tad_out_max [expr {0.3 * $tad_clk_period}]
 set tad_out_min 0
 
+# The port delays are given against a virtual clock of the same period, which
+# stands for the clock at the registers on the far side. Once the layout has a
+# clock tree, the virtual clock is given the tree's latency, because those
+# registers hang on a tree like ours. Against the ideal edge at the clock port
+# every input would miss hold by the whole insertion delay.
+create_clock -name clk_ports -period $tad_clk_period
+
 set tad_data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max $tad_in_max $tad_data_inputs
-set_input_delay -clock clk -min $tad_in_min $tad_data_inputs
-set_output_delay -clock clk -max $tad_out_max [all_outputs]
-set_output_delay -clock clk -min $tad_out_min [all_outputs]
+set_input_delay -clock clk_ports -max $tad_in_max $tad_data_inputs
+set_input_delay -clock clk_ports -min $tad_in_min $tad_data_inputs
+set_output_delay -clock clk_ports -max $tad_out_max [all_outputs]
+set_output_delay -clock clk_ports -min $tad_out_min [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $tad_data_inputs

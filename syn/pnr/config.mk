@@ -23,6 +23,12 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Register file pins
+# Vias on or beside a fakeregfile pin break the M4 spacing to the macro's own
+# power rails, so global and detailed routing see M3 and M5 blocked along
+# each pin edge (regfile_access.tcl).
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(PNR_DIR)/regfile_access.tcl)
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
@@ -35,3 +41,6 @@ export MACRO_PLACE_HALO  = 2 2
 # floorplan step therefore only removes buffers instead of repairing timing,
 # so the reset arcs stay timed from placement on.
 export REMOVE_ABC_BUFFERS = 1
+
+# Reports
+export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)/corners.tcl)

@@ -142,10 +142,13 @@ faultgrade:
 
 # Layout, outside CI. A build whole is pnr-small or pnr-large, and one unit of
 # a build alone is, for example, pnr-large-tad_spm. Past some 40,000 cells the
-# build is laid out unit by unit, so make pnr runs the units below.
-PNR_UNITS := tad_spm tad_mac tad_acc tad_ppu
+# build is laid out unit by unit, so make pnr runs the units below: every unit
+# of the small build, with tad_array by stage (tad_mac), and the units of the
+# large build whose size differs.
+PNR_UNITS := tad_csr tad_cmd tad_dma tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe
+PNR_LARGE_UNITS := tad_spm tad_opf tad_mac tad_acc tad_ppu
 
-pnr: $(addprefix pnr-small-,$(PNR_UNITS))
+pnr: $(addprefix pnr-small-,$(PNR_UNITS)) $(addprefix pnr-large-,$(PNR_LARGE_UNITS))
 
 pnr-small pnr-large: pnr-%:
 	$(call PNR_SYNTH,$*,tad_top,$(OUT)/pnr-$*)
@@ -159,7 +162,7 @@ pnr-small-% pnr-large-%:
 	$(PYTHON) syn/pnr/report.py $(OUT)/$@ $* --summary $(OUT)/$@/summary.txt
 
 # Routed netlists against the RTL, after the layout of the same name
-eqcheck: $(addprefix eqcheck-small-,$(PNR_UNITS))
+eqcheck: $(addprefix eqcheck-small-,$(PNR_UNITS)) $(addprefix eqcheck-large-,$(PNR_LARGE_UNITS))
 
 eqcheck-%:
 	$(eval PNR_BUILD := $(word 1,$(subst -, ,$*)))

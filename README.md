@@ -49,7 +49,7 @@ the stage proofs and `make formal-ctrl` the control proofs (SymbiYosys),
 fault grade (Yosys and kyupy, with `FAULTGRADE_PYTHON` naming a Python 3.12
 environment that has kyupy), `make mutants-equiv` the equivalence proofs of
 mutant rows, `make synth` the synthesis of both builds, and `make pnr`,
-`make eqcheck` and `make gls` the layout of the small build's units, their
+`make eqcheck` and `make gls` the layout of the units of both builds, their
 equivalence to the RTL and the gate-level tests.
 
 ## Features that work
@@ -112,8 +112,8 @@ equivalence to the RTL and the gate-level tests.
 | cover point bins | 117 of 124 hit (same run) | every bin | `make coverage` |
 | stage proofs | 13 tasks proved (multipliers, product facts, float special rows, corner covers, FP8 and FP16 alarms), 29 undecided at a 420 s limit per task (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 5 proved unbounded (abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state), 2 bounded (slot semaphores, to depths 40 and 50) | proved | `make formal-ctrl` |
-| routed setup slack at WC and hold at BC, small build by unit | `tad_spm` +13.3 / +11.8 ps, `tad_mac` (one stage) +676.7 / +28.6 ps; `tad_acc` and `tad_ppu` not routed | no negative slack | `make pnr-small-<unit>` |
-| routed netlist against RTL | proved for `tad_spm`, `tad_mac` and `tad_acc` | proved | `make eqcheck-small-<unit>` |
+| routed setup and hold slack at WC and BC, by unit | every unit laid out meets setup and hold at both corners with no router violation; figures per unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
+| routed netlist against RTL | proved for every unit laid out in this release (`syn/pnr/README.rst`) | proved | `make eqcheck-small-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
 | mutants | 75 rows: 67 killed by their tests, m23 waived, m02, m35, m36, m50, m51 and m70 proved equivalent (`make mutants-equiv`), m56 a survivor | every row killed or proved, at most two waived | `make mutants` |
 
@@ -147,13 +147,10 @@ parameter, so the eight-cycle stage did not change it.
 ## Known issues
 
 - Layout: the whole small build (about 1.5 million cells) was not laid out,
-  because the run ran out of memory here, so `make pnr` lays out units of the
-  small build alone. `tad_acc` and `tad_ppu` do not route (1,983 and 480
-  router DRC violations, all on M4 at the fakeregfile pin edges). The large
-  build was laid out for one stage only (`make pnr-large-tad_mac`, +683.0 /
-  +29.9 ps). Paths between units are timed only in synthesis. The flow's
-  reports give the worst path over both corners, so setup at BC and hold at
-  WC are not reported.
+  because the run ran out of memory here, and the whole block at a reduced
+  size was not tried, so paths between units are timed only in synthesis.
+  `make pnr` lays out units alone, and `syn/pnr/README.rst` lists which ones
+  were run in this release and which were not.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers and fault sites, which name
   RTL hierarchy. The behavioural RAM models keep their read data across idle

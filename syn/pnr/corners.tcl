@@ -12,8 +12,12 @@ foreach corner $::env(CORNERS) {
       puts $corner_file "corner $corner $check none"
       continue
     }
-    puts $corner_file [format "corner %s %s %.1f failing %d" $corner $check \
-      [get_property [lindex $worst 0] slack] [llength $failing]]
+    # one path per group, so the worst is the least of them
+    set slack [get_property [lindex $worst 0] slack]
+    foreach path $worst {
+      set slack [expr { min($slack, [get_property $path slack]) }]
+    }
+    puts $corner_file [format "corner %s %s %.1f failing %d" $corner $check $slack [llength $failing]]
   }
 }
 

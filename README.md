@@ -112,7 +112,7 @@ equivalence to the RTL and the gate-level tests.
 | cover point bins | 117 of 124 hit (same run) | every bin | `make coverage` |
 | stage proofs | 13 tasks proved (multipliers, product facts, float special rows, corner covers, FP8 and FP16 alarms), 29 undecided at a 420 s limit per task (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 5 proved unbounded (abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state), 2 bounded (slot semaphores, to depths 40 and 50) | proved | `make formal-ctrl` |
-| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_acc`, `tad_ppu` and `tad_safe` of the small build meet both at both corners with no router violation, worst +408.8 ps setup at WC (`tad_dma`) and +7.9 ps hold at BC (`tad_spm`); each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
+| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_acc`, `tad_ppu` and `tad_safe` of the small build meet both at both corners with no router violation, worst +47.0 ps setup at WC (`tad_spm`) and +6.3 ps hold at BC (`tad_acc`); the large `tad_acc` routes clean but misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
 | routed netlist against RTL | proved for the same seven units | proved | `make eqcheck-small-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
 | mutants | 75 rows: 67 killed by their tests, m23 waived, m02, m35, m36, m50, m51 and m70 proved equivalent (`make mutants-equiv`), m56 a survivor | every row killed or proved, at most two waived | `make mutants` |
@@ -150,7 +150,9 @@ parameter, so the eight-cycle stage did not change it.
   because the run ran out of memory here, and the whole block at a reduced
   size was not tried, so paths between units are timed only in synthesis.
   `make pnr` lays out units alone. `tad_opf`, `tad_mac` and the large build's
-  units were not laid out in this release (`syn/pnr/README.rst`).
+  units but `tad_acc` were not laid out in this release, and the large
+  `tad_acc` misses hold at BC by 63.6 ps (`make pnr-large-tad_acc`,
+  `syn/pnr/README.rst`).
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers and fault sites, which name
   RTL hierarchy. The behavioural RAM models keep their read data across idle

@@ -56,15 +56,17 @@ close $list_file
 read_rtl -top $top {*}$includes {*}$sources
 
 # Hierarchy kept for the area report
-# Units and the residue, ECC and lockstep modules keep their borders. The
-# MAC stages and other helpers are flattened into their units. A run of one
-# unit alone keeps only the safety modules inside it.
+# Units and the residue, ECC, parity and lockstep modules keep their borders.
+# Safety modules are kept by the name patterns that tools/synth_report.py
+# counts, so a new tad_res_* or tad_safe_* module needs no edit here. The MAC
+# stages and other helpers are flattened into their units. A run of one unit
+# alone keeps only the safety modules inside it.
 set units {tad_csr tad_cmd tad_dma tad_spm tad_opf tad_array tad_acc tad_ppu
            tad_safe tad_res_alarm}
 if {$top eq "tad_top"} {
   set_keep_hierarchy {*}$units
 }
-set_keep_hierarchy tad_res_* tad_secded* tad_dma_res_* tad_spm_res_* tad_safe_lock_* tad_safe_burst
+set_keep_hierarchy tad_res_* tad_safe_* tad_secded* tad_*_res_*
 set_reset_inputs rst_n
 set_thread_count $threads
 

@@ -11,9 +11,11 @@ UNITS = [
     "tad_acc", "tad_ppu", "tad_safe", "tad_res_alarm",
 ]
 
-# Residue, ECC and lockstep modules. The tad_safe modules hold the alarm
-# logic, the delayed lockstep copies with their comparators and the burst
-# tracker, so each counts as a whole.
+# Residue, ECC, parity and lockstep modules, by name, so a new tad_res_* or
+# tad_safe_* module counts without an edit here. tools/synth.tcl keeps the
+# same names. The tad_safe modules hold the alarm logic, the delayed lockstep
+# copies with their comparators and the burst tracker, so each counts as a
+# whole.
 SAFETY = re.compile(r"^(tad_res_\w+|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$")
 MACRO = re.compile(r"^(fakeram|fakeregfile)")
 FLOP = re.compile(r"^\s+((?:DFF|SDF|DHL|DLL)\w*)\s+(\\\S+|\S+)\s*\(")
@@ -21,8 +23,8 @@ REGS = Path(__file__).resolve().parent.parent / "syn" / "safety_regs.txt"
 
 
 def base_name(module):
-    """Module name without the variant tags of a kept copy."""
-    return re.sub(r"(\$\d+|__[0-9a-f]+)+$", "", module)
+    """Module name without the tags of a kept copy (m__hash, m$v1, m$1)."""
+    return re.sub(r"(\$v?\d+|__[0-9a-f]+)+$", "", module.lstrip("\\"))
 
 
 def read_usage(path):
@@ -113,7 +115,7 @@ def read_flops(netlist):
     with netlist.open() as text:
         for line in text:
             if line.startswith("module "):
-                module = line.split()[1].split("(")[0]
+                module = line.split()[1].split("(")[0].lstrip("\\")
                 flops[module] = []
                 continue
             if "DFF" not in line and "DHL" not in line and "DLL" not in line:
@@ -188,6 +190,18 @@ def register_safety(modules, flops, areas, patterns, top):
     return errors
 
 
+def unkept_safety(modules, file_list):
+    """Safety modules of the sources that the synthesized hierarchy lacks."""
+    names = set()
+    for line in file_list.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith(("#", "//", "+")) or "/macros/" in line:
+            continue
+        names.update(re.findall(r"^\s*module\s+(\w+)", Path(line).read_text(), re.M))
+    kept = {base_name(name) for name in modules}
+    return sorted(name for name in names if SAFETY.match(name) and name not in kept)
+
+
 def read_failing(path):
     """Failing endpoints of the ideal-clock timing, counted by unit instance."""
     failing = {}
@@ -251,6 +265,7 @@ def main():
     parser.add_argument("--top", default="tad_top")
     parser.add_argument("--log", type=Path)
     parser.add_argument("--regs", type=Path, default=REGS)
+    parser.add_argument("--sources", type=Path, help="file list of the run, to find safety modules not kept")
     args = parser.parse_args()
     run = args.run_dir
     out = []
@@ -317,6 +332,9 @@ def main():
     patterns = read_patterns(args.regs)
     errors = register_safety(modules, read_flops(run / f"{args.top}.v"),
                              cell_areas(run / "cell_usage.txt"), patterns, args.top)
+    if args.sources:
+        errors += [f"safety module {name} is not kept in the hierarchy, so its area is not counted"
+                   for name in unkept_safety(modules, args.sources)]
     register_total = sum(p["area"] for p in patterns)
     out.append(f"safety bits in the registers of other units {register_total:.1f} um2 = "
                f"{100 * register_total / total:.2f}%, counted as:")

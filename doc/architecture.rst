@@ -687,6 +687,8 @@ leave the counters and travels with them through the six lane stages. At
 the buffer write the parity of the two word-select bits is taken out, and
 what is left is compared with the parity of the row address that the
 buffer takes, a cycle before the alarm (``tad_ppu_alm_transport``). The
+parity, its pipe and the compare sit in ``tad_safe_row_parity``, which
+``tad_ppu`` feeds with the counters' row bits and the buffer write. The
 lockstep copies of ``tad_ppu_pix`` and ``tad_ppu_wb`` both see this pipe
 through the same wires, so the parity is its only check. The last group of a tile (the
 one whose information has ``c_done``) also writes zeros to the end of its
@@ -804,10 +806,10 @@ sit in ``tad_res_weight`` inside ``tad_ppu_weight``, the residues of the
 element-wise constants in ``tad_res_elem_cfg`` and the lane alarms and
 self-test pulses in ``tad_res_elem_alarm``. In the same way the parameter
 row check and the residues of the stored biases and scales sit in
-``tad_res_param`` inside ``tad_ppu_param``. Nothing in those five modules
-forms a result, so the synthesis area report can count them as safety
-logic. The requantizer lane ``tad_ppu_lane`` still holds its multiplier
-check inline.
+``tad_res_param`` inside ``tad_ppu_param``, and the input check and
+multiplier check of each requantizer lane in ``tad_res_requant`` inside
+``tad_ppu_lane``. Nothing in those six modules forms a result, so the
+synthesis area report can count them as safety logic.
 
 Every lane predicts its residues. The product must match ``r(c) r(d)``; a
 sum must match the carried residue of the seed (``tad_acc_seed_res``) plus
@@ -1472,9 +1474,12 @@ transport event outside the DMA step, still reaches ``tad_safe`` as usual.
 
 A testbench can blind one copy of a checker by forcing its mismatch flop or
 wire low for the whole sequence, which must then fail with only that fired
-bit clear. The product check of a lane is best blinded on the net
+bit clear. The product check of an element lane is best blinded on the net
 ``tad_ppu_elem_prod_bad_q_s5`` of ``tad_ppu_elem``, which carries the flop
-of ``tad_res_elem`` out to the lane. The invert inputs are not a good place
+of ``tad_res_elem`` out to the lane. In the same way the multiplier check of
+a requantizer lane is blinded on ``tad_ppu_lane_mul_bad_q_s4`` of
+``tad_ppu_lane``, which carries the flop of ``tad_res_requant``. The invert
+inputs are not a good place
 for this, because a simulator may merge a port with the net of every unit it
 feeds. A blinded DMA check keeps the sequence waiting until the 2,048-cycle
 limit.

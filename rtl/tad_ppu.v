@@ -602,14 +602,12 @@ module tad_ppu (
   reg [NVALID_BITS-1:0] tad_ppu_nvalid_pipe[1:LANE_STAGES];
   reg [LANE_STAGES:1] tad_ppu_cdone_pipe;
   reg [LANE_STAGES:1] tad_ppu_fill_pipe;
-  reg [LANE_STAGES:1] tad_ppu_loc_parity_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_ppu_valid_pipe <= {LANE_STAGES{1'b0}};
       tad_ppu_cdone_pipe <= {LANE_STAGES{1'b0}};
-      tad_ppu_fill_pipe <= {LANE_STAGES{1'b0}};
-      tad_ppu_loc_parity_pipe <= {LANE_STAGES{1'b0}};
+      tad_ppu_fill_pipe  <= {LANE_STAGES{1'b0}};
       for (k = 1; k <= LANE_STAGES; k = k + 1) begin
         tad_ppu_loc_pipe[k] <= {LOC_BITS{1'b0}};
         tad_ppu_nvalid_pipe[k] <= {NVALID_BITS{1'b0}};
@@ -624,9 +622,6 @@ module tad_ppu (
         tad_ppu_cdone_pipe[LANE_STAGES-1:1], tad_ppu_in_end && tad_ppu_head_c_done
       };
       tad_ppu_fill_pipe <= {tad_ppu_fill_pipe[LANE_STAGES-1:1], tad_ppu_fill};
-      tad_ppu_loc_parity_pipe <= {
-        tad_ppu_loc_parity_pipe[LANE_STAGES-1:1], ^tad_ppu_cur_pix[TAD_SPM_ROW_AW+4:3]
-      };
       tad_ppu_loc_pipe[1] <= tad_ppu_cur_pix[TAD_SPM_ROW_AW+4:3];
       tad_ppu_nvalid_pipe[1] <= tad_ppu_head_nvalid;
       for (k = 2; k <= LANE_STAGES; k = k + 1) begin
@@ -683,10 +678,10 @@ module tad_ppu (
   endgenerate
 
   // alarms
-  reg tad_ppu_alm_transport_s2;
-  reg tad_ppu_addr_alm_s8;
-  reg tad_ppu_alm_residue_s5;
-  reg tad_ppu_st_all_s5;
+  reg  tad_ppu_alm_transport_s2;
+  wire tad_ppu_addr_alm_s8;
+  reg  tad_ppu_alm_residue_s5;
+  reg  tad_ppu_st_all_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -766,27 +761,20 @@ module tad_ppu (
   endgenerate
 
   // buffer write stage
-  // The row address parity taken at the pixel counters loses the two word
-  // select bits here, and is checked against the address the buffer takes.
   reg [TAD_CHANNELS*32-1:0] tad_ppu_wr_data_s7;
-  reg [TAD_CHANNELS*2-1:0] tad_ppu_wr_res_s7;
-  reg tad_ppu_wr_parity_s7;
+  reg [ TAD_CHANNELS*2-1:0] tad_ppu_wr_res_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_ppu_wr_valid_s7  <= 1'b0;
-      tad_ppu_wr_mask_s7   <= 4'd0;
-      tad_ppu_wr_addr_s7   <= {TAD_SPM_ROW_AW{1'b0}};
-      tad_ppu_wr_cdone_s7  <= 1'b0;
-      tad_ppu_wr_parity_s7 <= 1'b0;
-      tad_ppu_addr_alm_s8  <= 1'b0;
+      tad_ppu_wr_valid_s7 <= 1'b0;
+      tad_ppu_wr_mask_s7  <= 4'd0;
+      tad_ppu_wr_addr_s7  <= {TAD_SPM_ROW_AW{1'b0}};
+      tad_ppu_wr_cdone_s7 <= 1'b0;
     end else begin
       tad_ppu_wr_valid_s7 <= tad_ppu_valid_pipe[LANE_STAGES] && !tad_cmd_flush;
-      tad_ppu_wr_mask_s7 <= tad_ppu_pack_mask;
-      tad_ppu_wr_addr_s7 <= tad_ppu_loc_s6[LOC_BITS-1:2];
+      tad_ppu_wr_mask_s7  <= tad_ppu_pack_mask;
+      tad_ppu_wr_addr_s7  <= tad_ppu_loc_s6[LOC_BITS-1:2];
       tad_ppu_wr_cdone_s7 <= tad_ppu_cdone_pipe[LANE_STAGES];
-      tad_ppu_wr_parity_s7 <= tad_ppu_loc_parity_pipe[LANE_STAGES] ^ (^tad_ppu_loc_s6[1:0]);
-      tad_ppu_addr_alm_s8 <= tad_ppu_wr_valid_s7 && ((^tad_ppu_wr_addr_s7) != tad_ppu_wr_parity_s7);
     end
   end
 
@@ -794,6 +782,19 @@ module tad_ppu (
     tad_ppu_wr_data_s7 <= tad_ppu_pack_data;
     tad_ppu_wr_res_s7  <= tad_ppu_pack_res;
   end
+
+  // row address parity from the pixel counters to the buffer write
+  tad_safe_row_parity #(
+      .STAGES(LANE_STAGES)
+  ) u_row_parity (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tad_ppu_loc        (tad_ppu_cur_pix[TAD_SPM_ROW_AW+4:3]),
+      .tad_ppu_loc_s6     (tad_ppu_loc_s6[1:0]),
+      .tad_ppu_wr_valid_s7(tad_ppu_wr_valid_s7),
+      .tad_ppu_wr_addr_s7 (tad_ppu_wr_addr_s7),
+      .tad_ppu_addr_alm_s8(tad_ppu_addr_alm_s8)
+  );
 
   // output buffer and write-back
   assign tad_ppu_wr_count_s7 = tad_ppu_cfg_entries;

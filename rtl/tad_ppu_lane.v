@@ -67,64 +67,16 @@ module tad_ppu_lane (
   output wire tad_ppu_lane_mul_bad_s4;
   output wire [31:0] tad_ppu_lane_y_s6;
 
-  // residue arithmetic
-  function [1:0] mod3_add;
-    input [1:0] a;
-    input [1:0] b;
-    reg [2:0] sum;
-    begin
-      sum = {1'b0, a} + {1'b0, b};
-      mod3_add = (sum >= 3'd3) ? sum[1:0] - 2'd3 : sum[1:0];
-    end
-  endfunction
-
-  function [1:0] mod3_mul;
-    input [1:0] a;
-    input [1:0] b;
-    begin
-      if (a == 2'd0 || b == 2'd0) begin
-        mod3_mul = 2'd0;
-      end else if (a == b) begin
-        mod3_mul = 2'd1;
-      end else begin
-        mod3_mul = 2'd2;
-      end
-    end
-  endfunction
-
-  // A negative two's complement word reads as value + 2^32 and 2^32 is 1
-  // mod 3, so the sign bit is subtracted to get the residue of the signed
-  // value. The same holds for the 48-bit product.
-  wire [1:0] tad_ppu_lane_x_signed_res;
-  wire [1:0] tad_ppu_lane_pred;
-  wire [1:0] tad_ppu_lane_x_gen;
-
-  assign tad_ppu_lane_x_signed_res = mod3_add(tad_ppu_lane_x_res, tad_ppu_lane_x[31] ? 2'd2 : 2'd0);
-  assign tad_ppu_lane_pred = mod3_mul(
-      tad_ppu_lane_x_signed_res, tad_ppu_cfg_pass ? 2'd1 : tad_ppu_lane_scale_res
-  );
-
-  tad_res_gen u_x_res (
-      .tad_res_word   (tad_ppu_lane_x),
-      .tad_res_gen_res(tad_ppu_lane_x_gen)
-  );
-
   // s1 input register
   reg [31:0] tad_ppu_lane_x_s1;
   reg [15:0] tad_ppu_lane_scale_s1;
-  reg [5:0] tad_ppu_lane_shift_s1;
-  reg [1:0] tad_ppu_lane_pred_s1;
-  reg tad_ppu_lane_bad_q_s1;
+  reg [ 5:0] tad_ppu_lane_shift_s1;
 
   always @(posedge clk) begin
     tad_ppu_lane_x_s1 <= tad_ppu_lane_x;
     tad_ppu_lane_scale_s1 <= tad_ppu_cfg_pass ? 16'd1 : tad_ppu_lane_scale;
     tad_ppu_lane_shift_s1 <= tad_ppu_cfg_pass ? 6'd0 : tad_ppu_lane_shift;
-    tad_ppu_lane_pred_s1 <= tad_ppu_lane_pred;
-    tad_ppu_lane_bad_q_s1 <= tad_ppu_lane_x_gen != tad_ppu_lane_x_res;
   end
-
-  assign tad_ppu_lane_bad_s1 = tad_ppu_lane_bad_q_s1;
 
   // s2 products of the bytes of x
   // Byte slices keep each multiply to 8x16 bits. With 12-bit slices the
@@ -134,7 +86,6 @@ module tad_ppu_lane (
   reg [PART_BITS-1:0] tad_ppu_lane_part2_s2;
   reg signed [TOP_PART_BITS-1:0] tad_ppu_lane_part3_s2;
   reg [5:0] tad_ppu_lane_shift_s2;
-  reg [1:0] tad_ppu_lane_pred_s2;
 
   always @(posedge clk) begin
     tad_ppu_lane_part0_s2 <= tad_ppu_lane_x_s1[7:0] * tad_ppu_lane_scale_s1;
@@ -146,14 +97,12 @@ module tad_ppu_lane (
         {1'b0, tad_ppu_lane_scale_s1}
     );
     tad_ppu_lane_shift_s2 <= tad_ppu_lane_shift_s1;
-    tad_ppu_lane_pred_s2 <= tad_ppu_lane_pred_s1;
   end
 
   // s3 product
   wire [PRODUCT_BITS-9:0] tad_ppu_lane_p_upper;
   reg signed [PRODUCT_BITS-1:0] tad_ppu_lane_p_s3;
   reg [5:0] tad_ppu_lane_shift_s3;
-  reg [1:0] tad_ppu_lane_pred_s3;
 
   assign tad_ppu_lane_p_upper = {24'd0, tad_ppu_lane_part0_s2[PART_BITS-1:8]}
       + {16'd0, tad_ppu_lane_part1_s2}
@@ -163,49 +112,39 @@ module tad_ppu_lane (
   always @(posedge clk) begin
     tad_ppu_lane_p_s3 <= {tad_ppu_lane_p_upper, tad_ppu_lane_part0_s2[7:0]};
     tad_ppu_lane_shift_s3 <= tad_ppu_lane_shift_s2;
-    tad_ppu_lane_pred_s3 <= tad_ppu_lane_pred_s2;
   end
 
-  // product residue check
-  wire [1:0] tad_ppu_lane_p_lo_res;
-  wire [1:0] tad_ppu_lane_p_hi_res;
-  wire [1:0] tad_ppu_lane_p_res;
+  // residue checks
+  // The product check flop leaves tad_res_requant on a net of its own, which
+  // is the place to blind it from the testbench.
+  wire tad_ppu_lane_bad_q_s1;
+  wire tad_ppu_lane_mul_bad_q_s4;
 
-  tad_res_gen u_p_lo_res (
-      .tad_res_word   (tad_ppu_lane_p_s3[31:0]),
-      .tad_res_gen_res(tad_ppu_lane_p_lo_res)
+  tad_res_requant u_res (
+      .clk                       (clk),
+      .tad_ppu_cfg_pass          (tad_ppu_cfg_pass),
+      .tad_ppu_lane_x            (tad_ppu_lane_x),
+      .tad_ppu_lane_x_res        (tad_ppu_lane_x_res),
+      .tad_ppu_lane_scale_res    (tad_ppu_lane_scale_res),
+      .tad_ppu_lane_p_s3         (tad_ppu_lane_p_s3),
+      .tad_res_st_invert         (tad_res_st_invert),
+      .tad_res_requant_bad_s1    (tad_ppu_lane_bad_q_s1),
+      .tad_res_requant_mul_bad_s4(tad_ppu_lane_mul_bad_q_s4)
   );
 
-  tad_res_gen u_p_hi_res (
-      .tad_res_word   ({16'd0, tad_ppu_lane_p_s3[47:32]}),
-      .tad_res_gen_res(tad_ppu_lane_p_hi_res)
-  );
-
-  assign tad_ppu_lane_p_res = mod3_add(
-      mod3_add(tad_ppu_lane_p_lo_res, tad_ppu_lane_p_hi_res), tad_ppu_lane_p_s3[47] ? 2'd2 : 2'd0
-  );
+  assign tad_ppu_lane_bad_s1 = tad_ppu_lane_bad_q_s1;
+  assign tad_ppu_lane_mul_bad_s4 = tad_ppu_lane_mul_bad_q_s4;
 
   // s4 shift by h - 1
   // The product gets one extra low bit before the shift, so a shift of zero
   // leaves twice the product and the halving in s5 undoes it without rounding.
   reg signed [SCALED_BITS-1:0] tad_ppu_lane_scaled_s4;
   reg tad_ppu_lane_round_s4;
-  reg tad_ppu_lane_mul_bad_q_s4;
-  wire [1:0] tad_ppu_lane_advanced_s3;
-  wire [1:0] tad_ppu_lane_compare_s3;
-
-  // The self-test advances the compared prediction by one
-  assign tad_ppu_lane_advanced_s3 = mod3_add(tad_ppu_lane_pred_s3, 2'd1);
-  assign tad_ppu_lane_compare_s3 = tad_res_st_invert ? tad_ppu_lane_advanced_s3
-                                                     : tad_ppu_lane_pred_s3;
 
   always @(posedge clk) begin
     tad_ppu_lane_scaled_s4 <= $signed({tad_ppu_lane_p_s3, 1'b0}) >>> tad_ppu_lane_shift_s3;
-    tad_ppu_lane_round_s4 <= tad_ppu_lane_shift_s3 != 6'd0;
-    tad_ppu_lane_mul_bad_q_s4 <= tad_ppu_lane_p_res != tad_ppu_lane_compare_s3;
+    tad_ppu_lane_round_s4  <= tad_ppu_lane_shift_s3 != 6'd0;
   end
-
-  assign tad_ppu_lane_mul_bad_s4 = tad_ppu_lane_mul_bad_q_s4;
 
   // s5 round, halve and clamp to 12 bits
   // The clamp keeps every saturation result because the zero point lies

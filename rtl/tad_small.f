@@ -58,6 +58,7 @@ rtl/tad_res_elem_cfg.v
 rtl/tad_res_fp.v
 rtl/tad_res_gen.v
 rtl/tad_res_param.v
+rtl/tad_res_requant.v
 rtl/tad_res_selftest.v
 rtl/tad_res_stage.v
 rtl/tad_res_weight.v
@@ -72,6 +73,7 @@ rtl/tad_safe_lock_dma.v
 rtl/tad_safe_lock_issue.v
 rtl/tad_safe_lock_pix.v
 rtl/tad_safe_lock_bload.v
+rtl/tad_safe_row_parity.v
 rtl/tad_secded39_dec.v
 rtl/tad_secded39_enc.v
 rtl/tad_secded72_dec.v

@@ -57,16 +57,64 @@ read_rtl -top $top {*}$includes {*}$sources
 
 # Hierarchy kept for the area report
 # Units and the residue, ECC, parity and lockstep modules keep their borders.
-# Safety modules are kept by the name patterns that tools/synth_report.py
-# counts, so a new tad_res_* or tad_safe_* module needs no edit here. The MAC
-# stages and other helpers are flattened into their units. A run of one unit
-# alone keeps only the safety modules inside it.
+# Safety modules are found by the name patterns that tools/synth_report.py
+# counts, so a new tad_res_* or tad_safe_* module needs no edit here. One that
+# only other safety modules instantiate (the lockstep delay and fold helpers)
+# is flattened into them and counted with them. The MAC stages and other
+# helpers are flattened into their units. A run of one unit alone keeps only
+# the safety modules inside it.
 set units {tad_csr tad_cmd tad_dma tad_spm tad_opf tad_array tad_acc tad_ppu
            tad_safe tad_res_alarm}
 if {$top eq "tad_top"} {
   set_keep_hierarchy {*}$units
 }
-set_keep_hierarchy tad_res_* tad_safe_* tad_secded* tad_*_res_*
+set safety_pattern {^(tad_res_\w+|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$}
+set users [dict create]
+foreach source $sources {
+  set source_file [open $source r]
+  set module ""
+  foreach line [split [read $source_file] "\n"] {
+    if {[regexp {^\s*module\s+(\w+)} $line -> module]} {
+      continue
+    }
+    if {[regexp {^\s*(\w+)\s+(?:#\s*\(|\w+\s*\()} $line -> child]} {
+      dict lappend users $child $module
+    }
+  }
+  close $source_file
+}
+set below [dict create $top 1]
+set grown 1
+while {$grown} {
+  set grown 0
+  dict for {child parents} $users {
+    if {[dict exists $below $child]} {
+      continue
+    }
+    foreach parent $parents {
+      if {[dict exists $below $parent]} {
+        dict set below $child 1
+        set grown 1
+        break
+      }
+    }
+  }
+}
+set safety_kept {}
+dict for {child parents} $users {
+  if {![dict exists $below $child] || ![regexp $safety_pattern $child]} {
+    continue
+  }
+  foreach parent $parents {
+    if {[dict exists $below $parent] && ![regexp $safety_pattern $parent]} {
+      lappend safety_kept $child
+      break
+    }
+  }
+}
+if {[llength $safety_kept] > 0} {
+  set_keep_hierarchy {*}$safety_kept
+}
 set_reset_inputs rst_n
 set_thread_count $threads
 

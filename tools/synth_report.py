@@ -190,16 +190,38 @@ def register_safety(modules, flops, areas, patterns, top):
     return errors
 
 
-def unkept_safety(modules, file_list):
-    """Safety modules of the sources that the synthesized hierarchy lacks."""
-    names = set()
+def unkept_safety(modules, file_list, top):
+    """Safety modules that a unit instantiates but the synthesized hierarchy lacks.
+
+    A safety module that only other safety modules instantiate is flattened
+    into them by tools/synth.tcl and counted with them, so it is not looked for.
+    """
+    users = {}
     for line in file_list.read_text().splitlines():
         line = line.strip()
         if not line or line.startswith(("#", "//", "+")) or "/macros/" in line:
             continue
-        names.update(re.findall(r"^\s*module\s+(\w+)", Path(line).read_text(), re.M))
+        module = None
+        for text in Path(line).read_text().splitlines():
+            header = re.match(r"^\s*module\s+(\w+)", text)
+            if header:
+                module = header.group(1)
+                continue
+            child = re.match(r"^\s*(\w+)\s+(?:#\s*\(|\w+\s*\()", text)
+            if child and module:
+                users.setdefault(child.group(1), set()).add(module)
+    below = {top}
+    grown = True
+    while grown:
+        grown = False
+        for child, parents in users.items():
+            if child not in below and parents & below:
+                below.add(child)
+                grown = True
     kept = {base_name(name) for name in modules}
-    return sorted(name for name in names if SAFETY.match(name) and name not in kept)
+    return sorted(child for child, parents in users.items()
+                  if child in below and SAFETY.match(child) and child not in kept
+                  and any(parent in below and not SAFETY.match(parent) for parent in parents))
 
 
 def read_failing(path):
@@ -334,7 +356,7 @@ def main():
                              cell_areas(run / "cell_usage.txt"), patterns, args.top)
     if args.sources:
         errors += [f"safety module {name} is not kept in the hierarchy, so its area is not counted"
-                   for name in unkept_safety(modules, args.sources)]
+                   for name in unkept_safety(modules, args.sources, args.top)]
     register_total = sum(p["area"] for p in patterns)
     out.append(f"safety bits in the registers of other units {register_total:.1f} um2 = "
                f"{100 * register_total / total:.2f}%, counted as:")

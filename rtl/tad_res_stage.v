@@ -200,9 +200,6 @@ module tad_res_stage (
   reg [1:0] tad_res_sum_res_s7;
   reg [1:0] tad_res_sum_res_s8;
   reg tad_res_mismatch_s5;
-  reg tad_res_mismatch_s6;
-  reg tad_res_mismatch_s7;
-  reg tad_res_mismatch_s8;
 
   always @(posedge clk) begin
     if (tad_mac_valid_s4) begin
@@ -223,38 +220,43 @@ module tad_res_stage (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_res_mismatch_s5 <= 1'b0;
-      tad_res_mismatch_s6 <= 1'b0;
-      tad_res_mismatch_s7 <= 1'b0;
-      tad_res_mismatch_s8 <= 1'b0;
     end else begin
       tad_res_mismatch_s5 <= tad_mac_valid_s4 & tad_mac_int_s4 &
           (tad_res_sum_full != tad_res_compare_s4);
-      tad_res_mismatch_s6 <= tad_res_mismatch_s5;
-      tad_res_mismatch_s7 <= tad_res_mismatch_s6;
-      tad_res_mismatch_s8 <= tad_res_mismatch_s7;
     end
   end
 
   // Float product check pipe
   reg tad_res_fp_bad_s4;
   reg tad_res_fp_bad_s5;
-  reg tad_res_fp_bad_s6;
-  reg tad_res_fp_bad_s7;
-  reg tad_res_fp_bad_s8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_res_fp_bad_s4 <= 1'b0;
       tad_res_fp_bad_s5 <= 1'b0;
-      tad_res_fp_bad_s6 <= 1'b0;
-      tad_res_fp_bad_s7 <= 1'b0;
-      tad_res_fp_bad_s8 <= 1'b0;
     end else begin
       tad_res_fp_bad_s4 <= tad_mac_valid_s3 & tad_mac_fp_prod_bad_s3;
       tad_res_fp_bad_s5 <= tad_res_fp_bad_s4;
-      tad_res_fp_bad_s6 <= tad_res_fp_bad_s5;
-      tad_res_fp_bad_s7 <= tad_res_fp_bad_s6;
-      tad_res_fp_bad_s8 <= tad_res_fp_bad_s7;
+    end
+  end
+
+  // Residue alarm pipe
+  // The integer and float checks stay apart up to s5, where the self-test
+  // blinding forces one of them, and travel on as one bit, because only
+  // their OR leaves the stage.
+  reg tad_res_bad_s6;
+  reg tad_res_bad_s7;
+  reg tad_res_bad_s8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_res_bad_s6 <= 1'b0;
+      tad_res_bad_s7 <= 1'b0;
+      tad_res_bad_s8 <= 1'b0;
+    end else begin
+      tad_res_bad_s6 <= tad_res_mismatch_s5 | tad_res_fp_bad_s5;
+      tad_res_bad_s7 <= tad_res_bad_s6;
+      tad_res_bad_s8 <= tad_res_bad_s7;
     end
   end
 
@@ -308,7 +310,7 @@ module tad_res_stage (
   end
 
   assign tad_res_stage_sum_res = tad_res_sum_res_s8;
-  assign tad_res_stage_alm_residue = tad_res_mismatch_s8 | tad_res_fp_bad_s8;
+  assign tad_res_stage_alm_residue = tad_res_bad_s8;
   assign tad_res_stage_alm_transport = tad_res_transport_s8;
 
 endmodule

@@ -105,8 +105,8 @@ equivalence to the RTL and the gate-level tests.
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | none stated | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | none stated | `make test` (eltwise_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 1,053 cycles large, 991 small | none stated | `make test` (selftest) |
-| worst raw setup slack at the slow corner, 2.5 ns | +77.1 ps small, +60.9 ps large, no failing endpoint; each build gave the same figure in two runs at seed 0, and the layout estimate meets by 104 ps small and 109 ps large | no negative slack | `make synth-small`, `make synth-large` |
-| safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 14.79% small (14.42% in safety modules, 0.37% in other units' registers), 13.19% large (12.88% and 0.31%) | under 15% | `make synth-small`, `make synth-large` |
+| worst raw setup slack at the slow corner, 2.5 ns | +79.6 ps small, +78.6 ps large, no failing endpoint; the layout estimate meets by 136 ps small and 98 ps large | no negative slack | `make synth-small`, `make synth-large` |
+| safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 15.04% small (14.67% in safety modules, 0.37% in other units' registers), 13.33% large (13.02% and 0.31%), both before the stage residue alarm pipes were merged | under 15% | `make synth-small`, `make synth-large` |
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) | at least 90% | `make faultgrade` |
 | line and branch coverage per unit, small build | every unit at least 96.3% line and 98.0% branch, on the tree before the eight-cycle stage and the lane changes (`dv/coverage/README.rst`) | 90% each | `make coverage` |
 | cover point bins | 117 of 124 hit (same run) | every bin | `make coverage` |
@@ -124,12 +124,16 @@ stage, float conversion, element lane, self-test, burst tracker and lockstep
 modules (`draw.py --units`). Row m47 left the table when its line was
 rewritten, and m79 was drawn in its place.
 
-The safety share counts the residue, ECC, lockstep, burst tracker and
-self-test modules whole, and adds the flip-flops that hold safety bits in
-other units (residue columns of the A FIFO, B buffers, skew registers and DMA
-read FIFO, stage residues, check bits and syndromes, generation and parity
-bits, lane residues, alarms), found by name in the netlist from the list in
-`syn/safety_regs.txt`, which gives a reason for each pattern. A pattern that
+The safety share counts the residue, ECC, parity, lockstep, burst tracker
+and self-test modules whole (every `tad_res_*`, `tad_safe_*`,
+`tad_secded*` and `tad_<unit>_res_*` module that a unit instantiates, with
+the requantizer checks in `tad_res_requant` and the PPU row address parity
+in `tad_safe_row_parity`), and adds the flip-flops that hold safety bits in
+other units (residue columns of the A FIFO, B buffers, skew registers, DMA
+read FIFO and write-back queue, stage residues, check bits and syndromes,
+generation and parity bits, alarms and self-test results), found by name in
+the netlist from the list in `syn/safety_regs.txt`, which gives a reason for
+each pattern. A pattern that
 matches nothing fails the report. Check bits held in RAM macros are not
 standard cells and are not counted.
 
@@ -189,9 +193,13 @@ parameter, so the eight-cycle stage did not change it.
   is always a multiple of 3 escape mod 3. A fault on an integer multiplier's
   own input pin is missed on a row whose paired B element is a nonzero
   multiple of 3, and the A input parity misses an even number of wrong bits.
-- The safety share meets the target with little room on the small build
-  (14.79%). The row address parity of `tad_ppu` and the requantizer
-  check inline in `tad_ppu_lane` are not counted.
+- The small build misses the safety share target: `make synth-small` gave
+  15.04% once the PPU row address parity, the requantizer checks, the
+  variant copies of kept safety modules and the self-test result flops were
+  counted. Merging the integer and float alarm pipes of each stage's residue
+  check after s5 saves 1.2 um2 per stage in a synthesis of the stage alone
+  (about 0.07% of the small build), which `make synth-small` has not yet
+  measured. `make faultgrade` was not run after that change.
 - Unchecked control, each a known failure in the test list (a flip ends the
   job as a success with a wrong output and no alarm): an entry of the
   `tad_opf` command queue (`cmdq_c_base_fault`), a stage valid

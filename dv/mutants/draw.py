@@ -23,6 +23,11 @@ CONTROL = re.compile(r"tad_(cmd|csr|safe|dma_ctrl|dma_agen|spm_arb|spm_cwb|opf_i
 
 # The test that should catch a fault in each unit
 TESTS = [
+    ("tad_safe_cmd_flags", "top:desc_req_job_open_upset"), ("tad_safe_cmdq", "top:cmdq_c_base_fault"),
+    ("tad_safe_lane_gen", "top:eltwise_lane_bus_fault"), ("tad_safe_lane_chk", "top:eltwise_lane_bus_fault"),
+    ("tad_safe_array_valid", "top:stage_valid_fault"), ("tad_safe_skew", "top:skew_bsel_fault"),
+    ("tad_res_bhalf", "top:skew_bsel_fault"), ("tad_safe_acc", "top:addr_fault_acc_wr_en"),
+    ("tad_res_requant", "top:gemm_groups"), ("tad_safe_row_parity", "top:ppu_row_addr_fault"),
     ("tad_spm", "unit-spm-large"), ("tad_secded72", "unit-spm-large"), ("tad_ram_sp", "unit-spm-large"),
     ("tad_dma", "unit-dma-large"), ("tad_fifo", "unit-dma-large"),
     ("tad_opf", "unit-opf-large"),

@@ -3,6 +3,9 @@
 
 # Compile-and-run of a file list; exits non-zero on $error or a failed assertion
 SIM        := poppy sim --stop-after-errors 20
+# Verilator-style build of the testbench into a model that runs many cases
+VERILATE  := poppy verilate
+
 # Random two-state start of every register of the design under test
 SIM_RANDOM  = --two-state=random:$(1) --two-state-module tad_top
 

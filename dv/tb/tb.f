@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/checkers/tad_axi_checker.sv
 dv/checkers/tad_axil_checker.sv
 dv/checkers/tad_acc_checker.sv
@@ -16,4 +17,5 @@ dv/tb/tb_binds.sv
 dv/tb/tad_axil_master.sv
 dv/tb/tad_axi_mem.sv
 dv/tb/tb_faults.sv
+dv/tb/tb_upsets.sv
 dv/tb/tb_top.sv

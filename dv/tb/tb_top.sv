@@ -232,6 +232,9 @@ module tb_top;
 
   tb_faults faults (.clk(clk));
 
+  // Register upsets of the upset campaign, set up by NOTE actions
+  tb_upsets upsets (.clk(clk));
+
   // Test state
   string test_name;
   string case_dir;

@@ -11,7 +11,7 @@ SEED     ?= 1
 VERILATOR ?= verilator
 SLANG    ?= slang
 
-.PHONY: all lint elab test test-unit test-top test-sw mutants mutants-equiv formal formal-ctrl formal-ref faultgrade model coverage clean \
+.PHONY: all lint elab test test-unit test-top test-sw mutants mutants-equiv formal formal-ctrl formal-ref faultgrade upsets model coverage clean \
 	pnr pnr-small pnr-large eqcheck gls
 all: lint elab test mutants
 
@@ -79,7 +79,7 @@ COV_FLAGS  := --binary --timing --assert --coverage-line --coverage-user \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-TICKCOUNT \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(COV_JOBS)
 COV_SOURCES := $(wildcard rtl/*.v rtl/macros/*.v rtl/include/*.vh rtl/include/*/*.vh \
-	dv/tb/*.sv dv/tb/tb.f dv/checkers/*.sv)
+	dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv)
 
 coverage: $(foreach b,$(COV_BUILDS),$(OUT)/coverage/$(b)/obj/Vtb_top)
 	$(PYTHON) dv/coverage/coverage.py --out $(OUT)/coverage --builds $(COV_BUILDS) --jobs $(COV_JOBS)
@@ -139,6 +139,16 @@ faultgrade:
 	TMPDIR=/tmp $(YOSYS) -q -l $(FG)/yosys.log \
 		-p 'script dv/faultgrade/stage.ys; write_verilog -noattr -noexpr -norename $(FG)/stage.v' > /dev/null
 	$(FAULTGRADE_PYTHON) dv/faultgrade/grade.py --netlist $(FG)/stage.v --rows $(FG)/rows.txt --out $(FG)
+
+# Random single-upset campaign on the small build, outside CI. The site list
+# comes from the design through yosys, and the testbench is built once.
+UPSET_RUNS ?= 300
+UPSET_SEED ?= 1
+UPSET_JOBS ?= 4
+upsets:
+	@mkdir -p $(OUT)/upsets
+	$(PYTHON) dv/upsets/upsets.py --out $(OUT)/upsets --runs $(UPSET_RUNS) --seed $(UPSET_SEED) \
+		--jobs $(UPSET_JOBS) --yosys "$(YOSYS)" --verilate "$(VERILATE)"
 
 # Layout, outside CI. A build whole is pnr-small or pnr-large, and one unit of
 # a build alone is, for example, pnr-large-tad_spm. Past some 40,000 cells the

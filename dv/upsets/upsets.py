@@ -541,6 +541,9 @@ def main():
         binary, sites, refused = build_model(out, sites, args.verilate, args.jobs)
         with open(os.path.join(out, "refused.txt"), "w") as text:
             text.write("".join("%s: %s\n" % item for item in refused))
+    if args.runs == 0:
+        print("upsets: site list and testbench ready in %s" % out)
+        return 0
     shutil.rmtree(os.path.join(out, "runs"), ignore_errors=True)
     windows = calibrate(binary, out, args.timeout)
     runs = draw_runs(sites, windows, args.runs, args.seed)

@@ -514,6 +514,9 @@ def main():
                         help="keep the site list and testbench of the last campaign in --out")
     parser.add_argument("--reproducer-sites", action="store_true",
                         help="write the testbench's table of the sites the reproducer cases name")
+    parser.add_argument("--recheck", action="store_true",
+                        help="run again, on cases made afresh, the runs of the last campaign in "
+                             "--out that were neither masked nor detected")
     parser.add_argument("--reproduce", nargs=2, action="append", metavar=("RUN", "TEST"),
                         help="write run RUN of the last campaign as the case TEST")
     args = parser.parse_args()
@@ -541,6 +544,19 @@ def main():
         binary, sites, refused = build_model(out, sites, args.verilate, args.jobs)
         with open(os.path.join(out, "refused.txt"), "w") as text:
             text.write("".join("%s: %s\n" % item for item in refused))
+    if args.recheck:
+        with open(os.path.join(out, "runs.json")) as handle:
+            results = json.load(handle)
+        windows = calibrate(binary, out, args.timeout)
+        again = [r for r in results if r["category"] not in ("masked", "detected")]
+        done = {r["run"]: r for r in run_campaign(binary, out, sites, windows, again, args.jobs,
+                                                  args.timeout)}
+        for r in again:
+            print("upsets: run %04d was %s, now %s" % (r["run"], r["category"],
+                                                       done[r["run"]]["category"]))
+        results = [done.get(r["run"], r) for r in results]
+        counts = summary(out, results, args.seed, time.time() - start, sites)
+        return report(counts, results)
     if args.runs == 0:
         print("upsets: site list and testbench ready in %s" % out)
         return 0
@@ -553,6 +569,10 @@ def main():
     print("upsets: %d runs in %.0f s (%.0f s of runs), summary %s" % (
         len(results), time.time() - start, time.time() - campaign_start,
         os.path.join(out, "summary.txt")))
+    return report(counts, results)
+
+
+def report(counts, results):
     others = ", ".join("%s %d" % (c, counts[c]) for c in CATEGORIES[4:] if counts.get(c))
     print("upsets: masked %d, detected %d, silent %d, hung %d%s" % (
         counts.get("masked", 0), counts.get("detected", 0), counts.get("silent", 0),

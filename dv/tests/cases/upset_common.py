@@ -104,6 +104,8 @@ def build(t, job, site=None, bit=0, delay=0, limit=0):
     t.act("NOTE", NOTE_SITE, NO_SITE if site is None else site, bit, delay, note="upset site")
     t.act("NOTE", NOTE_ARM, 1, limit, note="armed at the first doorbell")
     t.act("NOTE", NOTE_OUTPUT, *beats(case["expect"]), note="output beats")
+    # a fatal engine completes accepted bursts with zero strobes
+    t.act("ZEROSTRB", 1)
     t.submit(first)
     t.doorbell()
     t.act("WAITIRQ", FOREVER)
@@ -113,6 +115,7 @@ def build(t, job, site=None, bit=0, delay=0, limit=0):
         t.rd(reg, 0, 0, note="outcome")
     t.rd("SELFTEST_FIRED", 0, 0, note="outcome decided")
     t.wait(8)
+    t.act("ZEROSTRB", 0, 0, 0xFFFFFFFF)
 
     # a resume after a job error, which runs the failed job again
     t.act("NOTE", NOTE_RESUME, note="resume branch")

@@ -4,6 +4,7 @@
                                output bit known, output string name);
     known = 1;
     case (site)
+      0: begin name = "u_cmd.u_check.tad_cmd_chk_c_line"; tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line = tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line ^ (1024'd1 << bit_index); end
       default: begin
         known = 0;
         name = "";

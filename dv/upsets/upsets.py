@@ -486,9 +486,10 @@ def write_reproducer(out, run_number, test):
         run = [r for r in json.load(handle) if r["run"] == run_number][0]
     path = os.path.join(CASES, test + ".py")
     with open(path, "w") as case:
-        case.write("# %s bit %d flipped %d cycles after the doorbell of the %s job (upset\n"
-                   "# campaign run %d: %s)\n" % (run["name"], run["bit"], run["delay"],
-                                                  run["job"], run["run"], run["category"]))
+        case.write("# Upset of %s bit %d, %d cycles after the doorbell\n"
+                   "# of the %s job (upset campaign run %d: %s)\n"
+                   % (run["name"], run["bit"], run["delay"], run["job"], run["run"],
+                      run["category"]))
         case.write("import os\nimport sys\n\n"
                    "sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))\n"
                    "import upset_common  # noqa: E402\n\n"

@@ -448,10 +448,14 @@ def run_campaign(binary, out, sites, windows, runs, jobs, timeout):
     return results
 
 
-def summary(out, results, seed, seconds, sites):
+def summary(out, results, seed, seconds, sites, rechecked=None):
     counts = collections.Counter(r["category"] for r in results)
-    lines = ["Upset campaign on the small build, seed %d, %d runs in %.0f s" % (
-        seed, len(results), seconds), ""]
+    if rechecked is None:
+        lines = ["Upset campaign on the small build, seed %d, %d runs in %.0f s" % (
+            seed, len(results), seconds), ""]
+    else:
+        lines = ["Upset campaign on the small build, seed %d, %d runs, of which %d were run "
+                 "again by --recheck in %.0f s" % (seed, len(results), rechecked, seconds), ""]
     lines.append("Candidate bits: " + ", ".join(
         "%s %d" % (unit, sum(len(s["bits"]) for s in sites if s["name"].startswith(unit + ".")))
         for unit in UNITS))
@@ -470,7 +474,7 @@ def summary(out, results, seed, seconds, sites):
     lines.append("Runs that are neither masked nor detected:")
     for r in results:
         if r["category"] not in ("masked", "detected"):
-            lines.append("  run %04d %-20s %-14s %s bit %d, cycle %s (%d after the doorbell): %s"
+            lines.append("  run %04d %-20s %-14s %s bit %d, flipped at cycle %s (delay %d): %s"
                          % (r["run"], r["category"] or "unclassified", r["job"], r["name"],
                             r["bit"], r["cycle"], r["delay"], r["detail"]))
     with open(os.path.join(out, "summary.txt"), "w") as text:
@@ -556,7 +560,7 @@ def main():
             print("upsets: run %04d was %s, now %s" % (r["run"], r["category"],
                                                        done[r["run"]]["category"]))
         results = [done.get(r["run"], r) for r in results]
-        counts = summary(out, results, args.seed, time.time() - start, sites)
+        counts = summary(out, results, args.seed, time.time() - start, sites, len(again))
         return report(counts, results)
     if args.runs == 0:
         print("upsets: site list and testbench ready in %s" % out)

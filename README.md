@@ -48,7 +48,8 @@ the stage proofs and `make formal-ctrl` the control proofs (SymbiYosys),
 `make coverage` the Verilator coverage run, `make faultgrade` the stuck-at
 fault grade (Yosys and kyupy, with `FAULTGRADE_PYTHON` naming a Python 3.12
 environment that has kyupy), `make mutants-equiv` the equivalence proofs of
-mutant rows, `make synth` the synthesis of both builds, and `make pnr`,
+mutant rows, `make upsets` the single-upset campaign (Yosys, see below),
+`make synth` the synthesis of both builds, and `make pnr`,
 `make eqcheck` and `make gls` the layout of the small build's units, their
 equivalence to the RTL and the gate-level tests.
 
@@ -115,6 +116,7 @@ equivalence to the RTL and the gate-level tests.
 | routed setup slack at WC and hold at BC, small build by unit | `tad_spm` +13.3 / +11.8 ps, `tad_mac` (one stage) +676.7 / +28.6 ps; `tad_acc` and `tad_ppu` not routed | no negative slack | `make pnr-small-<unit>` |
 | routed netlist against RTL | proved for `tad_spm`, `tad_mac` and `tad_acc` | proved | `make eqcheck-small-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
+| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired | no silent and no hung run | `make upsets` |
 | mutants | 75 rows: 67 killed by their tests, m23 waived, m02, m35, m36, m50, m51 and m70 proved equivalent (`make mutants-equiv`), m56 a survivor | every row killed or proved, at most two waived | `make mutants` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
@@ -140,12 +142,74 @@ as output-corrupting when some row gives a wrong sum, and as flagged when the
 residue or transport alarm rises on such a row. Faults on the flip-flops' own
 pins, the valid pipe, the format decode and the float path are not modelled.
 
+The upset campaign (`make upsets`, outside CI; `UPSET_RUNS`, `UPSET_SEED`
+and `UPSET_JOBS` set its size, seed and parallel runs) flips one register
+bit once per run, at a random cycle between the doorbell and the interrupt
+of a short job on the small build, and lets the register evolve from there.
+The register list comes from the design: Yosys reads `rtl/tad_small.f`,
+and every flip-flop (and clocked register array) under `u_cmd`, `u_opf`,
+`u_array`, `u_acc` and `u_ppu` is listed into `build/upsets/registers.txt`
+with the reason for each one left out. In the array only the valids, selects
+and formats are candidates, because its data words carry residues. Bits held
+in RAMs (the `tad_ram_*` wrappers and the macro models) are left out, and so
+are SECDED code words and every data word with a residue or check companion:
+a register in the word's own scope, or in the `u_res` instance below it,
+named after the word with `_res`, `_chk`, `_ecc` or `_par` before its stage
+suffix (`seed_s1` beside `seed_res_s1`), or with the residue module's prefix
+and the last two parts of the name alike (`tad_res_elem_seed_res_s1` for
+`tad_ppu_elem_seed_s1`), or one of a numbered family (`bbuf_word0` beside
+`bbuf_res0`). The checkers' own registers stay in. The testbench is built
+once with a table of every candidate, and each run picks its site from the
+action list.
+
+The five jobs are an INT8 GEMM, an INT8 convolution with padding, a BF16
+GEMM, a depthwise convolution and an element-wise add, all in DRAM
+(`dv/tests/cases/upset_common.py`). Runs go round the jobs and the units in
+turn, and the bit is drawn among the unit's candidate bits. After the job
+the testbench reads the outcome, then takes the recovery that the
+specification gives: a reset after a fatal state or a lockstep or watchdog
+alarm, otherwise a clear of the alarms and the log and a resume, which runs a
+failed job again. A second job then runs, and both outputs are checked
+against the model. A run is masked (right output, no alarm), detected
+(alarm, the job ended with its error, both jobs right after the recovery),
+silent (success with a wrong output) or hung (the testbench's cycle
+watchdog, three times the clean run's cycles plus 20,000). An alarm with a
+success, an error with no alarm, a wrong job after the recovery and a
+checker assertion are counted on their own. A run that cannot be sorted
+fails the campaign. Each silent or hung run has a named test
+(`upset_*` in `dv/tests/list.txt`) that repeats its job, site, bit and cycle.
+
+The campaign of the table listed 5,485 candidate bits in `tad_cmd`, 12,887
+in `tad_opf`, 4,481 in `tad_array`, 1,890 in `tad_acc` and 19,415 in
+`tad_ppu`. Six register array elements of the PPU parameter buffer (192 bits
+of shifts and 128 of their residues) are left out of those because the
+simulator refuses a write to an element that is itself an array; the
+campaign lists them in `build/upsets/refused.txt`. The run took 57 minutes on 4 parallel
+jobs (10 of them for the register list) on a machine shared with other
+runs. Its four runs outside masked and detected were run again with
+`--recheck` after the job with the upset was allowed zero-strobe beats, which
+a fatal engine sends to drain its bursts, and one of them moved from a wrong
+next job to detected. Bits are drawn evenly over a unit's candidate bits, so
+wide registers (the skew data lines, the PPU lane words) take most of the
+runs. Only one run landed on a site of the ten known upset failures of the
+list (bit 6 of the C base of queue entry 1, 33 cycles in), and it was
+masked.
+
 The Murphi models passed when re-run in this release (`make model`: 17,834
 and 3,396 states). Their pass pipeline is a scaled timeline with no latency
 parameter, so the eight-cycle stage did not change it.
 
 ## Known issues
 
+- Single upsets (`make upsets`, 300 runs at seed 1): one run is silent. Bit 3
+  of the C line stride held by the `tad_cmd` descriptor check, flipped in a
+  BF16 GEMM, moves the output stores and the job ends as a success with no
+  alarm (`upset_bf16_check_c_line`, listed known on the small build). In two
+  detected runs a checker assertion fired, the `tad_cmd` checker's
+  `head_moves` after an upset of the ring head and the `tad_acc` checker's
+  seed residue check after an upset of that residue, because the checkers
+  assume no upset. The campaign and its reproducer tests run on the small
+  build only.
 - Layout: the whole small build (about 1.5 million cells) was not laid out,
   because the run ran out of memory here, so `make pnr` lays out units of the
   small build alone. `tad_acc` and `tad_ppu` do not route (1,983 and 480

@@ -70,7 +70,7 @@ module tb_upsets (
         end
         NOTE_OUTPUT: begin
           first_beat = action[95:64];
-          end_beat = action[63:32];
+          end_beat   = action[63:32];
         end
         default: ;
       endcase
@@ -92,8 +92,8 @@ module tb_upsets (
   function automatic int unsigned output_wrong();
     int unsigned wrong = 0;
     for (int i = 0; i < tb_top.MAX_EXPECT; i++) begin
-      logic [31:0] index = tb_top.expected[i][175:144];
-      logic [15:0] mask = tb_top.expected[i][143:128];
+      logic [ 31:0] index = tb_top.expected[i][175:144];
+      logic [ 15:0] mask = tb_top.expected[i][143:128];
       logic [127:0] want = tb_top.expected[i][127:0];
       logic [127:0] have;
       if (index == 32'hffff_ffff) break;
@@ -112,14 +112,14 @@ module tb_upsets (
   task automatic decide();
     bit reset_needed;
     string recovery;
-    reset_needed = (csr(CSR_STATUS) & ST_FATAL) != 0
-        || (csr(CSR_ALARM) & (ALM_LOCKSTEP | ALM_WATCHDOG)) != 0;
+    reset_needed = (csr(CSR_STATUS) & ST_FATAL) != 0 ||
+        (csr(CSR_ALARM) & (ALM_LOCKSTEP | ALM_WATCHDOG)) != 0;
     recovery = reset_needed ? "reset" : "resume";
     $display(
         "UPSET outcome status %08h alarm %08h last_cause %08h err_info %08h ring_head %08h last_job %08h pins %b%b wrong_bytes %0d recovery %s at cycle %0d",
-        csr(CSR_STATUS), csr(CSR_ALARM), csr(CSR_LAST_CAUSE), csr(CSR_ERR_INFO),
-        csr(CSR_RING_HEAD), csr(CSR_LAST_JOB), tb_top.alarm_ce, tb_top.alarm_ue, output_wrong(),
-        recovery, tb_top.cycle);
+        csr(CSR_STATUS), csr(CSR_ALARM), csr(CSR_LAST_CAUSE), csr(CSR_ERR_INFO), csr(CSR_RING_HEAD
+        ), csr(CSR_LAST_JOB), tb_top.alarm_ce, tb_top.alarm_ue, output_wrong(), recovery,
+        tb_top.cycle);
     drop_branch(reset_needed ? NOTE_RESUME : NOTE_RESET);
   endtask
 
@@ -168,8 +168,9 @@ module tb_upsets (
   always @(posedge clk) begin
     irq_q <= tb_top.irq;
     if (armed && tb_top.irq && !irq_q && !decided)
-      $display("UPSET irq at cycle %0d, %0d after the doorbell", tb_top.cycle,
-               tb_top.cycle - armed_cycle);
+      $display(
+          "UPSET irq at cycle %0d, %0d after the doorbell", tb_top.cycle, tb_top.cycle - armed_cycle
+      );
   end
 
   // CSR reads seen on the host port; the read of the decision register
@@ -187,8 +188,12 @@ module tb_upsets (
 
   final begin
     if (enabled)
-      $display("UPSET end: decided %0d, output wrong bytes %0d, cycle %0d", decided,
-               output_wrong(), tb_top.cycle);
+      $display(
+          "UPSET end: decided %0d, output wrong bytes %0d, cycle %0d",
+          decided,
+          output_wrong(),
+          tb_top.cycle
+      );
   end
 
 endmodule

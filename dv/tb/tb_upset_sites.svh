@@ -1,0 +1,13 @@
+  // Written by dv/upsets/upsets.py --reproducer-sites from the SITE lines of
+  // dv/tests/cases/upset_*.py
+  task automatic tad_upset_flip(input int site, input int unsigned bit_index,
+                               output bit known, output string name);
+    known = 1;
+    case (site)
+      0: begin name = "u_cmd.u_check.tad_cmd_chk_c_line"; tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line = tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line ^ (1024'd1 << bit_index); end
+      default: begin
+        known = 0;
+        name = "";
+      end
+    endcase
+  endtask

@@ -73,13 +73,16 @@ test-top:
 # Line, branch and cover point coverage of the top-level tests in Verilator,
 # outside CI. Each build's model is compiled once and runs every test given to
 # it: the small model the whole list, the large one the tests listed only for it.
-COV_BUILDS := small large
-COV_JOBS   := 2
+COV_BUILDS ?= small large
+COV_JOBS   ?= 2
+COV_BUILD_JOBS ?= 4
 COV_FLAGS  := --binary --timing --assert --coverage-line --coverage-user \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-TICKCOUNT \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(COV_JOBS)
+	--output-split 20000 --output-split-cfuncs 2000 \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(COV_BUILD_JOBS) \
+	dv/coverage/tb_faults.vlt
 COV_SOURCES := $(wildcard rtl/*.v rtl/macros/*.v rtl/include/*.vh rtl/include/*/*.vh \
-	dv/tb/*.sv dv/tb/tb.f dv/checkers/*.sv)
+	dv/tb/*.sv dv/tb/tb.f dv/checkers/*.sv dv/coverage/tb_faults.vlt)
 
 coverage: $(foreach b,$(COV_BUILDS),$(OUT)/coverage/$(b)/obj/Vtb_top)
 	$(PYTHON) dv/coverage/coverage.py --out $(OUT)/coverage --builds $(COV_BUILDS) --jobs $(COV_JOBS)

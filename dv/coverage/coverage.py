@@ -108,6 +108,7 @@ def excluded(point, entries, used):
 def write_run_list(list_path, out_path, builds):
     """The small model runs every test listed for it; a large-only test runs on the large."""
     runs = []
+    skipped = []
     with open(list_path) as listing, open(out_path, "w") as out:
         for line in listing:
             body = line.split("#")[0]
@@ -121,10 +122,11 @@ def write_run_list(list_path, out_path, builds):
             listed = words[1:] or ["large", "small"]
             build = "small" if "small" in listed else "large"
             if build not in builds:
+                skipped.append((words[0], build))
                 continue
             out.write("%s %s%s\n" % (words[0], build, known))
             runs.append((words[0], build, bool(known)))
-    return runs
+    return runs, skipped
 
 
 def run_tests(args, run_list):
@@ -256,8 +258,10 @@ def main():
 
     # Tests
     run_list = os.path.join(args.out, "list.txt")
-    runs = write_run_list(args.list, run_list, args.builds)
+    runs, skipped = write_run_list(args.list, run_list, args.builds)
     lines = []
+    for test, build in skipped:
+        lines.append("not run: %s (listed for the %s build alone)" % (test, build))
     for build in args.builds:
         timing = os.path.join(args.out, build, "build.time")
         if os.path.exists(timing):
@@ -300,6 +304,8 @@ def main():
     goal_total, missed = bin_report(points, entries, used, lines)
     if not goal_total:
         failed.append("no cover point bins in the data")
+    if missed:
+        failed.append("%d cover point bins hit by no test and not excluded" % len(missed))
     stale = [entry for index, entry in enumerate(entries) if index not in used]
     for file_name, line, kind, _, _ in stale:
         failed.append("exclusion matches no point: %s:%s %s" % (file_name, line, kind))

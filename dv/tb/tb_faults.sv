@@ -379,9 +379,11 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ACC_SIDE
       SITE_ACC_SIDE: `TAD_FAULT_FORCE(`TAD_SITE_ACC_SIDE)
+`endif
       // accumulator control
 `ifdef TAD_SITE_ACC_WR_ROW
       SITE_ACC_WR_ROW: `TAD_FAULT_FORCE(`TAD_SITE_ACC_WR_ROW)
+`endif
 `ifdef TAD_SITE_ACC_RD_SEL
       SITE_ACC_RD_SEL: `TAD_FAULT_FORCE(`TAD_SITE_ACC_RD_SEL)
 `endif
@@ -523,9 +525,11 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ACC_SIDE
       SITE_ACC_SIDE: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_SIDE)
+`endif
       // accumulator control
 `ifdef TAD_SITE_ACC_WR_ROW
       SITE_ACC_WR_ROW: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_WR_ROW)
+`endif
 `ifdef TAD_SITE_ACC_RD_SEL
       SITE_ACC_RD_SEL: `TAD_FAULT_RELEASE(`TAD_SITE_ACC_RD_SEL)
 `endif

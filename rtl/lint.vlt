@@ -13,6 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/tad_acc.v" -match "*tad_csr_inj_addr*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_ppu.v" -match "*tad_opf_tinfo_pixels*"
 // The copy of tad_cmd corrects its own job flags, and only the primary's disagreement is an event
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_copy_cmd_flag_err*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_cmd.v" -match "*tad_safe_copy_cmd_hold_err*"
 // The write-back lockstep copy runs with zero data, and its data outputs are not compared
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_wb.v" -match "*tad_safe_copy_ppu_wb_data*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_safe_lock_wb.v" -match "*tad_safe_copy_ppu_wb_res*"

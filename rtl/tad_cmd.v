@@ -22,6 +22,7 @@ module tad_cmd (
     tad_cmd_fetch_owed,
     tad_cmd_abort_pending,
     tad_cmd_flag_err,
+    tad_cmd_hold_err,
     tad_cmd_job_done,
     tad_cmd_job_irq,
     tad_cmd_job_error,
@@ -169,6 +170,7 @@ module tad_cmd (
   output wire tad_cmd_fetch_owed;
   output wire tad_cmd_abort_pending;
   output wire tad_cmd_flag_err;
+  output wire tad_cmd_hold_err;
   output wire tad_cmd_job_done;
   output wire tad_cmd_job_irq;
   output wire tad_cmd_job_error;
@@ -671,6 +673,7 @@ module tad_cmd (
       .rst_n(rst_n),
       .tad_cmd_chk_start(tad_cmd_chk_start),
       .tad_cmd_chk_abort(tad_cmd_aborting),
+      .tad_cmd_job_run(tad_cmd_job_run),
       .tad_cmd_desc(tad_cmd_desc),
       .tad_cmd_chk_done(tad_cmd_chk_done),
       .tad_cmd_chk_cause(tad_cmd_chk_cause),
@@ -723,7 +726,8 @@ module tad_cmd (
       .tad_cmd_chk_coff_step(tad_cmd_chk_coff_step),
       .tad_cmd_chk_copy_len(tad_cmd_chk_copy_len),
       .tad_cmd_chk_copy_lines(tad_cmd_chk_copy_lines),
-      .tad_cmd_chk_copy_planes(tad_cmd_chk_copy_planes)
+      .tad_cmd_chk_copy_planes(tad_cmd_chk_copy_planes),
+      .tad_cmd_chk_hold_err(tad_cmd_hold_err)
   );
 
   tad_cmd_walk u_load_walk (

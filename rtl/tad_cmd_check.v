@@ -9,6 +9,7 @@ module tad_cmd_check (
     rst_n,
     tad_cmd_chk_start,
     tad_cmd_chk_abort,
+    tad_cmd_job_run,
     tad_cmd_desc,
     tad_cmd_chk_done,
     tad_cmd_chk_cause,
@@ -61,7 +62,8 @@ module tad_cmd_check (
     tad_cmd_chk_coff_step,
     tad_cmd_chk_copy_len,
     tad_cmd_chk_copy_lines,
-    tad_cmd_chk_copy_planes
+    tad_cmd_chk_copy_planes,
+    tad_cmd_chk_hold_err
 );
 
   `include "tad_defs.vh"
@@ -89,6 +91,7 @@ module tad_cmd_check (
   input wire rst_n;
   input wire tad_cmd_chk_start;
   input wire tad_cmd_chk_abort;
+  input wire tad_cmd_job_run;
   input wire [TAD_DESC_BITS-1:0] tad_cmd_desc;
   output reg tad_cmd_chk_done;
   output reg [4:0] tad_cmd_chk_cause;
@@ -142,6 +145,7 @@ module tad_cmd_check (
   output wire [19:0] tad_cmd_chk_copy_len;
   output wire [15:0] tad_cmd_chk_copy_lines;
   output wire [15:0] tad_cmd_chk_copy_planes;
+  output wire tad_cmd_chk_hold_err;
 
   // Raw descriptor fields
   wire [7:0] desc_op = tad_cmd_desc[TAD_D_OPCODE_LSB+:8];
@@ -178,9 +182,7 @@ module tad_cmd_check (
   reg [7:0] taps;
   reg [23:0] chunks_full;
   // N below 2^16 keeps Cb below 2^19
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [23:0] cb_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [7:0] fit_w_const;
   reg [8:0] t_eff;
   reg tile_over;
@@ -718,5 +720,56 @@ module tad_cmd_check (
     b_end <= b_start + (job_ew ? {7'd0, tad_cmd_chk_ab} : {REGION_BITS{1'b0}});
     c_end <= c_start + {3'd0, tad_cmd_chk_copy ? copy_len : {4'd0, tad_cmd_chk_cb}};
   end
+
+  // Parity groups of the held results, 128 bits each
+  wire [127:0] held_addr = {8'd0, tad_cmd_chk_a_addr, tad_cmd_chk_b_addr, tad_cmd_chk_c_addr};
+  wire [127:0] held_stride = {
+    tad_cmd_chk_a_pix, tad_cmd_chk_a_line, tad_cmd_chk_c_pix, tad_cmd_chk_c_line
+  };
+  wire [127:0] held_shape = {
+    tad_cmd_chk_in_h,
+    tad_cmd_chk_in_w,
+    tad_cmd_chk_in_c,
+    tad_cmd_chk_out_h,
+    out_w_full,
+    tad_cmd_chk_out_c,
+    tad_cmd_chk_kernel
+  };
+  wire [127:0] held_job = {
+    11'd0,
+    tad_cmd_chk_cause,
+    tad_cmd_chk_copy,
+    tad_cmd_chk_mode,
+    tad_cmd_chk_ares,
+    tad_cmd_chk_bres,
+    tad_cmd_chk_cres,
+    job_dw,
+    job_ew,
+    tad_cmd_chk_run,
+    tad_cmd_chk_gbytes,
+    tad_cmd_chk_span,
+    tad_cmd_chk_a_lines_form,
+    tad_cmd_chk_b_once,
+    tad_cmd_chk_b_whole,
+    t_eff,
+    chunks_full,
+    cb_full
+  };
+  wire [127:0] held_staging = {8'd0, a_stg, a_slot, b_stg, b_slot, c_stg, c_slot};
+  wire [127:0] held_copy = {32'd0, copy_len, copy_lines, copy_planes, prod[0][19:0], prod[7][19:0]};
+  wire [127:0] held_steps = {27'd0, prod[12][12:0], prod[14][47:0], prod[15][39:0]};
+  wire [127:0] held_rows = {40'd0, prod[16][47:0], prod[17][19:0], prod[18][19:0]};
+
+  tad_safe_chk_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tad_cmd_chk_start(tad_cmd_chk_start),
+      .tad_cmd_chk_done(tad_cmd_chk_done),
+      .tad_cmd_job_run(tad_cmd_job_run),
+      .tad_cmd_chk_held({
+        held_rows, held_steps, held_copy, held_staging, held_job, held_shape, held_stride, held_addr
+      }),
+      .tad_safe_hold_err(tad_cmd_chk_hold_err)
+  );
 
 endmodule

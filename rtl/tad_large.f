@@ -75,6 +75,7 @@ rtl/tad_safe_lock_agen.v
 rtl/tad_safe_lock_wb.v
 rtl/tad_safe_lock_cmd.v
 rtl/tad_safe_cmd_flags.v
+rtl/tad_safe_chk_hold.v
 rtl/tad_safe_lock_dma.v
 rtl/tad_safe_lock_issue.v
 rtl/tad_safe_lock_pix.v

@@ -25,6 +25,7 @@ module tad_safe (
     tad_safe_lock_pix_mismatch,
     tad_safe_burst_mismatch,
     tad_cmd_flag_err,
+    tad_cmd_hold_err,
     tad_cmd_aborting,
     tad_cmd_abort_pending,
     tad_res_st_fail,
@@ -75,6 +76,7 @@ module tad_safe (
   input wire tad_safe_lock_pix_mismatch;
   input wire tad_safe_burst_mismatch;
   input wire tad_cmd_flag_err;
+  input wire tad_cmd_hold_err;
   input wire tad_cmd_aborting;
   input wire tad_cmd_abort_pending;
   input wire tad_res_st_fail;
@@ -137,8 +139,10 @@ module tad_safe (
   // dropped here, as its residue alarms are in tad_res_alarm. A job flag
   // that disagrees with its duplicate counts as a lockstep event, but never
   // as a fatal one, because tad_cmd has already acted on the right value.
-  assign tad_safe_lockstep_event = (tad_safe_lockstep_mismatch || tad_cmd_flag_err) &&
-      !tad_res_st_lock_step;
+  // A parity error of the held check results is a lockstep event as well,
+  // because the lockstep copy reads the same values.
+  assign tad_safe_lockstep_event = (tad_safe_lockstep_mismatch || tad_cmd_flag_err ||
+      tad_cmd_hold_err) && !tad_res_st_lock_step;
 
   assign tad_safe_abort_event = tad_safe_ue_event | tad_res_alm_residue |
       tad_res_alm_transport | tad_safe_lockstep_event;

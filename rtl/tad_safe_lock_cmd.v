@@ -339,6 +339,7 @@ module tad_safe_lock_cmd (
   wire tad_safe_copy_cmd_fetch_owed;
   wire tad_safe_copy_cmd_abort_pending;
   wire tad_safe_copy_cmd_flag_err;
+  wire tad_safe_copy_cmd_hold_err;
   wire tad_safe_copy_cmd_job_done;
   wire tad_safe_copy_cmd_job_irq;
   wire tad_safe_copy_cmd_job_error;
@@ -582,6 +583,7 @@ module tad_safe_lock_cmd (
       .tad_cmd_fetch_owed(tad_safe_copy_cmd_fetch_owed),
       .tad_cmd_abort_pending(tad_safe_copy_cmd_abort_pending),
       .tad_cmd_flag_err(tad_safe_copy_cmd_flag_err),
+      .tad_cmd_hold_err(tad_safe_copy_cmd_hold_err),
       .tad_cmd_job_done(tad_safe_copy_cmd_job_done),
       .tad_cmd_job_irq(tad_safe_copy_cmd_job_irq),
       .tad_cmd_job_error(tad_safe_copy_cmd_job_error),

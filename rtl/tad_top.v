@@ -183,6 +183,7 @@ module tad_top (
   wire tad_cmd_fetch_owed;
   wire tad_cmd_abort_pending;
   wire tad_cmd_flag_err;
+  wire tad_cmd_hold_err;
   wire tad_cmd_job_done;
   wire tad_cmd_job_irq;
   wire tad_cmd_job_error;
@@ -729,6 +730,7 @@ module tad_top (
       .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
       .tad_cmd_abort_pending(tad_cmd_abort_pending),
       .tad_cmd_flag_err(tad_cmd_flag_err),
+      .tad_cmd_hold_err(tad_cmd_hold_err),
       .tad_cmd_job_done(tad_cmd_job_done),
       .tad_cmd_job_irq(tad_cmd_job_irq),
       .tad_cmd_job_error(tad_cmd_job_error),
@@ -1384,6 +1386,7 @@ module tad_top (
       .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_flag_err(tad_cmd_flag_err),
+      .tad_cmd_hold_err(tad_cmd_hold_err),
       .tad_cmd_aborting(tad_cmd_aborting),
       .tad_cmd_abort_pending(tad_cmd_abort_pending),
       .tad_res_st_fail(tad_res_st_fail),

@@ -55,6 +55,7 @@ module tad_cmd_checker (
     input logic tad_cmd_busy,
     input logic tad_cmd_abort_pending,
     input logic tad_cmd_flag_err,
+    input logic tad_cmd_hold_err,
     input logic tad_safe_abort_req
 );
 
@@ -162,6 +163,11 @@ module tad_cmd_checker (
   // A job flag upset is voted away at once, and the drain belongs to an open job
   flag_err_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_flag_err |=> !tad_cmd_flag_err);
+
+  // A parity error of the held check results is reported once
+  hold_err_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_hold_err |=> !tad_cmd_hold_err);
+
   aborting_is_busy :
   assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_aborting |-> tad_cmd_busy);
 
@@ -323,5 +329,6 @@ bind tad_cmd tad_cmd_checker u_tad_cmd_checker (
     .tad_cmd_busy         (tad_cmd_busy),
     .tad_cmd_abort_pending(tad_cmd_abort_pending),
     .tad_cmd_flag_err     (tad_cmd_flag_err),
+    .tad_cmd_hold_err     (tad_cmd_hold_err),
     .tad_safe_abort_req   (tad_safe_abort_req)
 );

@@ -82,6 +82,7 @@ module tad_job_fv (
   logic tad_res_alm_residue;
   logic tad_res_alm_transport;
   logic tad_safe_lock_cmd_mismatch;
+  logic tad_cmd_hold_err;
   logic tad_safe_lock_dma_mismatch;
   logic tad_safe_lock_agen_mismatch;
   logic tad_safe_lock_wb_mismatch;
@@ -189,6 +190,7 @@ module tad_job_fv (
       .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_flag_err(tad_cmd_flag_err),
+      .tad_cmd_hold_err(tad_cmd_hold_err),
       .tad_cmd_aborting(tad_cmd_aborting),
       .tad_cmd_abort_pending(tad_cmd_abort_pending),
       .tad_res_st_fail(tad_res_st_fail),
@@ -225,7 +227,8 @@ module tad_job_fv (
   assign alarm_in = tad_spm_ue || tad_acc_ue || tad_res_alm_residue || tad_res_alm_transport
       || ((tad_safe_lock_cmd_mismatch || tad_safe_lock_dma_mismatch || tad_safe_lock_agen_mismatch
            || tad_safe_lock_wb_mismatch || tad_safe_lock_issue_mismatch || tad_safe_lock_bload_mismatch
-           || tad_safe_lock_pix_mismatch || tad_safe_burst_mismatch) && !tad_res_st_lock_step);
+           || tad_safe_lock_pix_mismatch || tad_safe_burst_mismatch || tad_cmd_hold_err)
+          && !tad_res_st_lock_step);
 
   // Cycles spent in the abort drain and with an abort pending, and alarms
   // seen while the job ran or held its end

@@ -50,6 +50,7 @@ module tad_sem_fv (
   logic tad_cmd_fetch_owed;
   logic tad_cmd_abort_pending;
   logic tad_cmd_flag_err;
+  logic tad_cmd_hold_err;
   logic tad_cmd_job_done;
   logic tad_cmd_job_irq;
   logic tad_cmd_job_error;
@@ -177,6 +178,7 @@ module tad_sem_fv (
       .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
       .tad_cmd_abort_pending(tad_cmd_abort_pending),
       .tad_cmd_flag_err(tad_cmd_flag_err),
+      .tad_cmd_hold_err(tad_cmd_hold_err),
       .tad_cmd_job_done(tad_cmd_job_done),
       .tad_cmd_job_irq(tad_cmd_job_irq),
       .tad_cmd_job_error(tad_cmd_job_error),

@@ -67,6 +67,8 @@
 `define TAD_SITE_CMD_JOB_OPEN tb_top.dut.u_cmd.u_fetch.job_open
 `define TAD_SITE_CMD_FETCH_OWED tb_top.dut.u_cmd.u_fetch.fetch_owed
 `define TAD_SITE_CMD_END_READY tb_top.dut.u_cmd.u_fetch.end_ready
+// C line stride held by the descriptor check for the running job
+`define TAD_SITE_CHK_C_LINE tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line
 // Self-test checker copies: channel 5 of the accumulator read-modify-write
 // check, word 2 of the scratchpad DMA port check and the tad_dma_ctrl comparator
 `define TAD_SITE_ST_BLIND_ACC tb_top.dut.u_acc.tad_acc_cap_bad[5]
@@ -152,7 +154,9 @@ module tb_faults (
   // accumulator control
   localparam int SITE_ACC_WR_ROW = 60;
   localparam int SITE_ACC_RD_SEL = 61;
-  localparam int SITES = 62;
+  // descriptor check results
+  localparam int SITE_CHK_C_LINE = 70;
+  localparam int SITES = 71;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -221,6 +225,7 @@ module tb_faults (
       // accumulator control
       SITE_ACC_WR_ROW: return "TAD_SITE_ACC_WR_ROW";
       SITE_ACC_RD_SEL: return "TAD_SITE_ACC_RD_SEL";
+      SITE_CHK_C_LINE: return "TAD_SITE_CHK_C_LINE";
       default: return "unknown site";
     endcase
   endfunction
@@ -343,6 +348,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_CMD_END_READY
       SITE_CMD_END_READY: `TAD_FAULT_FORCE(`TAD_SITE_CMD_END_READY)
+`endif
+`ifdef TAD_SITE_CHK_C_LINE
+      SITE_CHK_C_LINE: `TAD_FAULT_FORCE(`TAD_SITE_CHK_C_LINE)
 `endif
 `ifdef TAD_SITE_ST_BLIND_ACC
       SITE_ST_BLIND_ACC: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_ACC)
@@ -489,6 +497,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_CMD_END_READY
       SITE_CMD_END_READY: `TAD_FAULT_RELEASE(`TAD_SITE_CMD_END_READY)
+`endif
+`ifdef TAD_SITE_CHK_C_LINE
+      SITE_CHK_C_LINE: `TAD_FAULT_RELEASE(`TAD_SITE_CHK_C_LINE)
 `endif
 `ifdef TAD_SITE_ST_BLIND_ACC
       SITE_ST_BLIND_ACC: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_ACC)

@@ -1476,12 +1476,49 @@ it reports nothing and waits for the lockstep abort
 ``report_end_ready_upset``). The self-test does not reach the flag compare,
 because its lockstep step flips only the comparator folds.
 
+The descriptor check holds its results for the whole job: the addresses,
+strides, shapes, kernel, run, mode and job flags, the staging regions and
+the products and constants derived from them (about 890 bits in
+``tad_cmd_check``). The tile walkers, LOAD, STORE and the job configuration
+read them as constants, and the lockstep compare of ``tad_cmd`` does not
+see an upset of them. In a single-upset campaign, one flipped bit of the C
+line stride moved the stores of a BF16 GEMM to unaligned addresses and the
+job still ended as a success.
+
+``tad_safe_chk_hold`` guards these registers with parity. The fields are
+packed into eight groups of at most 128 bits, and in the cycle in which the
+check reports done, the eight group parities are stored. From then on the
+parities are recomputed in every cycle into a register, and the compare
+with the stored bits runs one cycle later, which keeps the 128-input XOR
+trees and the compare in separate cycles. Combinational results of the check
+(the steps, slot sizes and byte counts formed from held registers) are
+covered through their sources. While the job is in its run state, a
+mismatch (``tad_cmd_hold_err``) goes to ``tad_safe`` as a lockstep event in
+the same way as a flag pair disagreement. The alarm, the log entry and the
+abort request therefore follow two cycles after the upset, the job ends with
+LOCKSTEP and the engine stays out of the fatal state. The compare reports a
+mismatch once and waits for the next check to rearm it. An upset with no job
+running is harmless, because the next check writes every field again before
+its job starts. The test ``check_c_line_upset`` flips bit 3 of
+``u_cmd.u_check.tad_cmd_chk_c_line`` during a BF16 GEMM, expects the job to
+end with LOCKSTEP and then runs the same job in full after a reset.
+
+The parity misses an even number of flipped bits in one group, and upsets
+during the check itself, between the cycle in which a field is written and
+the cycle of done. The parity is formed from the registers as written, so a
+fault in the logic that computes a value, or a bit stuck at the value it
+should take, goes unseen. The check's internal registers that only decide
+its cause (the region ends, the fit sums and the unused products) are not
+covered. The self-test does not exercise the parity compare.
+
 A verification test can upset these registers (paths from the top level):
 
 ======================================================  ==================================
 register                                                use
 ======================================================  ==================================
 ``u_cmd.u_fetch.job_state``                             ``tad_cmd`` job state (3 bits)
+``u_cmd.u_check.tad_cmd_chk_c_line``                    C line stride held by the
+                                                        descriptor check
 ``u_dma.u_ctrl.tad_dma_ctrl_rd_done_q``                 ``tad_dma_ctrl`` read completion
 ``u_dma.u_ctrl.tad_dma_ctrl_wr_beats_ready``            ``tad_dma_ctrl`` granted write
                                                         beat count

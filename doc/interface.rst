@@ -461,7 +461,7 @@ cause  name          event
 11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator
 12     RESIDUE       arithmetic residue mismatch
 13     TRANSPORT     transport residue mismatch, an accumulator write row whose parity differs from the issued row, a stage valid, B half or accumulator enable that differs from the row sideband, a row sideband control bit that fails its parity, or a parity or valid mismatch of the operand stager's command queue or lane buses
-14     LOCKSTEP      lockstep comparator mismatch
+14     LOCKSTEP      lockstep comparator mismatch, or a parity mismatch of the descriptor check results held for the running job
 15     ABORT         software abort
 16     DESC_RD       error response on a descriptor fetch
 17     WATCHDOG      abort pending past its watchdog (the engine is then fatal)
@@ -716,6 +716,12 @@ become fatal, so once software has cleared the alarm, RESUME runs the job
 again in full. An upset in the last cycle of a job, or with no job open,
 leaves the job reported as it would have been, and the alarm is logged
 against the ring head with no job ended.
+
+The results of the descriptor check that the running job reads (addresses,
+strides, shapes and the values derived from them) are held with parity. An
+upset of one of them raises the LOCKSTEP alarm as a flag upset does, and the
+job ends with LOCKSTEP. The engine does not become fatal, so the job can be
+run again once software has cleared the alarm.
 
 In the fatal state the engine completes every burst already accepted on
 ``m_axi`` by itself: no new address is issued (one already presented stays

@@ -108,7 +108,7 @@ mutants:
 	TAD_SIM="$(SIM)" $(PYTHON) dv/mutants/run.py --units "$(MUTANT_TESTS)" --out $(OUT)/mutants
 
 # Mutant rows proved equivalent, outside CI (about ten minutes)
-EQUIV_ROWS := m02:tad_cmd_store_env m35:tad_mac_fp_env m36:tad_mac_fp_env m50:tad_res_fp_env m51:tad_res_fp_env m70:tad_safe_lock_issue
+EQUIV_ROWS := m02:tad_cmd_store_env m35:tad_mac_fp_env m36:tad_mac_fp_env m50:tad_res_fp_env m51:tad_res_fp_env m70:tad_safe_lock_issue m89:tad_safe_array_valid m93:tad_safe_skew
 mutants-equiv:
 	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv
 

@@ -48,11 +48,11 @@ the stage proofs and `make formal-ctrl` the control proofs (SymbiYosys),
 `make coverage` the Verilator coverage run, `make faultgrade` the stuck-at
 fault grade (Yosys and kyupy, with `FAULTGRADE_PYTHON` naming a Python 3.12
 environment that has kyupy), `make mutants-equiv` the equivalence proofs of
-mutant rows, `make synth` the synthesis of both builds, and `make pnr`,
-`make eqcheck` and `make gls` the layout of the units of both builds, their
 mutant rows, `make upsets` the single-upset campaign (Yosys, see below),
-`make eqcheck` and `make gls` the layout of the small build's units, their
-equivalence to the RTL and the gate-level tests.
+`make synth` the synthesis of both builds, and `make pnr`, `make eqcheck`
+and `make gls` the layout of the units of both builds, their equivalence to
+the RTL and the gate-level tests. The commands of the simulation, synthesis,
+layout and equivalence tools are in `tools/` (`tools/README.rst`).
 
 ## Features that work
 
@@ -94,12 +94,17 @@ equivalence to the RTL and the gate-level tests.
   lockstep copies of
   `tad_cmd`, `tad_dma_ctrl`, the A address generator, row issue control and B
   loader of `tad_opf` and the pixel address counters and write-back control
-  of `tad_ppu`; residue checks of every element lane step; a burst tracker
+  of `tad_ppu`; the job open and fetch owed flags of `tad_cmd` kept twice
+  and voted with the job state, and a parity over the descriptor check's
+  held results; a parity per reader over each entry of the `tad_opf` command
+  queue, and check bits on the lane bus and the lane weight bus; residue
+  checks of every element lane step; a burst tracker
   at `m_axi` that completes accepted bursts in the fatal state and reports
   when the engine can be reset alone; a start-up self-test that makes every
   residue checker (every element lane check included) and lockstep
   comparator fire; alarms, error log, abort,
-  halt, resume and skip, the abort watchdog and fatal state; performance and
+  halt, resume and skip, the abort watchdog over every pending abort and the
+  fatal state; performance and
   safety counters.
 
 ## Measured results
@@ -112,25 +117,26 @@ equivalence to the RTL and the gate-level tests.
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | none stated | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | none stated | `make test` (eltwise_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 1,053 cycles large, 991 small | none stated | `make test` (selftest) |
-| worst raw setup slack at the slow corner, 2.5 ns | +79.6 ps small, +78.6 ps large, no failing endpoint; the layout estimate meets by 136 ps small and 98 ps large | no negative slack | `make synth-small`, `make synth-large` |
-| safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 15.04% small (14.67% in safety modules, 0.37% in other units' registers), 13.33% large (13.02% and 0.31%), both before the stage residue alarm pipes were merged | under 15% | `make synth-small`, `make synth-large` |
-| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) | at least 90% | `make faultgrade` |
-| line and branch coverage per unit, small build | every unit at least 96.3% line and 98.0% branch, on the tree before the eight-cycle stage and the lane changes (`dv/coverage/README.rst`) | 90% each | `make coverage` |
-| cover point bins | 117 of 124 hit (same run) | every bin | `make coverage` |
+| worst raw setup slack at the slow corner, 2.5 ns | +68.2 ps small, no failing endpoint, and the layout estimate meets by 115 ps (tree of this release before the parity over the descriptor check's results); +78.6 ps large on a tree before the row, queue, lane bus and job flag checks | no negative slack | `make synth-small`, `make synth-large` |
+| safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 15.00% small (14.63% in safety modules, 0.37% in other units' registers; same tree as the slack), a miss; 13.33% large (13.02% and 0.31%) on the tree before the new checks | under 15% | `make synth-small`, `make synth-large` |
+| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) on the stage of the previous release; not measured again on this release's stage | at least 90% | `make faultgrade` |
+| line and branch coverage per unit, small build | every unit at least 97.8% line and 93.3% branch on 41 of the 94 small-build runs, on the tree before this release's RTL changes (`dv/coverage/README.rst`); the whole list was not run | 90% each | `make coverage` |
+| cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
 | stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`) | every task proved | `make formal` |
-| control proofs | 5 proved unbounded (abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state), 2 bounded (slot semaphores, to depths 40 and 50) | proved | `make formal-ctrl` |
+| control proofs | 5 proved unbounded (abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state), 2 bounded (slot semaphores, to depths 40 and 50); of these, the abort bound, the job-end hold and the first semaphore task were run again on this release's command processor | proved | `make formal-ctrl` |
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_acc`, `tad_ppu` and `tad_safe` of the small build meet both at both corners with no router violation, worst +47.0 ps setup at WC (`tad_spm`) and +6.3 ps hold at BC (`tad_acc`); the large `tad_acc` routes clean but misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
 | routed netlist against RTL | proved for the same seven units | proved | `make eqcheck-small-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
-| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired | no silent and no hung run | `make upsets` |
-| mutants | 75 rows: 67 killed by their tests, m23 waived, m02, m35, m36, m50, m51 and m70 proved equivalent (`make mutants-equiv`), m56 a survivor | every row killed or proved, at most two waived | `make mutants` |
+| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired, on the tree before this release's checks; the silent run is now detected (Known issues) | no silent and no hung run | `make upsets` |
+| mutants | 104 rows: 86 killed by their tests, m23 waived, m02, m35, m36, m50, m51, m70, m89 and m93 proved equivalent (`make mutants-equiv`), m56, m92, m94, m95, m96, m99, m100, m104 and m105 survivors | every row killed or proved, at most two waived | `make mutants` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
-Forty-five rows were drawn in this release, three from each of the float
-stage, float conversion, element lane, self-test, burst tracker and lockstep
-modules (`draw.py --units`). Row m47 left the table when its line was
-rewritten, and m79 was drawn in its place.
+Twenty-nine rows (m80 to m108) were drawn in this release with `draw.py
+--units`, three from each new safety module and two from the lane check bit
+generator, which has only two lines the operators apply to. Rows whose lines
+moved follow them (`draw.py --follow`), and m29 followed its line into
+`tad_res_requant`.
 
 The safety share counts the residue, ECC, parity, lockstep, burst tracker
 and self-test modules whole (every `tad_res_*`, `tad_safe_*`,
@@ -211,22 +217,28 @@ parameter, so the eight-cycle stage did not change it.
 
 ## Known issues
 
-- Single upsets (`make upsets`, 300 runs at seed 1): one run is silent. Bit 3
-  of the C line stride held by the `tad_cmd` descriptor check, flipped in a
-  BF16 GEMM, moves the output stores and the job ends as a success with no
-  alarm (`upset_bf16_check_c_line`, listed known on the small build). In two
-  detected runs a checker assertion fired, the `tad_cmd` checker's
-  `head_moves` after an upset of the ring head and the `tad_acc` checker's
-  seed residue check after an upset of that residue, because the checkers
-  assume no upset. The campaign and its reproducer tests run on the small
-  build only.
+- Single upsets: the campaign of the table (`make upsets`, 300 runs at seed
+  1) ran on the tree before this release's checks, and found one silent run,
+  bit 3 of the C line stride held by the `tad_cmd` descriptor check flipped
+  in a BF16 GEMM. The parity over the descriptor check's results now ends
+  that job with LOCKSTEP (`upset_bf16_check_c_line` and `check_c_line_upset`
+  pass). The campaign has not been run to its end on this release's tree,
+  so no silent and no hung run is not yet shown. In two detected runs a
+  checker assertion fired (the `tad_cmd` checker's `head_moves` after an
+  upset of the ring head, the `tad_acc` checker's seed residue check after
+  an upset of that residue), because those checkers assume no upset. The
+  campaign and its reproducer tests run on the small build only.
 - Layout: the whole small build (about 1.5 million cells) was not laid out,
   because the run ran out of memory here, and the whole block at a reduced
   size was not tried, so paths between units are timed only in synthesis.
   `make pnr` lays out units alone. `tad_opf`, `tad_mac` and the large build's
   units but `tad_acc` were not laid out in this release, and the large
   `tad_acc` misses hold at BC by 63.6 ps (`make pnr-large-tad_acc`,
-  `syn/pnr/README.rst`).
+  `syn/pnr/README.rst`). The units were laid out from the RTL as it stood
+  before this release's checks were added to the command processor,
+  accumulator, post-processor and alarm aggregation, so the figures of
+  `tad_cmd`, `tad_acc`, `tad_ppu` and `tad_safe` are not those of this
+  release's RTL, which was not laid out.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers and fault sites, which name
   RTL hierarchy. The behavioural RAM models keep their read data across idle
@@ -261,26 +273,35 @@ parameter, so the eight-cycle stage did not change it.
   is always a multiple of 3 escape mod 3. A fault on an integer multiplier's
   own input pin is missed on a row whose paired B element is a nonzero
   multiple of 3, and the A input parity misses an even number of wrong bits.
-- The safety share meets the target with little room on the small build
-  (14.79%). The row address parity of `tad_ppu` and the requantizer
-  check inline in `tad_ppu_lane` are not counted.
-- The `tad_opf` command queue parity misses an even number of flipped bits
-  among one reader's fields, and the lane sideband is unchecked inside
-  `tad_ppu` after the lanes take it.
-- The control bits of the accumulator's row sideband line (first, last,
-  parameter half, end, generation) have one parity per row, so an even
-  number of flips in one row is not seen. Found by reasoning; the test
-  `acc_side_last_upset` flips one bit.
-- The job open and fetch owed flags of `tad_cmd` are each kept in two flops
-  and voted with the job state. Two upsets in one cycle (a flag and its
-  duplicate, or a flag and the state) defeat the vote, the end ready flag
-  has no duplicate, and the self-test does not reach the flag compare.
-- The accumulator address control has no lockstep. Its row parity misses an
-  even number of wrong write row bits, and its pass generation bit then
-  catches the lost write only where the writing pass before it wrote the
-  same row, and not when two rows swap their words. The address folded into
-  the check bits misses about 1 in 128 random wrong scratchpad addresses and
-  about 1 in 32 accumulator address differences of four bits or more.
+- The safety share of the small build misses its target: `make
+  synth-small` gives 15.00% (under 15% required) on the tree of this release
+  before the parity over the descriptor check's results, which adds to it.
+  The count now includes the requantizer checks and the PPU row address
+  parity (moved into `tad_res_requant` and `tad_safe_row_parity`), the
+  synthesis tool's variant copies of safety modules and the self-test
+  result flops, which the earlier 14.79% left out. One reduction was made
+  (the integer and float alarm pipes of each stage's residue check merged
+  after s5, 15.04% before it); a second was not tried. The large build's
+  13.33% (`make synth-large`) was measured before the new checks.
+- The checks added in this release leave some single faults to chance
+  (each named in the Safety mechanisms section of `doc/architecture.rst`):
+  an even number of flipped bits among one reader's fields of a `tad_opf`
+  queue entry, in the lane sideband, in one entry of the accumulator's row
+  sideband line or in one parity group of the descriptor check's held
+  results; the lane sideband inside `tad_ppu` after its check; a valid lost
+  at the issue together with its sideband; an upset of the descriptor
+  check's results before the check ends; and two upsets in one cycle that
+  hit a `tad_cmd` job flag and its duplicate or the job state. The end
+  ready flag of `tad_cmd` has no duplicate. None of the new checks is
+  reached by the start-up self-test except the lane and weight bus
+  parities.
+- The accumulator address control has no lockstep. Its write enables are
+  compared with a copy taken from the row sideband and every row is filled
+  at start-up, so a lost or extra write is seen, but its row parity misses
+  an even number of wrong write row bits when two rows swap their words.
+  The address folded into the check bits misses about 1 in 128 random wrong
+  scratchpad addresses and about 1 in 32 accumulator address differences of
+  four bits or more.
 - The element lanes leave some faults to chance: a stuck byte-select
   register, the multipliers' own input pins (a depthwise operand fault is
   missed when the weight is a nonzero multiple of 3), and a fault on `m` in
@@ -289,7 +310,7 @@ parameter, so the eight-cycle stage did not change it.
   multiply's result check is skipped for that row (the job still ends with
   ECC_UE). The lane result now leaves a cycle before its own check, so a
   wrong result reaches the requantizer and the accumulator a cycle before
-  its alarm. The weight bus sideband from the B loader is unchecked.
+  its alarm.
 - The self-test blinds the subtract, minimum and multiply predictions
   together (they share the result check), holds lane transport alarms for
   its whole run, drops a real lockstep mismatch that falls in its 10-cycle
@@ -309,18 +330,23 @@ parameter, so the eight-cycle stage did not change it.
 - BF16 GEMM reaches 86.0% (no target is stated): a 16-bit output row needs
   two write-back grants, and most of the loss is waiting for output-buffer
   credit.
-- Coverage was measured on the small build only, on the tree before the
-  eight-cycle stage, the lane changes and the timing fixes, because the
-  model takes about half an hour to build here. The large model was not
-  built, so `make coverage` fails until it is, and the six large-only tests
-  have not run in Verilator. Fourteen points and seven cover bins are not
-  reached (`dv/coverage/README.rst`). `make coverage` is not part of CI.
-- Mutant m56 (`tad_safe_burst`, the write beat count of the fatal drain)
-  survives every test, including `fatal_burst_drain_w_stall`, and the
-  burst module alone is not equivalent to it, so no test yet reaches the
-  case it changes.
-- The third design review (`doc/design_review.rst`) has three open rows,
-  each a gap in the specification that a test written from it would trip
-  on: the values of the accumulator write timeline (T4).
-- `make faultgrade`, `make formal`, `make formal-ctrl`, `make pnr`,
-  `make eqcheck` and `make gls` run outside CI.
+- Coverage of this release's RTL was not measured. The Verilator model of
+  the small build now builds with the fault hooks (1,317 s on a loaded
+  machine), but only 41 of its 94 runs ended on the tree before this
+  release's RTL changes, and the large model was not built, so `make
+  coverage` has not passed and is not part of CI (`dv/coverage/README.rst`).
+- Mutants: nine rows survive their tests and are listed known in
+  `dv/mutants/waivers.tsv` with their reasons. m56 (`tad_safe_burst`, the
+  write beat count of the fatal drain) survives every test, the new
+  `fatal_burst_drain_aw_lag` included, and the burst module alone is not
+  equivalent to it. m92, m94, m99, m100, m104 and m105 change reset values
+  of check registers that are shifted or rewritten before any compare, and
+  m95 and m96 add a pass beyond the end of a loop in a module without a
+  clock, which the equivalence job needs; each is equivalent by reasoning
+  and none is proved.
+- Every row of the third design review (`doc/design_review.rst`) is closed
+  in the specification, but T1, T3, T4 and T5 have no test of their own.
+- `make faultgrade`, `make formal`, `make formal-ctrl`, `make coverage`,
+  `make upsets`, `make pnr`, `make eqcheck` and `make gls` run outside CI.
+  `make faultgrade`, `make formal-ctrl` (two tasks re-run), `make gls` and
+  the layout of the changed units were not run again on this release's RTL.

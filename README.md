@@ -122,7 +122,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) on the stage of the previous release; not measured again on this release's stage | at least 90% | `make faultgrade` |
 | line and branch coverage per unit, small build | every unit at least 97.8% line and 93.3% branch on 41 of the 94 small-build runs, on the tree before this release's RTL changes (`dv/coverage/README.rst`); the whole list was not run | 90% each | `make coverage` |
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
-| stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`) | every task proved | `make formal` |
+| stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`); the multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 5 proved unbounded (abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state), 2 bounded (slot semaphores, to depths 40 and 50); of these, the abort bound, the job-end hold and the first semaphore task were run again on this release's command processor | proved | `make formal-ctrl` |
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_acc`, `tad_ppu` and `tad_safe` of the small build meet both at both corners with no router violation, worst +47.0 ps setup at WC (`tad_spm`) and +6.3 ps hold at BC (`tad_acc`); the large `tad_acc` routes clean but misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
 | routed netlist against RTL | proved for the same seven units | proved | `make eqcheck-small-<unit>` |
@@ -222,8 +222,9 @@ parameter, so the eight-cycle stage did not change it.
   bit 3 of the C line stride held by the `tad_cmd` descriptor check flipped
   in a BF16 GEMM. The parity over the descriptor check's results now ends
   that job with LOCKSTEP (`upset_bf16_check_c_line` and `check_c_line_upset`
-  pass). The campaign has not been run to its end on this release's tree,
-  so no silent and no hung run is not yet shown. In two detected runs a
+  pass). On this release's tree the campaign was stopped for time after 25
+  of its 300 runs had ended (23 masked, 2 detected, none silent or hung), so
+  no silent and no hung run is not yet shown. In two detected runs a
   checker assertion fired (the `tad_cmd` checker's `head_moves` after an
   upset of the ring head, the `tad_acc` checker's seed residue check after
   an upset of that residue), because those checkers assume no upset. The
@@ -348,5 +349,5 @@ parameter, so the eight-cycle stage did not change it.
   in the specification, but T1, T3, T4 and T5 have no test of their own.
 - `make faultgrade`, `make formal`, `make formal-ctrl`, `make coverage`,
   `make upsets`, `make pnr`, `make eqcheck` and `make gls` run outside CI.
-  `make faultgrade`, `make formal-ctrl` (two tasks re-run), `make gls` and
+  `make faultgrade`, `make formal-ctrl` (three tasks re-run), `make gls` and
   the layout of the changed units were not run again on this release's RTL.

@@ -783,6 +783,82 @@ index  name            counts
 15     LOCKSTEP        cycles with a lockstep mismatch
 =====  ==============  ===============================================
 
+Using the engine
+----------------
+
+A driver brings the engine up as follows:
+
+1. Release ``rst_n`` together with the interconnect behind ``m_axi``.
+2. Poll STATUS until FILLED and STDONE are both set (2,048 cycles of
+   zero-fill on the large build and 512 on the small, then about 1,000 cycles
+   of self-test), and read STPASS. A failed start-up self-test leaves
+   ALARM.SELFTEST set and ``alarm_ue`` high, and the engine should then be
+   treated as faulty.
+3. Write RING_BASE_LO, RING_BASE_HI and RING_SIZE, the interrupt causes
+   wanted in IRQ_ENABLE, and set CTRL.ENABLE, which puts the head at zero.
+4. Write descriptors at the tail, then write the new tail to RING_TAIL.
+
+For each descriptor with its interrupt bit set, DONE rises as the head moves
+past it. A job that fails raises ERROR instead and halts the ring at its
+descriptor. The driver reads LAST_CAUSE, ERR_INFO, ERR_ADDR and ERR_DETAIL,
+clears IRQ_STATUS, ALARM and ERR_INFO.VALID, and then acts on the cause:
+
+==========================  =================================================
+cause                       what software does
+==========================  =================================================
+OPCODE to UNSUPPORTED       rewrite the descriptor and write RESUME, or write
+                            SKIP and then RESUME to drop it
+RD_SLVERR to WR_DECERR      correct the address or the memory map, then
+                            RESUME, which runs the whole job again
+DESC_RD                     correct RING_BASE or the memory behind it, then
+                            RESUME
+ECC_UE                      rewrite every resident tensor that the job reads
+                            (ERR_ADDR names the first bad word), then RESUME;
+                            an accumulator error needs no rewrite
+RESIDUE, TRANSPORT          RESUME; a transient fault is gone, and a fault
+                            that repeats on the same job points to a
+                            permanent defect
+LOCKSTEP                    RESUME; if the alarm rises again or the engine
+                            becomes fatal, reset it, because a lockstep pair
+                            that an upset left out of step gets back in step
+                            only through reset
+ABORT                       RESUME to run the job again, or SKIP to drop it
+WATCHDOG                    the engine is fatal: wait for STATUS.DRAINED and
+                            reset the engine alone, or reset it with the
+                            interconnect if DRAINED stays clear
+==========================  =================================================
+
+A job that wrote part of its output before failing leaves that part in
+memory, and RESUME writes it again in full. The one exception is an
+in-place ELTWISE job, whose input must be restored first (see Job types).
+STATUS.FATAL, from any cause, is left only by reset, and the procedure is
+that of WATCHDOG above.
+
+The limits of the fields and of the engine are collected here. A job that
+breaks one fails its descriptor check with the cause given.
+
+===================================  ==========================  ============
+limit                                value                       check
+===================================  ==========================  ============
+channels per group                   32 large, 16 small          none
+scratchpad size                      512 KiB large, 128 KiB      RANGE
+                                     small
+tile                                 at most 256 output pixels   SHAPE
+kernel height and width, strides,    1 to 15 each (padding 0     SHAPE
+dilations, paddings                  to 15)
+DWCONV taps (kernel height x width)  at most 32                  SHAPE
+K passes of a group                  at most 65,535              SHAPE
+channel chunks per pixel             at most 4,095               SHAPE
+heights, widths and channel counts   1 to 65,535                 SHAPE
+scratchpad addresses, strides and    multiples of 32 bytes       ALIGN
+sizes
+DRAM addresses, strides and COPY     multiples of 16 bytes       ALIGN
+line lengths
+DRAM output pixel stride             the padded output pixel     SHAPE
+descriptors pending                  RING_SIZE - 1               none
+outstanding bursts on ``m_axi``      16 reads, 8 writes          none
+===================================  ==========================  ============
+
 Concurrent requests
 -------------------
 

@@ -95,7 +95,8 @@ ACTIONS = {
     "RACE": 15, "MEMCHK": 16, "CNT": 17, "MEASURE": 18, "RDNZ": 19,
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
-    "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41,
+    "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
+    "CNTKEEP": 43, "CNTREL": 44,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -112,7 +113,7 @@ SITES = {
     "st_blind_elem_word": 35, "st_blind_elem_byte": 36, "st_blind_elem_weight": 37,
     "st_blind_elem_seed": 38, "st_blind_elem_diff": 39, "st_blind_elem_sum": 40,
     "st_blind_weight_word": 41, "acc_wr_sel": 50, "acc_side": 51,
-    "acc_wr_row": 60, "acc_rd_sel": 61, "chk_c_line": 70,
+    "acc_wr_row": 60, "acc_rd_sel": 61, "chk_c_line": 70, "lane_row_res": 71,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 # Events that a fault can wait for in the background
@@ -1296,10 +1297,11 @@ class Test:
     def wait(self, cycles):
         self.act("WAIT", cycles)
 
-    def memcfg(self, latency=150, bp_aw=0, bp_w=0, bp_b=0, bp_ar=0, bp_r=0, seed=1):
-        """Latency in cycles, backpressure as stall probability out of 256."""
+    def memcfg(self, latency=150, bp_aw=0, bp_w=0, bp_b=0, bp_ar=0, bp_r=0, seed=1, w_early=False):
+        """Latency in cycles, backpressure as stall probability out of 256.
+        With w_early the memory takes W beats before their AW."""
         packed = bp_aw | bp_w << 8 | bp_b << 16 | bp_ar << 24
-        self.act("MEMCFG", latency, packed, bp_r, seed)
+        self.act("MEMCFG", latency, packed, bp_r | (256 if w_early else 0), seed)
 
     def error_range(self, slot, kind, resp, addr, nbytes):
         """kind 'rd' or 'wr': bursts touching [addr, addr + nbytes) get resp."""

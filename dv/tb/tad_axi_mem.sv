@@ -60,6 +60,8 @@ module tad_axi_mem #(
   int unsigned bp_b = 0;
   int unsigned bp_ar = 0;
   int unsigned bp_r = 0;
+  // Take W beats ahead of their AW, as AXI allows a subordinate to
+  bit w_early = 0;
   logic [63:0] lfsr = 64'h1;
   bit range_valid[RANGES];
   bit range_write[RANGES];
@@ -104,6 +106,14 @@ module tad_axi_mem #(
   logic [39:0] bq_addr[QUEUE];
   longint unsigned bq_time[QUEUE];
   int unsigned bq_head, bq_tail, bq_count;
+
+  // W beats taken before their AW, applied when it arrives
+  localparam int EARLY = 64;
+  logic [127:0] early_data[EARLY];
+  logic [15:0] early_strb[EARLY];
+  logic early_last[EARLY];
+  int unsigned early_head, early_tail, early_count;
+  int unsigned early_beats = 0;
 
   int unsigned reset_edges = 0;
   logic [39:0] beat_addr;
@@ -169,6 +179,39 @@ module tad_axi_mem #(
     end
   endtask
 
+  task automatic take_w(input logic [127:0] data, input logic [15:0] strb, input logic last);
+    beat_addr = wq_addr[wq_head] + 40'(w_beat * 16);
+    // A burst drained after a fatal error may end in beats with no strobes
+    if (strb == 16'h0000 && zero_strobes_ok) begin
+      zero_strobe_beats++;
+    end else if (strb != 16'hffff) begin
+      $display("ERROR: W beat %h: strobes %h", beat_addr, strb);
+      errors++;
+    end
+    if (last != (w_beat == wq_len[wq_head])) begin
+      $display("ERROR: W beat %h: wlast %b on beat %0d of %0d", beat_addr, last, w_beat,
+               wq_len[wq_head] + 1);
+      errors++;
+    end
+    if (wq_resp[wq_head] == 2'b00) begin
+      for (int b = 0; b < 16; b++)
+      if (strb[b]) mem[word_index(beat_addr)][8*b+:8] = data[8*b+:8];
+    end
+    if (w_beat == wq_len[wq_head]) begin
+      bq_id[bq_tail] = wq_id[wq_head];
+      bq_resp[bq_tail] = wq_resp[wq_head];
+      bq_addr[bq_tail] = wq_addr[wq_head];
+      bq_time[bq_tail] = cycle;
+      bq_tail = (bq_tail + 1) % QUEUE;
+      bq_count++;
+      wq_head = (wq_head + 1) % QUEUE;
+      wq_count--;
+      w_beat = 0;
+    end else begin
+      w_beat++;
+    end
+  endtask
+
   // Valids of the master stay low while its synchronized reset is asserted
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) reset_edges <= 0;
@@ -213,6 +256,9 @@ module tad_axi_mem #(
       wq_tail  = 0;
       wq_count = 0;
       w_beat   = 0;
+      early_head  = 0;
+      early_tail  = 0;
+      early_count = 0;
       bq_head  = 0;
       bq_tail  = 0;
       bq_count = 0;
@@ -287,39 +333,24 @@ module tad_axi_mem #(
         wr_hist[m_axi_awlen]++;
         wr_outst++;
         if (wr_outst > wr_outst_max) wr_outst_max = wr_outst;
+        while (early_count > 0 && wq_count > 0) begin
+          take_w(early_data[early_head], early_strb[early_head], early_last[early_head]);
+          early_head = (early_head + 1) % EARLY;
+          early_count--;
+        end
       end
 
       // write data, in the order of the write addresses
       if (m_axi_wvalid && m_axi_wready) begin
-        beat_addr = wq_addr[wq_head] + 40'(w_beat * 16);
-        // A burst drained after a fatal error may end in beats with no strobes
-        if (m_axi_wstrb == 16'h0000 && zero_strobes_ok) begin
-          zero_strobe_beats++;
-        end else if (m_axi_wstrb != 16'hffff) begin
-          $display("ERROR: W beat %h: strobes %h", beat_addr, m_axi_wstrb);
-          errors++;
-        end
-        if (m_axi_wlast != (w_beat == wq_len[wq_head])) begin
-          $display("ERROR: W beat %h: wlast %b on beat %0d of %0d", beat_addr, m_axi_wlast, w_beat,
-                   wq_len[wq_head] + 1);
-          errors++;
-        end
-        if (wq_resp[wq_head] == 2'b00) begin
-          for (int b = 0; b < 16; b++)
-          if (m_axi_wstrb[b]) mem[word_index(beat_addr)][8*b+:8] = m_axi_wdata[8*b+:8];
-        end
-        if (w_beat == wq_len[wq_head]) begin
-          bq_id[bq_tail] = wq_id[wq_head];
-          bq_resp[bq_tail] = wq_resp[wq_head];
-          bq_addr[bq_tail] = wq_addr[wq_head];
-          bq_time[bq_tail] = cycle;
-          bq_tail = (bq_tail + 1) % QUEUE;
-          bq_count++;
-          wq_head = (wq_head + 1) % QUEUE;
-          wq_count--;
-          w_beat = 0;
+        if (wq_count > 0 && early_count == 0) begin
+          take_w(m_axi_wdata, m_axi_wstrb, m_axi_wlast);
         end else begin
-          w_beat++;
+          early_data[early_tail] = m_axi_wdata;
+          early_strb[early_tail] = m_axi_wstrb;
+          early_last[early_tail] = m_axi_wlast;
+          early_tail = (early_tail + 1) % EARLY;
+          early_count++;
+          early_beats++;
         end
       end
 
@@ -343,7 +374,7 @@ module tad_axi_mem #(
         end
       end
       m_axi_awready <= wq_count + bq_count < QUEUE - 2 && !stall(bp_aw, 0);
-      m_axi_wready  <= wq_count > 0 && !stall(bp_w, 1);
+      m_axi_wready  <= (wq_count > 0 || w_early && early_count < EARLY - 1) && !stall(bp_w, 1);
     end
   end
 

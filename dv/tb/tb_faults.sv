@@ -69,6 +69,8 @@
 `define TAD_SITE_CMD_END_READY tb_top.dut.u_cmd.u_fetch.end_ready
 // C line stride held by the descriptor check for the running job
 `define TAD_SITE_CHK_C_LINE tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line
+// Residues of the row words on the lane bus, two bits a word
+`define TAD_SITE_LANE_ROW_RES tb_top.dut.tad_opf_lane_row_res
 // Self-test checker copies: channel 5 of the accumulator read-modify-write
 // check, word 2 of the scratchpad DMA port check and the tad_dma_ctrl comparator
 `define TAD_SITE_ST_BLIND_ACC tb_top.dut.u_acc.tad_acc_cap_bad[5]
@@ -156,7 +158,8 @@ module tb_faults (
   localparam int SITE_ACC_RD_SEL = 61;
   // descriptor check results
   localparam int SITE_CHK_C_LINE = 70;
-  localparam int SITES = 71;
+  localparam int SITE_LANE_ROW_RES = 71;
+  localparam int SITES = 72;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -226,6 +229,7 @@ module tb_faults (
       SITE_ACC_WR_ROW: return "TAD_SITE_ACC_WR_ROW";
       SITE_ACC_RD_SEL: return "TAD_SITE_ACC_RD_SEL";
       SITE_CHK_C_LINE: return "TAD_SITE_CHK_C_LINE";
+      SITE_LANE_ROW_RES: return "TAD_SITE_LANE_ROW_RES";
       default: return "unknown site";
     endcase
   endfunction
@@ -351,6 +355,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_CHK_C_LINE
       SITE_CHK_C_LINE: `TAD_FAULT_FORCE(`TAD_SITE_CHK_C_LINE)
+`endif
+`ifdef TAD_SITE_LANE_ROW_RES
+      SITE_LANE_ROW_RES: `TAD_FAULT_FORCE(`TAD_SITE_LANE_ROW_RES)
 `endif
 `ifdef TAD_SITE_ST_BLIND_ACC
       SITE_ST_BLIND_ACC: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_ACC)
@@ -499,6 +506,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_CHK_C_LINE
       SITE_CHK_C_LINE: `TAD_FAULT_RELEASE(`TAD_SITE_CHK_C_LINE)
+`endif
+`ifdef TAD_SITE_LANE_ROW_RES
+      SITE_LANE_ROW_RES: `TAD_FAULT_RELEASE(`TAD_SITE_LANE_ROW_RES)
 `endif
 `ifdef TAD_SITE_ST_BLIND_ACC
       SITE_ST_BLIND_ACC: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_ACC)

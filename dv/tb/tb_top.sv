@@ -15,7 +15,7 @@ module tb_top;
   localparam int A_DESCOUT = 20, A_NOTE = 21, A_MEMBUSY = 22, A_HOLDCOV = 23;
   localparam int A_WRBURSTS = 24, A_FAULT = 25, A_FAULTOFF = 26, A_WAITEV = 27, A_RDSET = 28;
   localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_RATE = 32;
-  localparam int A_SKIPIF = 40, A_WRAT = 41;
+  localparam int A_SKIPIF = 40, A_WRAT = 41, A_WEARLY = 42, A_CNTKEEP = 43, A_CNTREL = 44;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
@@ -531,6 +531,9 @@ module tb_top;
     if (seen) $display("event %0d (%0d, %0d) at cycle %0d", kind, count, detail, cycle);
   endtask
 
+  // counter values kept for a later comparison
+  logic [63:0] kept_counts[16];
+
   task automatic run_actions();
     for (int i = 0; i < MAX_ACTIONS; i++) begin
       int unsigned op = actions[i][159:128];
@@ -582,6 +585,7 @@ module tb_top;
           mem.bp_b = b[23:16];
           mem.bp_ar = b[31:24];
           mem.bp_r = c[7:0];
+          mem.w_early = c[8];
           mem.lfsr = {32'h9e37_79b9, d} | 64'h1;
         end
         A_ERRRANGE: begin
@@ -699,13 +703,19 @@ module tb_top;
           check((data & b) == c && (!a[1] || irq), $sformatf(
                 "action %0d: STATUS %08h never matched %08h under %08h (irq %b)", i, data, c, b, irq
                 ));
-          if ((data & b) == c && (!a[1] || irq))
+          if ((data & b) == c && (!a[1] || irq)) begin
+            longint unsigned elapsed = a[1] ? irq_rise_cycle - start : cycle - start;
             $display(
                 "MEASURED selftest_cycles %s: %0d (%s)",
                 a[0] ? "from CTRL.SELFTEST" : "from reset release",
-                a[1] ? irq_rise_cycle - start : cycle - start,
+                elapsed,
                 a[1] ? "to the rise of irq" : "STATUS polled, so up to one CSR read late"
             );
+            // bits 31:16 give the least number of cycles, and then the limit is a bound too
+            if (a[31:16] != 0) check(elapsed >= a[31:16] && elapsed <= d, $sformatf(
+                  "action %0d: self-test ended after %0d cycles, expected %0d to %0d",
+                  i, elapsed, a[31:16], d));
+          end
         end
         A_RATE: begin
           // a counter (or, with bit 31, a fixed count of output rows) over a counter
@@ -727,6 +737,26 @@ module tb_top;
                 rate,
                 real'(c) / 1000.0
                 ));
+        end
+        A_CNTKEEP: begin
+          counter_read(a, value);
+          kept_counts[a[3:0]] = value;
+          $display("counter %0d = %0d, kept", a, value);
+        end
+        A_CNTREL: begin
+          longint rise;
+          counter_read(a, value);
+          rise = longint'(value) - longint'(kept_counts[a[3:0]]);
+          $display("counter %0d = %0d, %0d over the kept value", a, value, rise);
+          check(rise >= longint'(signed'(b)) && (c == 32'hffff_ffff || rise <= longint'(signed'(c))),
+                $sformatf("action %0d: counter %0d is %0d over the kept value, expected %0d to %0d",
+                          i, a, rise, signed'(b), signed'(c)));
+        end
+        A_WEARLY: begin
+          $display("memory: %0d write beats taken before their address", mem.early_beats);
+          check(mem.early_beats >= a && mem.early_count == 0, $sformatf(
+                "action %0d: %0d write beats taken before their address (least %0d), %0d not yet placed",
+                i, mem.early_beats, a, mem.early_count));
         end
         A_MEMIDLE:
         check(

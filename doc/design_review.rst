@@ -431,7 +431,9 @@ documents alone, after the RTL of these changes had been written.
      - medium
      - fixed in the documents: both now state that the re-decode check acts on float
        rows only, as the integer path ignores the flags it receives
-     - none yet
+     - ``int_flag_words`` (the padded INT8 CONV with no zero bias, and an
+       INT32 GEMM whose outputs are the bias words 0x7F800000, 0x7FC00000,
+       0xFF800000 and 0x7F800001)
    * - T2
      - The issue rule in Operand fetch and issue spaces row q only from the
        previous pass of the same command. The rule of L1 (spacing the first
@@ -462,7 +464,9 @@ documents alone, after the RTL of these changes had been written.
      - low
      - fixed in the documents: the interface gives 105 rows on the large build and 89 on the
        small
-     - none yet
+     - ``dwconv_short_pass`` (passes of the full-rate length and five rows
+       short of it, against a longer reference), known to fail on both
+       builds (README, Known issues)
    * - T4
      - The read-modify-write budget of two passes on one row cannot be
        recomputed. Row q is read at t, written at t + ``TAD_ACC_WR_LAT`` and
@@ -479,7 +483,9 @@ documents alone, after the RTL of these changes had been written.
        result side of ``tad_acc`` is named ``_s68``, ``_s69`` and ``_s70``
        (``tad_acc_wr_idx_s69``)
      - ``tad_acc_checker`` (read after the write has landed, read spacing)
-       in every top-level test; ``pass.m`` runs a scaled timeline
+       in every top-level test; ``acc_pass_spacing`` (passes of 64, 70, 71
+       and 72 rows with resident operands, so a 71-row pass reads each seed
+       at t + 71); ``pass.m`` runs a scaled timeline
    * - T5
      - A testbench blinds ``tad_spm_chk_bad[0]``. The DMA step waits until
        the 2,048-cycle limit, and the microarchitecture then runs the
@@ -492,7 +498,9 @@ documents alone, after the RTL of these changes had been written.
      - fixed in the documents: the interface says that the limit bounds the wait for the DMA
        bits and that the lockstep step still follows, so a failing
        self-test ends within 2,058 cycles
-     - ``selftest_fail`` (blinded DMA check), if it checks the end cycle
+     - ``selftest_dma_limit`` (each DMA check blinded, end from 2,048 to
+       2,058 cycles after the ``CTRL.SELFTEST`` write), known to fail
+       (README, Known issues)
    * - T6
      - During the depthwise step of the self-test a real upset moves the
        residue of lane 5's row word by 2. The inverted check fires as it
@@ -504,7 +512,9 @@ documents alone, after the RTL of these changes had been written.
      - fixed in the documents: the interface (Self-test) and Start-up
        self-test say that the lane transport alarms are held back for the
        whole self-test, so a real error there is not reported
-     - none yet
+     - ``selftest_lane_upset`` (the residue of row word 1 moved from 0 to 2
+       on the depthwise row, after the same upset has ended a DWCONV job
+       with TRANSPORT)
    * - T7
      - A descriptor with an illegal opcode is fetched, and software writes
        ``CTRL.ABORT`` one cycle after the last beat, while the check runs.
@@ -539,7 +549,8 @@ documents alone, after the RTL of these changes had been written.
        every group of the layer together, so Tiling now states that rule
        once, Descriptor checks refers to it, and Command processor uses the
        same words. The conv_util case above streams B, as Tiling said.
-     - none yet
+     - ``conv_b_once`` (the conv_util layer with A resident and B slots of
+       the whole B, 32 bytes less and 12 KiB, counted by DMA_RD_BYTES)
 
 We found no fault that we could show in the two-cycle lane multiply with its
 result check a cycle after the lane output. Nor did we find one in the split

@@ -128,7 +128,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed netlist against RTL | proved for the same seven units | proved | `make eqcheck-small-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired, on the tree before this release's checks; the silent run is now detected (Known issues) | no silent and no hung run | `make upsets` |
-| mutants | 104 rows: 86 killed by their tests, m23 waived, m02, m35, m36, m50, m51, m70, m89 and m93 proved equivalent (`make mutants-equiv`), m56, m92, m94, m95, m96, m99, m100, m104 and m105 survivors | every row killed or proved, at most two waived | `make mutants` |
+| mutants | 104 rows: 87 killed by their tests, m23 waived, 16 proved equivalent (`make mutants-equiv`), none left. The 86 kills of the last whole run stand, and m56 was run alone against `axi_w_early` (`dv/mutants/run.py`). The eight rows proved in this release (m92, m94, m95, m96, m99, m100, m104, m105) were proved alone, not in a whole `make mutants-equiv` run | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
@@ -137,6 +137,20 @@ Twenty-nine rows (m80 to m108) were drawn in this release with `draw.py
 generator, which has only two lines the operators apply to. Rows whose lines
 moved follow them (`draw.py --follow`), and m29 followed its line into
 `tad_res_requant`.
+
+A row that no test can reach is proved equivalent on a harness in
+`formal/mutants/` where the module alone is not enough. The harness gives a
+module without a clock its clock pin (`tad_res_bhalf_env`), or builds the
+valids that gate a compare the way the engine builds them, so a reset value
+that never meets a compare drops out: the stage valids of `tad_opf_skew`
+for the B half select copy, a reset delay line of the issue valid for
+`tad_safe_acc`, and the lane valid pipe of `tad_ppu` for
+`tad_safe_row_parity`. Each row in `dv/mutants/waivers.tsv` names the
+assumption its proof rests on. We checked that the same rows are not
+equivalent on the bare modules, so the harnesses carry the proofs. m56
+changes the beat count that the burst tracker keeps when W beats have run
+ahead of their AW, which the memory model allowed only after it gained a
+mode that takes W before AW (`axi_w_early`).
 
 The safety share counts the residue, ECC, parity, lockstep, burst tracker
 and self-test modules whole (every `tad_res_*`, `tad_safe_*`,
@@ -336,17 +350,21 @@ parameter, so the eight-cycle stage did not change it.
   machine), but only 41 of its 94 runs ended on the tree before this
   release's RTL changes, and the large model was not built, so `make
   coverage` has not passed and is not part of CI (`dv/coverage/README.rst`).
-- Mutants: nine rows survive their tests and are listed known in
-  `dv/mutants/waivers.tsv` with their reasons. m56 (`tad_safe_burst`, the
-  write beat count of the fatal drain) survives every test, the new
-  `fatal_burst_drain_aw_lag` included, and the burst module alone is not
-  equivalent to it. m92, m94, m99, m100, m104 and m105 change reset values
-  of check registers that are shifted or rewritten before any compare, and
-  m95 and m96 add a pass beyond the end of a loop in a module without a
-  clock, which the equivalence job needs; each is equivalent by reasoning
-  and none is proved.
-- Every row of the third design review (`doc/design_review.rst`) is closed
-  in the specification, but T1, T3, T4 and T5 have no test of their own.
+- Mutants: no row survives, but the proofs of m99, m104 and m105 rest on
+  harnesses that copy a valid line from `tad_acc` and `tad_ppu`. That the
+  copies match the RTL was read, not proved.
+- Self-test end with a blinded DMA check: `selftest_dma_limit` fails on
+  both builds and is listed known. The self-test ends 2,073 cycles after
+  the `CTRL.SELFTEST` write on both builds, where the third design review
+  (T5) gives 2,058 and the interface about 2,060. Both figures seem to
+  leave out the eight cycles that the sequencer waits before the lockstep
+  step.
+- Full-rate depthwise pass length: `dwconv_short_pass` fails on both builds
+  and is listed known. A pass of exactly the length that the interface
+  gives (105 rows large, 89 small) still waits on its B half, 8 cycles
+  (large) and 5 cycles (small) over a longer pass in a job of nine passes.
+  A pass five rows shorter stalls, as the interface says (29 and 24
+  cycles).
 - `make faultgrade`, `make formal`, `make formal-ctrl`, `make coverage`,
   `make upsets`, `make pnr`, `make eqcheck` and `make gls` run outside CI.
   `make faultgrade`, `make formal-ctrl` (three tasks re-run), `make gls` and

@@ -1,35 +1,12 @@
-// Combinational reference of one stage, written from the specification
-module tad_mac_ref (
-    input  logic [  3:0] tad_mac_ref_fmt,
-    input  logic         tad_mac_ref_asigned,
-    input  logic         tad_mac_ref_bsigned,
-    input  logic [ 31:0] tad_mac_ref_a,
-    input  logic [ 31:0] tad_mac_ref_b,
-    input  logic [ 31:0] tad_mac_ref_acc,
-    input  logic [159:0] tad_mac_ref_int_prod,
-    input  logic [ 87:0] tad_mac_ref_fp_prod,
-    output logic [ 79:0] tad_mac_ref_int_op_a,
-    output logic [ 79:0] tad_mac_ref_int_op_b,
-    output logic [ 43:0] tad_mac_ref_fp_op_a,
-    output logic [ 43:0] tad_mac_ref_fp_op_b,
-    output logic [  3:0] tad_mac_ref_fp_live,
-    output logic         tad_mac_ref_special,
-    output logic         tad_mac_ref_inf_nan,
-    output logic         tad_mac_ref_tiny,
-    output logic         tad_mac_ref_inf_zero,
-    output logic [ 34:0] tad_mac_ref_int_wide,
-    output logic [  4:0] tad_mac_ref_term_live,
-    output logic [  2:0] tad_mac_ref_term_top,
-    output logic [ 11:0] tad_mac_ref_term_reach,
-    output logic [ 31:0] tad_mac_ref_sum,
-    output logic [  2:0] tad_mac_ref_flags
-);
+// Float steps of the reference, one function per register group of the stage
+package tad_mac_fp_ref_pkg;
 
   `include "tad_defs.vh"
 
+  // Window bit 0 weighs 2^(E-44) and the window is 49 bits wide
+  localparam int WINDOW = 49;
   localparam int WINDOW_LOW = 44;
 
-  // Element decode
   typedef enum logic [1:0] {
     KIND_ZERO,
     KIND_NORMAL,
@@ -44,6 +21,65 @@ module tad_mac_ref (
     logic signed [9:0] exponent;
   } element_t;
 
+  // NaN (also for infinities of both signs) and infinity of each sign
+  typedef struct packed {
+    logic nan;
+    logic pos_inf;
+    logic neg_inf;
+  } bypass_t;
+
+  // Terms 0 to 3 are the products of slots 0 to 3 and term 4 the incoming value
+
+  // Product exponents and operands (s2)
+  typedef struct packed {
+    bypass_t          bypass;
+    logic [4:0]       live;
+    logic [4:0]       negative;
+    logic [4:0][9:0]  exponent;
+    logic [3:0][10:0] sig_a;
+    logic [3:0][10:0] sig_b;
+    logic [22:0]      fraction;
+  } fp_terms_t;
+
+  // Products, largest exponent E and the distance of each term below it (s3)
+  typedef struct packed {
+    bypass_t          bypass;
+    logic [4:0]       live;
+    logic [4:0]       negative;
+    logic [3:0][21:0] product;
+    logic [22:0]      fraction;
+    logic [9:0]       largest;
+    logic [4:0][5:0]  distance;
+  } fp_spread_t;
+
+  // Signed window sum (s4 and s5)
+  typedef struct packed {
+    bypass_t     bypass;
+    logic        live;
+    logic [9:0]  largest;
+    logic [49:0] sum;
+  } fp_window_t;
+
+  // Sign and magnitude of the sum (s6)
+  typedef struct packed {
+    bypass_t     bypass;
+    logic [9:0]  largest;
+    logic        negative;
+    logic [48:0] magnitude;
+  } fp_magnitude_t;
+
+  // 24-bit normalized value, guard and sticky bits, unbiased exponent (s7)
+  typedef struct packed {
+    bypass_t     bypass;
+    logic        negative;
+    logic        zero;
+    logic [23:0] mantissa;
+    logic        guard;
+    logic        sticky;
+    logic [10:0] exponent;
+  } fp_normal_t;
+
+  // Element decode
   function automatic int fraction_bits(logic [3:0] fmt);
     case (fmt)
       TAD_FMT_E4M3: return 3;
@@ -51,6 +87,10 @@ module tad_mac_ref (
       TAD_FMT_BF16: return 7;
       default: return 10;
     endcase
+  endfunction
+
+  function automatic int element_count(logic [3:0] fmt);
+    return (fmt == TAD_FMT_BF16 || fmt == TAD_FMT_FP16) ? 2 : 4;
   endfunction
 
   function automatic element_t decode(logic [3:0] fmt, logic [15:0] code);
@@ -105,7 +145,117 @@ module tad_mac_ref (
     return element;
   endfunction
 
-  // Term aligned to window bit 0 at 2^(E-44), bits below ORed into bit 0
+  function automatic element_t element_of(logic [3:0] fmt, logic [31:0] word, int slot);
+    if (element_count(fmt) == 2) return decode(fmt, word[16*(slot%2)+:16]);
+    return decode(fmt, {8'd0, word[8*slot+:8]});
+  endfunction
+
+  // Incoming FP32 value, zero exponent field flushed
+  function automatic element_t incoming_of(logic [31:0] acc);
+    element_t incoming;
+    incoming.sign = acc[31];
+    incoming.significand = '0;
+    incoming.exponent = 10'(int'(acc[30:23]) - 127);
+    if (acc[30:23] == 8'd0) incoming.kind = KIND_ZERO;
+    else if (acc[30:23] != 8'hff) incoming.kind = KIND_NORMAL;
+    else if (acc[22:0] == 23'd0) incoming.kind = KIND_INF;
+    else incoming.kind = KIND_NAN;
+    return incoming;
+  endfunction
+
+  // Product exponents and bypass classes of a row
+  function automatic fp_terms_t fp_terms(logic [3:0] fmt, logic [31:0] a, logic [31:0] b,
+                                         logic [31:0] acc);
+    fp_terms_t terms;
+    element_t x;
+    element_t y;
+    element_t incoming;
+    logic nan;
+    logic inf_pos;
+    logic inf_neg;
+
+    terms = '0;
+    nan = 1'b0;
+    inf_pos = 1'b0;
+    inf_neg = 1'b0;
+
+    for (int slot = 0; slot < 4; slot++) begin
+      x = element_of(fmt, a, slot);
+      y = element_of(fmt, b, slot);
+      terms.sig_a[slot] = x.significand;
+      terms.sig_b[slot] = y.significand;
+      if (slot < element_count(fmt)) begin
+        if (x.kind == KIND_NAN || y.kind == KIND_NAN) begin
+          nan = 1'b1;
+        end else if (x.kind == KIND_INF || y.kind == KIND_INF) begin
+          if (x.kind == KIND_ZERO || y.kind == KIND_ZERO) nan = 1'b1;
+          else if (x.sign ^ y.sign) inf_neg = 1'b1;
+          else inf_pos = 1'b1;
+        end else if (x.kind == KIND_NORMAL && y.kind == KIND_NORMAL) begin
+          terms.live[slot] = 1'b1;
+          terms.negative[slot] = x.sign ^ y.sign;
+          terms.exponent[slot] = x.exponent + y.exponent;
+        end
+      end
+    end
+
+    incoming = incoming_of(acc);
+    case (incoming.kind)
+      KIND_NAN: nan = 1'b1;
+      KIND_INF: begin
+        if (incoming.sign) inf_neg = 1'b1;
+        else inf_pos = 1'b1;
+      end
+      KIND_NORMAL: begin
+        terms.live[4] = 1'b1;
+        terms.negative[4] = incoming.sign;
+        terms.exponent[4] = incoming.exponent;
+        terms.fraction = acc[22:0];
+      end
+      default: ;
+    endcase
+
+    terms.bypass.nan = nan || (inf_pos && inf_neg);
+    terms.bypass.pos_inf = inf_pos;
+    terms.bypass.neg_inf = inf_neg;
+    return terms;
+  endfunction
+
+  // Largest exponent E among the live terms and each distance below it,
+  // saturated at 63 where the whole term is sticky
+  function automatic fp_spread_t fp_spread(fp_terms_t terms, logic [3:0][21:0] product);
+    fp_spread_t spread;
+    logic found;
+    logic signed [9:0] largest;
+    int distance;
+
+    spread = '0;
+    spread.bypass = terms.bypass;
+    spread.live = terms.live;
+    spread.negative = terms.negative;
+    spread.product = product;
+    spread.fraction = terms.fraction;
+
+    found = 1'b0;
+    largest = '0;
+    for (int term = 0; term < 5; term++) begin
+      if (terms.live[term] && (!found || $signed(terms.exponent[term]) > largest)) begin
+        largest = terms.exponent[term];
+      end
+      found |= terms.live[term];
+    end
+    spread.largest = largest;
+
+    for (int term = 0; term < 5; term++) begin
+      if (terms.live[term]) begin
+        distance = int'(largest) - int'($signed(terms.exponent[term]));
+        spread.distance[term] = 6'((distance > 63) ? 63 : distance);
+      end
+    end
+    return spread;
+  endfunction
+
+  // Term at window bit 0 = 2^(E-44), bits shifted out ORed into bit 0
   function automatic logic [63:0] align(logic [23:0] magnitude, int shift);
     logic [63:0] wide;
     logic [63:0] dropped;
@@ -115,6 +265,152 @@ module tad_mac_ref (
     dropped = wide & ((64'd1 << (-shift)) - 64'd1);
     return (wide >> (-shift)) | 64'(dropped != 0);
   endfunction
+
+  // A product carries 2F fraction bits and the incoming value 23
+  function automatic logic [48:0] fp_aligned(logic [3:0] fmt, fp_spread_t spread, int term);
+    if (!spread.live[term]) return '0;
+    if (term == 4) begin
+      return 49'(align({1'b1, spread.fraction}, WINDOW_LOW - 23 - int'(spread.distance[term])));
+    end
+    return 49'(align(24'(spread.product[term]),
+                     WINDOW_LOW - 2 * fraction_bits(fmt) - int'(spread.distance[term])));
+  endfunction
+
+  // Five terms below 2^46 stay inside 2^49, so 50 bits hold the signed sum
+  function automatic fp_window_t fp_window(logic [3:0] fmt, fp_spread_t spread);
+    fp_window_t window;
+    logic [49:0] size;
+
+    window.bypass = spread.bypass;
+    window.live = |spread.live;
+    window.largest = spread.largest;
+    window.sum = '0;
+    for (int term = 0; term < 5; term++) begin
+      size = 50'(fp_aligned(fmt, spread, term));
+      window.sum = spread.negative[term] ? window.sum - size : window.sum + size;
+    end
+    return window;
+  endfunction
+
+  function automatic fp_magnitude_t fp_magnitude(fp_window_t window);
+    fp_magnitude_t value;
+    value.bypass = window.bypass;
+    value.largest = window.largest;
+    value.negative = window.sum[49];
+    value.magnitude = window.sum[49] ? 49'(-window.sum) : window.sum[48:0];
+    return value;
+  endfunction
+
+  // Place of the leading one, 0 for a zero magnitude
+  function automatic int leading_place(logic [48:0] magnitude);
+    int place;
+    place = 0;
+    for (int index = 0; index < WINDOW; index++) if (magnitude[index]) place = index;
+    return place;
+  endfunction
+
+  function automatic int leading_zeros(logic [48:0] magnitude);
+    return (magnitude == '0) ? WINDOW : WINDOW - 1 - leading_place(magnitude);
+  endfunction
+
+  function automatic int trailing_zeros(logic [48:0] magnitude);
+    int count;
+    count = WINDOW;
+    for (int index = WINDOW - 1; index >= 0; index--) if (magnitude[index]) count = index;
+    return count;
+  endfunction
+
+  function automatic logic power_of_two(logic [48:0] magnitude);
+    return magnitude != '0 && (magnitude & (magnitude - 49'd1)) == '0;
+  endfunction
+
+  // Leading one to the top of 24 bits, then the guard bit and the sticky OR
+  function automatic fp_normal_t fp_normalize(fp_magnitude_t value);
+    fp_normal_t normal;
+    logic [48:0] size;
+    int lead;
+
+    size = value.magnitude;
+    lead = leading_place(size);
+    normal.bypass = value.bypass;
+    normal.negative = value.negative;
+    normal.zero = size == '0;
+    if (lead <= 23) begin
+      normal.mantissa = 24'(size << (23 - lead));
+      normal.guard = 1'b0;
+      normal.sticky = 1'b0;
+    end else begin
+      normal.mantissa = 24'(size >> (lead - 23));
+      normal.guard = size[lead-24];
+      normal.sticky = (size & ((49'd1 << (lead - 24)) - 49'd1)) != '0;
+    end
+    normal.exponent = 11'(int'($signed(value.largest)) - WINDOW_LOW + lead);
+    return normal;
+  endfunction
+
+  // One rounding to nearest even, range checked after it
+  function automatic logic [31:0] fp_round(fp_normal_t normal);
+    logic [24:0] rounded;
+    int exponent;
+
+    if (normal.bypass.nan) return TAD_FP32_QNAN;
+    if (normal.bypass.pos_inf) return {1'b0, 8'hff, 23'd0};
+    if (normal.bypass.neg_inf) return {1'b1, 8'hff, 23'd0};
+    if (normal.zero) return 32'd0;
+
+    rounded = 25'(normal.mantissa) + 25'(normal.guard & (normal.sticky | normal.mantissa[0]));
+    exponent = int'($signed(normal.exponent));
+    if (rounded[24]) begin
+      rounded = rounded >> 1;
+      exponent = exponent + 1;
+    end
+    if (exponent < -126) return {normal.negative, 31'd0};
+    if (exponent > 127) return {normal.negative, 8'hff, 23'd0};
+    return {normal.negative, 8'(exponent + 127), rounded[22:0]};
+  endfunction
+
+  // Flags are the class of the output word
+  function automatic logic [2:0] fp_flags(logic [31:0] word);
+    logic [2:0] flags;
+    flags = '0;
+    flags[TAD_FLAG_ZERO] = word[30:23] == 8'd0;
+    flags[TAD_FLAG_INF] = word[30:23] == 8'hff && word[22:0] == 23'd0;
+    flags[TAD_FLAG_NAN] = word[30:23] == 8'hff && word[22:0] != 23'd0;
+    return flags;
+  endfunction
+
+endpackage
+
+// Combinational reference of one stage, written from the specification
+module tad_mac_ref (
+    input  logic [  3:0] tad_mac_ref_fmt,
+    input  logic         tad_mac_ref_asigned,
+    input  logic         tad_mac_ref_bsigned,
+    input  logic [ 31:0] tad_mac_ref_a,
+    input  logic [ 31:0] tad_mac_ref_b,
+    input  logic [ 31:0] tad_mac_ref_acc,
+    input  logic [159:0] tad_mac_ref_int_prod,
+    input  logic [ 87:0] tad_mac_ref_fp_prod,
+    output logic [ 79:0] tad_mac_ref_int_op_a,
+    output logic [ 79:0] tad_mac_ref_int_op_b,
+    output logic [ 43:0] tad_mac_ref_fp_op_a,
+    output logic [ 43:0] tad_mac_ref_fp_op_b,
+    output logic [  3:0] tad_mac_ref_fp_live,
+    output logic         tad_mac_ref_special,
+    output logic         tad_mac_ref_inf_nan,
+    output logic         tad_mac_ref_tiny,
+    output logic         tad_mac_ref_inf_zero,
+    output logic [ 34:0] tad_mac_ref_int_wide,
+    output logic [  4:0] tad_mac_ref_term_live,
+    output logic [  2:0] tad_mac_ref_term_top,
+    output logic [ 11:0] tad_mac_ref_term_reach,
+    output logic [ 31:0] tad_mac_ref_sum,
+    output logic [  2:0] tad_mac_ref_flags
+);
+
+  `include "tad_defs.vh"
+
+  import tad_mac_fp_ref_pkg::*;
 
   // Integer path
   logic [ 4:0] int_op_a     [16];
@@ -170,188 +466,83 @@ module tad_mac_ref (
   end
 
   // Float terms
-  element_t        element_a      [4];
-  element_t        element_b      [4];
-  element_t        incoming;
-  logic     [ 3:0] fp_live;
-  logic     [31:0] fp_sum;
-  logic            fp_any_special;
-  logic            fp_any_inf_nan;
-  logic            fp_tiny;
-  logic            fp_inf_zero;
-  logic     [ 4:0] term_live;
-  logic     [ 2:0] term_top;
-  logic     [11:0] term_reach;
+  element_t         element_a [4];
+  element_t         element_b [4];
+  fp_terms_t        fp_row_terms;
+  fp_normal_t       fp_row_normal;
+  logic      [ 3:0] fp_live;
+  logic      [31:0] fp_sum;
+  logic             fp_any_special;
+  logic             fp_any_inf_nan;
+  logic             fp_tiny;
+  logic             fp_inf_zero;
+  logic      [ 4:0] term_live;
+  logic      [ 2:0] term_top;
+  logic      [11:0] term_reach;
 
   always_comb begin
-    int count;
-    int fraction;
-    logic nan;
-    logic inf_pos;
-    logic inf_neg;
-    logic finite_any;
-    logic signed [11:0] exponent[5];
-    logic [23:0] magnitude[5];
-    logic negative[5];
-    logic live[5];
-    logic signed [11:0] largest;
-    logic signed [63:0] total;
-    logic [63:0] size;
-    logic [63:0] kept;
-    logic guard;
-    logic sticky;
-    int lead;
-    int result_exponent;
-    logic result_sign;
-    logic [24:0] rounded;
+    logic [3:0][21:0] product;
+    element_t incoming;
 
-    count = (tad_mac_ref_fmt == TAD_FMT_BF16 || tad_mac_ref_fmt == TAD_FMT_FP16) ? 2 : 4;
-    fraction = fraction_bits(tad_mac_ref_fmt);
-    nan = 1'b0;
-    inf_pos = 1'b0;
-    inf_neg = 1'b0;
+    // Classes of the row
     fp_any_special = 1'b0;
     fp_any_inf_nan = 1'b0;
     fp_inf_zero = 1'b0;
-    fp_live = '0;
-
     for (int slot = 0; slot < 4; slot++) begin
-      if (count == 2) begin
-        element_a[slot] = decode(tad_mac_ref_fmt, tad_mac_ref_a[16*(slot%2)+:16]);
-        element_b[slot] = decode(tad_mac_ref_fmt, tad_mac_ref_b[16*(slot%2)+:16]);
-      end else begin
-        element_a[slot] = decode(tad_mac_ref_fmt, {8'd0, tad_mac_ref_a[8*slot+:8]});
-        element_b[slot] = decode(tad_mac_ref_fmt, {8'd0, tad_mac_ref_b[8*slot+:8]});
+      element_a[slot] = element_of(tad_mac_ref_fmt, tad_mac_ref_a, slot);
+      element_b[slot] = element_of(tad_mac_ref_fmt, tad_mac_ref_b, slot);
+      if (slot < element_count(tad_mac_ref_fmt)) begin
+        fp_any_special |= element_a[slot].kind != KIND_NORMAL ||
+            element_b[slot].kind != KIND_NORMAL;
+        fp_any_inf_nan |= element_a[slot].kind inside {KIND_INF, KIND_NAN} ||
+            element_b[slot].kind inside {KIND_INF, KIND_NAN};
+        fp_inf_zero |= (element_a[slot].kind == KIND_INF && element_b[slot].kind == KIND_ZERO) ||
+            (element_a[slot].kind == KIND_ZERO && element_b[slot].kind == KIND_INF);
       end
     end
-
-    // Incoming FP32 value, zero exponent field flushed
-    incoming.sign = tad_mac_ref_acc[31];
-    incoming.significand = '0;
-    incoming.exponent = 10'(int'(tad_mac_ref_acc[30:23]) - 127);
-    if (tad_mac_ref_acc[30:23] == 8'd0) incoming.kind = KIND_ZERO;
-    else if (tad_mac_ref_acc[30:23] != 8'hff) incoming.kind = KIND_NORMAL;
-    else if (tad_mac_ref_acc[22:0] == 23'd0) incoming.kind = KIND_INF;
-    else incoming.kind = KIND_NAN;
-
-    // Products of slots 0 to count-1, then the incoming value
-    for (int term = 0; term < 5; term++) begin
-      live[term] = 1'b0;
-      negative[term] = 1'b0;
-      magnitude[term] = '0;
-      exponent[term] = '0;
-    end
-
-    for (int slot = 0; slot < 4; slot++) begin
-      if (slot < count) begin
-        element_t x;
-        element_t y;
-        logic sign;
-        x = element_a[slot];
-        y = element_b[slot];
-        sign = x.sign ^ y.sign;
-        fp_any_special |= x.kind != KIND_NORMAL || y.kind != KIND_NORMAL;
-        fp_any_inf_nan |= x.kind == KIND_INF || x.kind == KIND_NAN || y.kind == KIND_INF ||
-            y.kind == KIND_NAN;
-        if (x.kind == KIND_NAN || y.kind == KIND_NAN) begin
-          nan = 1'b1;
-        end else if (x.kind == KIND_INF || y.kind == KIND_INF) begin
-          if (x.kind == KIND_ZERO || y.kind == KIND_ZERO) begin
-            nan = 1'b1;
-            fp_inf_zero = 1'b1;
-          end else if (sign) inf_neg = 1'b1;
-          else inf_pos = 1'b1;
-        end else if (x.kind == KIND_NORMAL && y.kind == KIND_NORMAL) begin
-          live[slot] = 1'b1;
-          fp_live[slot] = 1'b1;
-          negative[slot] = sign;
-          magnitude[slot] = 24'(tad_mac_ref_fp_prod[22*slot+:22]);
-          exponent[slot] = 12'(x.exponent) + 12'(y.exponent);
-        end
-      end
-    end
-
+    incoming = incoming_of(tad_mac_ref_acc);
     fp_any_special |= incoming.kind != KIND_NORMAL;
-    fp_any_inf_nan |= incoming.kind == KIND_INF || incoming.kind == KIND_NAN;
-    case (incoming.kind)
-      KIND_NAN: nan = 1'b1;
-      KIND_INF: begin
-        if (incoming.sign) inf_neg = 1'b1;
-        else inf_pos = 1'b1;
-      end
-      KIND_NORMAL: begin
-        live[4] = 1'b1;
-        negative[4] = incoming.sign;
-        magnitude[4] = {1'b1, tad_mac_ref_acc[22:0]};
-        exponent[4] = 12'(incoming.exponent);
-      end
-      default:  ;
-    endcase
+    fp_any_inf_nan |= incoming.kind inside {KIND_INF, KIND_NAN};
 
-    // Largest exponent among the live terms
-    finite_any = 1'b0;
+    // The steps of the stage
+    for (int slot = 0; slot < 4; slot++) product[slot] = tad_mac_ref_fp_prod[22*slot+:22];
+    fp_row_terms = fp_terms(tad_mac_ref_fmt, tad_mac_ref_a, tad_mac_ref_b, tad_mac_ref_acc);
+    fp_row_normal = fp_normalize(fp_magnitude(fp_window(tad_mac_ref_fmt,
+                                                        fp_spread(fp_row_terms, product))));
+    fp_sum = fp_round(fp_row_normal);
+    fp_live = fp_row_terms.live[3:0];
+    fp_tiny = !fp_row_normal.zero && $signed(fp_row_normal.exponent) < -126;
+  end
+
+  // Term of the largest exponent (the first on a tie) and the largest
+  // distance of another live term below it, unsaturated
+  always_comb begin
+    logic found;
+    logic signed [11:0] largest;
+
+    found = 1'b0;
     largest = '0;
     for (int term = 0; term < 5; term++) begin
-      if (live[term] && (!finite_any || exponent[term] > largest)) largest = exponent[term];
-      finite_any |= live[term];
+      if (fp_row_terms.live[term] && (!found || 12'($signed(fp_row_terms.exponent[term])) > largest)) begin
+        largest = 12'($signed(fp_row_terms.exponent[term]));
+      end
+      found |= fp_row_terms.live[term];
     end
 
-    // Term of the largest exponent (the first on a tie) and the largest
-    // distance of another live term below it
     term_top = '0;
     term_reach = '0;
     for (int term = 4; term >= 0; term--) begin
-      if (live[term] && exponent[term] == largest) term_top = 3'(term);
-    end
-    for (int term = 0; term < 5; term++) begin
-      term_live[term] = live[term];
-      if (live[term] && 12'(largest - exponent[term]) > term_reach) begin
-        term_reach = 12'(largest - exponent[term]);
+      if (fp_row_terms.live[term] && 12'($signed(fp_row_terms.exponent[term])) == largest) begin
+        term_top = 3'(term);
       end
     end
-
-    // Aligned sum; a product carries 2F fraction bits, the incoming value 23
-    total = '0;
     for (int term = 0; term < 5; term++) begin
-      if (live[term]) begin
-        int shift;
-        if (term == 4) shift = WINDOW_LOW - 23 - int'(largest - exponent[term]);
-        else shift = WINDOW_LOW - 2 * fraction - int'(largest - exponent[term]);
-        size  = align(magnitude[term], shift);
-        total = negative[term] ? total - signed'(size) : total + signed'(size);
+      term_live[term] = fp_row_terms.live[term];
+      if (fp_row_terms.live[term] &&
+          12'(largest - 12'($signed(fp_row_terms.exponent[term]))) > term_reach) begin
+        term_reach = 12'(largest - 12'($signed(fp_row_terms.exponent[term])));
       end
     end
-
-    // One rounding to nearest even, range checked after it
-    result_sign = total < 0;
-    size = result_sign ? 64'(-total) : 64'(total);
-    lead = 0;
-    for (int bit_index = 0; bit_index < 64; bit_index++) begin
-      if (size[bit_index]) lead = bit_index;
-    end
-
-    if (lead <= 23) begin
-      rounded = 25'(size << (23 - lead));
-    end else begin
-      kept = size >> (lead - 23);
-      guard = size[lead-24];
-      sticky = (size & ((64'd1 << (lead - 24)) - 64'd1)) != 0;
-      rounded = 25'(kept) + 25'(guard & (sticky | kept[0]));
-    end
-    result_exponent = int'(largest) - WINDOW_LOW + lead;
-    if (rounded[24]) begin
-      rounded = rounded >> 1;
-      result_exponent = result_exponent + 1;
-    end
-
-    fp_tiny = finite_any && total != 0 && int'(largest) - WINDOW_LOW + lead < -126;
-
-    if (nan || (inf_pos && inf_neg)) fp_sum = TAD_FP32_QNAN;
-    else if (inf_pos || inf_neg) fp_sum = {inf_neg, 8'hff, 23'd0};
-    else if (!finite_any || total == 0) fp_sum = 32'd0;
-    else if (result_exponent < -126) fp_sum = {result_sign, 31'd0};
-    else if (result_exponent > 127) fp_sum = {result_sign, 8'hff, 23'd0};
-    else fp_sum = {result_sign, 8'(result_exponent + 127), rounded[22:0]};
   end
 
   // Outputs

@@ -52,6 +52,15 @@ package tad_mac_fp_ref_pkg;
     logic [4:0][5:0]  distance;
   } fp_spread_t;
 
+  // Terms aligned into the window with their signs (s4 compressor input)
+  typedef struct packed {
+    bypass_t          bypass;
+    logic [4:0]       live;
+    logic [4:0]       negative;
+    logic [9:0]       largest;
+    logic [4:0][48:0] term;
+  } fp_aligned_t;
+
   // Signed window sum (s4 and s5)
   typedef struct packed {
     bypass_t     bypass;
@@ -276,20 +285,34 @@ package tad_mac_fp_ref_pkg;
                      WINDOW_LOW - 2 * fraction_bits(fmt) - int'(spread.distance[term])));
   endfunction
 
+  function automatic fp_aligned_t fp_align(logic [3:0] fmt, fp_spread_t spread);
+    fp_aligned_t aligned;
+    aligned.bypass = spread.bypass;
+    aligned.live = spread.live;
+    aligned.negative = spread.negative;
+    aligned.largest = spread.largest;
+    for (int term = 0; term < 5; term++) aligned.term[term] = fp_aligned(fmt, spread, term);
+    return aligned;
+  endfunction
+
   // Five terms below 2^46 stay inside 2^49, so 50 bits hold the signed sum
-  function automatic fp_window_t fp_window(logic [3:0] fmt, fp_spread_t spread);
+  function automatic fp_window_t fp_sum(fp_aligned_t aligned);
     fp_window_t window;
     logic [49:0] size;
 
-    window.bypass = spread.bypass;
-    window.live = |spread.live;
-    window.largest = spread.largest;
+    window.bypass = aligned.bypass;
+    window.live = |aligned.live;
+    window.largest = aligned.largest;
     window.sum = '0;
     for (int term = 0; term < 5; term++) begin
-      size = 50'(fp_aligned(fmt, spread, term));
-      window.sum = spread.negative[term] ? window.sum - size : window.sum + size;
+      size = 50'(aligned.term[term]);
+      window.sum = aligned.negative[term] ? window.sum - size : window.sum + size;
     end
     return window;
+  endfunction
+
+  function automatic fp_window_t fp_window(logic [3:0] fmt, fp_spread_t spread);
+    return fp_sum(fp_align(fmt, spread));
   endfunction
 
   function automatic fp_magnitude_t fp_magnitude(fp_window_t window);

@@ -1,0 +1,145 @@
+# Float rows of the stage, one register group a task
+# For each float format (E4M3, E5M2, BF16, FP16) one lemma per register
+# group states that the group holds the reference's value for the row in it.
+# s2 is an entry task, which takes the row from the stage input over two
+# cycles. Every other task is a cut task: all registers start free, the
+# group before holds a free value of the reference's step before under its
+# own lemma and facts, both assumed, and the lemma is checked one cycle
+# later against the reference's next step of that value. out checks the
+# output word and flags that way, with the s7 lemma assumed. Each task also
+# asserts the facts of its own value that the next task assumes. Every row
+# class (plain, zero, special) is in every task, since the lemmas only tie
+# the datapath registers for a row with no infinity or NaN.
+[tasks]
+e4m3_s2 e4m3 s2 entry
+e4m3_s3 e4m3 s3 cut
+e4m3_s4_align e4m3 s4 align
+e4m3_s4_head e4m3 s4 head
+e4m3_s4_layer0 e4m3 s4 layer l0
+e4m3_s4_layer1 e4m3 s4 layer l1
+e4m3_s4_layer2 e4m3 s4 layer l2
+e4m3_s4_layer3 e4m3 s4 layer l3
+e4m3_s4 e4m3 s4 cut carry
+e4m3_s5 e4m3 s5 cut
+e4m3_s6 e4m3 s6 cut
+e4m3_s7 e4m3 s7 cut
+e4m3_out e4m3 out cut
+e5m2_s2 e5m2 s2 entry
+e5m2_s3 e5m2 s3 cut
+e5m2_s4_align e5m2 s4 align
+e5m2_s4_head e5m2 s4 head
+e5m2_s4_layer0 e5m2 s4 layer l0
+e5m2_s4_layer1 e5m2 s4 layer l1
+e5m2_s4_layer2 e5m2 s4 layer l2
+e5m2_s4_layer3 e5m2 s4 layer l3
+e5m2_s4 e5m2 s4 cut carry
+e5m2_s5 e5m2 s5 cut
+e5m2_s6 e5m2 s6 cut
+e5m2_s7 e5m2 s7 cut
+e5m2_out e5m2 out cut
+bf16_s2 bf16 s2 entry
+bf16_s3 bf16 s3 cut
+bf16_s4_align bf16 s4 align
+bf16_s4_head bf16 s4 head
+bf16_s4_layer0 bf16 s4 layer l0
+bf16_s4_layer1 bf16 s4 layer l1
+bf16_s4_layer2 bf16 s4 layer l2
+bf16_s4_layer3 bf16 s4 layer l3
+bf16_s4 bf16 s4 cut carry
+bf16_s5 bf16 s5 cut
+bf16_s6 bf16 s6 cut
+bf16_s7 bf16 s7 cut
+bf16_out bf16 out cut
+fp16_s2 fp16 s2 entry
+fp16_s3 fp16 s3 cut
+fp16_s4_align fp16 s4 align
+fp16_s4_head fp16 s4 head
+fp16_s4_layer0 fp16 s4 layer l0
+fp16_s4_layer1 fp16 s4 layer l1
+fp16_s4_layer2 fp16 s4 layer l2
+fp16_s4_layer3 fp16 s4 layer l3
+fp16_s4 fp16 s4 cut carry
+fp16_s5 fp16 s5 cut
+fp16_s6 fp16 s6 cut
+fp16_s7 fp16 s7 cut
+fp16_out fp16 out cut
+
+[options]
+mode bmc
+entry: depth 4
+entry: skip 3
+cut: depth 3
+cut: skip 2
+align: depth 2
+align: skip 1
+layer: depth 2
+layer: skip 1
+head: depth 2
+head: skip 1
+timeout 600
+vcd off
+
+[engines]
+smtbmc --nopresat yices
+
+[script]
+read_slang -D TAD_FV_TOP=tad_mac_fp_lemma_fv -I . tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_fp_lemma_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_fp_lemma_fv
+prep -top tad_mac_fp_lemma_fv
+# Cut points at the compressor input and between its layers, so that a
+# layer task sees free inputs under the lemmas of the tasks before it
+head: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_addend
+layer: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_addend
+l1: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_layer0
+l2: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_layer0 w:u_mac.u_fp.u_align.tad_mac_fp_layer1
+l3: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_layer0 w:u_mac.u_fp.u_align.tad_mac_fp_layer1 w:u_mac.u_fp.u_align.tad_mac_fp_layer2
+carry: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_addend w:u_mac.u_fp.u_align.tad_mac_fp_layer0 w:u_mac.u_fp.u_align.tad_mac_fp_layer1 w:u_mac.u_fp.u_align.tad_mac_fp_layer2 w:u_mac.u_fp.u_align.tad_mac_fp_layer3
+# Map the small register arrays but keep the product tables as arrays, whose
+# contents stay fixed because nothing writes them
+memory_map r:SIZE<1024
+async2sync
+
+[file tad_fv_task.vh]
+entry: `define TAD_FV_DEPTH 4
+cut: `define TAD_FV_DEPTH 3
+cut: `define TAD_FV_CUT
+align: `define TAD_FV_DEPTH 2
+align: `define TAD_FV_CUT
+align: `define TAD_FV_ALIGN
+layer: `define TAD_FV_DEPTH 2
+head: `define TAD_FV_DEPTH 2
+head: `define TAD_FV_CUT
+head: `define TAD_FV_HEAD
+layer: `define TAD_FV_CUT
+l0: `define TAD_FV_LAYER 0
+l1: `define TAD_FV_LAYER 1
+l2: `define TAD_FV_LAYER 2
+l3: `define TAD_FV_LAYER 3
+s2: `define TAD_FV_LEMMA 2
+s3: `define TAD_FV_LEMMA 3
+s4: `define TAD_FV_LEMMA 4
+s5: `define TAD_FV_LEMMA 5
+s6: `define TAD_FV_LEMMA 6
+s7: `define TAD_FV_LEMMA 7
+out: `define TAD_FV_LEMMA 8
+e4m3: `define TAD_FV_FMT 2
+e5m2: `define TAD_FV_FMT 3
+bf16: `define TAD_FV_FMT 4
+fp16: `define TAD_FV_FMT 5
+
+[files]
+tad_mac_fv_pkg.sv
+tad_mac_ref.sv
+tad_mac_fp_lemma_fv.sv
+tad_mac_imul_free.sv
+tad_mac_fp_mul_free.sv
+../../rtl/tad_mac.v
+../../rtl/tad_mac_fp.v
+../../rtl/tad_mac_fp_align.v
+../../rtl/tad_mac_fp_unpack.v
+../../rtl/tad_mac_fp_round.v
+../../rtl/tad_res_stage.v
+../../rtl/tad_res_fp.v
+../../rtl/tad_res_chk.v
+../../rtl/tad_res_gen.v
+../../rtl/include/tad_defs.vh
+../../rtl/include/small/tad_build.vh

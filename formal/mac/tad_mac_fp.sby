@@ -1,15 +1,16 @@
-# Float rows of the stage, one register group a task
-# For each float format (E4M3, E5M2, BF16, FP16) one lemma per register
-# group states that the group holds the reference's value for the row in it.
-# s2 is an entry task, which takes the row from the stage input over two
-# cycles. Every other task is a cut task: all registers start free, the
-# group before holds a free value of the reference's step before under its
-# own lemma and facts, both assumed, and the lemma is checked one cycle
-# later against the reference's next step of that value. out checks the
-# output word and flags that way, with the s7 lemma assumed. Each task also
-# asserts the facts of its own value that the next task assumes. Every row
-# class (plain, zero, special) is in every task, since the lemmas only tie
-# the datapath registers for a row with no infinity or NaN.
+# Float lemmas of the stage, one register group a task
+#
+# s2 takes the row from the stage input. Every other task is a cut task,
+# which starts from free registers with the group before holding a free
+# value of the reference under that group's lemma and facts, and checks its
+# own lemma one cycle later (the s4 steps in the same cycle). Every task takes
+# every row of its format, plain, zero or special, because the lemmas tie the
+# datapath registers only for a row without infinity or NaN.
+#
+# The s4 lemma is split by step, not by operands: the aligned terms (align),
+# the first two terms (head), each compressor layer (layer0 to layer3) and
+# the register pair (s4). Each step again takes every row, so the steps
+# cover the whole operand space between them.
 [tasks]
 e4m3_s2 e4m3 s2 entry
 e4m3_s3 e4m3 s3 cut

@@ -31,6 +31,9 @@ module tad_mac_fp_lemma_fv
   localparam logic [3:0] ONE_HOT = 4'(1 << (FORMAT - TAD_FMT_E4M3));
   localparam logic [9:0] EXP_NONE = 10'h200;
 
+  // Step of the check
+  // The s4 steps check in the step of their premise, since the nets they
+  // tie lie between two register groups.
 `ifdef TAD_FV_ALIGN
   localparam int CHECK_STEP = 1;
 `elsif TAD_FV_HEAD
@@ -197,11 +200,7 @@ module tad_mac_fp_lemma_fv
   end
 
   always_comb begin
-`ifdef TAD_FV_CUT
-    ref_terms = cut_terms;
-`else
     ref_terms = fp_terms(FORMAT, row_a, row_b, row_acc);
-`endif
     ref_spread = fp_spread(cut_terms, ref_product);
     ref_window = fp_sum(cut_aligned);
     ref_magnitude = fp_magnitude(cut_window);
@@ -261,13 +260,6 @@ module tad_mac_fp_lemma_fv
   function automatic logic same_bypass(logic nan, logic pos_inf, logic neg_inf, bypass_t bypass);
     return nan == bypass.nan && (bypass.nan || (pos_inf == bypass.pos_inf && neg_inf == bypass.neg_inf));
   endfunction
-
-  logic lemma_terms;
-  logic lemma_spread;
-  logic lemma_part;
-  logic lemma_sum;
-  logic lemma_magnitude;
-  logic lemma_normal;
 
   // s2: product exponents and operands
   function automatic logic check_terms(fp_terms_t value);

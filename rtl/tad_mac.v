@@ -243,16 +243,23 @@ module tad_mac (
   // slot's pair of element products. The sixteen terms and the incoming sum
   // are reduced to carry-save form at the sum width, so s4 holds only the
   // carry-propagate add. A row that is not an integer row adds to zero.
-  function automatic [2*TAD_MAC_SUM_BITS-1:0] tad_mac_compress;
+  // Every level of the tree is a net array of its own, which the formal
+  // proofs cut one level at a time.
+  function automatic [TAD_MAC_SUM_BITS-1:0] tad_mac_csa_sum;
     input [TAD_MAC_SUM_BITS-1:0] x;
     input [TAD_MAC_SUM_BITS-1:0] y;
     input [TAD_MAC_SUM_BITS-1:0] z;
-    reg [TAD_MAC_SUM_BITS-2:0] majority;
     begin
-      majority = (x[TAD_MAC_SUM_BITS-2:0] & y[TAD_MAC_SUM_BITS-2:0]) |
-          (x[TAD_MAC_SUM_BITS-2:0] & z[TAD_MAC_SUM_BITS-2:0]) |
-          (y[TAD_MAC_SUM_BITS-2:0] & z[TAD_MAC_SUM_BITS-2:0]);
-      tad_mac_compress = {x ^ y ^ z, majority, 1'b0};
+      tad_mac_csa_sum = x ^ y ^ z;
+    end
+  endfunction
+
+  function automatic [TAD_MAC_SUM_BITS-1:0] tad_mac_csa_carry;
+    input [TAD_MAC_SUM_BITS-1:0] x;
+    input [TAD_MAC_SUM_BITS-1:0] y;
+    input [TAD_MAC_SUM_BITS-1:0] z;
+    begin
+      tad_mac_csa_carry = ((x & y) | (x & z) | (y & z)) << 1;
     end
   endfunction
 
@@ -270,53 +277,74 @@ module tad_mac (
 
   localparam TAD_MAC_TERMS = 4 * TAD_MAC_SLOTS + 1;
 
-  reg [TAD_MAC_SUM_BITS-1:0] tad_mac_term[0:TAD_MAC_TERMS-1];
-  reg [TAD_MAC_SUM_BITS-1:0] tad_mac_level1[0:11];
-  reg [TAD_MAC_SUM_BITS-1:0] tad_mac_level2[0:7];
-  reg [TAD_MAC_SUM_BITS-1:0] tad_mac_level3[0:5];
-  reg [TAD_MAC_SUM_BITS-1:0] tad_mac_level4[0:3];
-  reg [TAD_MAC_SUM_BITS-1:0] tad_mac_level5[0:2];
-  reg [2*TAD_MAC_SUM_BITS-1:0] tad_mac_level6;
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_term[0:TAD_MAC_TERMS-1];
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_level1[0:11];
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_level2[0:7];
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_level3[0:5];
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_level4[0:3];
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_level5[0:2];
+  wire [TAD_MAC_SUM_BITS-1:0] tad_mac_level6[0:1];
 
-  always @(*) begin
-    for (i = 0; i < TAD_MAC_SLOTS; i = i + 1) begin
-      tad_mac_term[4*i] = tad_mac_widen(tad_mac_ll_s2[i], 0);
-      tad_mac_term[4*i+1] = tad_mac_int4_s2[i] ? {TAD_MAC_SUM_BITS{1'b0}} :
-          tad_mac_widen(tad_mac_lh_s2[i], 4);
-      tad_mac_term[4*i+2] = tad_mac_int4_s2[i] ? {TAD_MAC_SUM_BITS{1'b0}} :
-          tad_mac_widen(tad_mac_hl_s2[i], 4);
-      tad_mac_term[4*i+3] = tad_mac_widen(tad_mac_hh_s2[i], tad_mac_int4_s2[i] ? 0 : 8);
+  // Weighted terms
+  generate
+    for (g = 0; g < TAD_MAC_SLOTS; g = g + 1) begin : g_term
+      assign tad_mac_term[4*g] = tad_mac_widen(tad_mac_ll_s2[g], 0);
+      assign tad_mac_term[4*g+1] = tad_mac_int4_s2[g] ? {TAD_MAC_SUM_BITS{1'b0}} :
+          tad_mac_widen(tad_mac_lh_s2[g], 4);
+      assign tad_mac_term[4*g+2] = tad_mac_int4_s2[g] ? {TAD_MAC_SUM_BITS{1'b0}} :
+          tad_mac_widen(tad_mac_hl_s2[g], 4);
+      assign tad_mac_term[4*g+3] = tad_mac_widen(tad_mac_hh_s2[g], tad_mac_int4_s2[g] ? 0 : 8);
     end
-    tad_mac_term[TAD_MAC_TERMS-1] = {
-      {(TAD_MAC_SUM_BITS - 32) {tad_mac_acc_s2[31]}}, tad_mac_acc_s2
-    };
+  endgenerate
 
-    // 17 terms to 12, 8, 6, 4, 3 and 2
-    for (i = 0; i < 5; i = i + 1) begin
-      {tad_mac_level1[2*i], tad_mac_level1[2*i+1]} =
-          tad_mac_compress(tad_mac_term[3*i], tad_mac_term[3*i+1], tad_mac_term[3*i+2]);
+  assign tad_mac_term[TAD_MAC_TERMS-1] = {
+    {(TAD_MAC_SUM_BITS - 32) {tad_mac_acc_s2[31]}}, tad_mac_acc_s2
+  };
+
+  // 17 terms to 12, 8, 6, 4, 3 and 2
+  generate
+    for (g = 0; g < 5; g = g + 1) begin : g_level1
+      assign tad_mac_level1[2*g] =
+          tad_mac_csa_sum(tad_mac_term[3*g], tad_mac_term[3*g+1], tad_mac_term[3*g+2]);
+      assign tad_mac_level1[2*g+1] =
+          tad_mac_csa_carry(tad_mac_term[3*g], tad_mac_term[3*g+1], tad_mac_term[3*g+2]);
     end
-    tad_mac_level1[10] = tad_mac_term[15];
-    tad_mac_level1[11] = tad_mac_term[16];
-    for (i = 0; i < 4; i = i + 1) begin
-      {tad_mac_level2[2*i], tad_mac_level2[2*i+1]} =
-          tad_mac_compress(tad_mac_level1[3*i], tad_mac_level1[3*i+1], tad_mac_level1[3*i+2]);
+
+    for (g = 0; g < 4; g = g + 1) begin : g_level2
+      assign tad_mac_level2[2*g] =
+          tad_mac_csa_sum(tad_mac_level1[3*g], tad_mac_level1[3*g+1], tad_mac_level1[3*g+2]);
+      assign tad_mac_level2[2*g+1] =
+          tad_mac_csa_carry(tad_mac_level1[3*g], tad_mac_level1[3*g+1], tad_mac_level1[3*g+2]);
     end
-    for (i = 0; i < 2; i = i + 1) begin
-      {tad_mac_level3[2*i], tad_mac_level3[2*i+1]} =
-          tad_mac_compress(tad_mac_level2[3*i], tad_mac_level2[3*i+1], tad_mac_level2[3*i+2]);
+
+    for (g = 0; g < 2; g = g + 1) begin : g_level3
+      assign tad_mac_level3[2*g] =
+          tad_mac_csa_sum(tad_mac_level2[3*g], tad_mac_level2[3*g+1], tad_mac_level2[3*g+2]);
+      assign tad_mac_level3[2*g+1] =
+          tad_mac_csa_carry(tad_mac_level2[3*g], tad_mac_level2[3*g+1], tad_mac_level2[3*g+2]);
     end
-    tad_mac_level3[4] = tad_mac_level2[6];
-    tad_mac_level3[5] = tad_mac_level2[7];
-    for (i = 0; i < 2; i = i + 1) begin
-      {tad_mac_level4[2*i], tad_mac_level4[2*i+1]} =
-          tad_mac_compress(tad_mac_level3[3*i], tad_mac_level3[3*i+1], tad_mac_level3[3*i+2]);
+
+    for (g = 0; g < 2; g = g + 1) begin : g_level4
+      assign tad_mac_level4[2*g] =
+          tad_mac_csa_sum(tad_mac_level3[3*g], tad_mac_level3[3*g+1], tad_mac_level3[3*g+2]);
+      assign tad_mac_level4[2*g+1] =
+          tad_mac_csa_carry(tad_mac_level3[3*g], tad_mac_level3[3*g+1], tad_mac_level3[3*g+2]);
     end
-    {tad_mac_level5[0], tad_mac_level5[1]} =
-        tad_mac_compress(tad_mac_level4[0], tad_mac_level4[1], tad_mac_level4[2]);
-    tad_mac_level5[2] = tad_mac_level4[3];
-    tad_mac_level6 = tad_mac_compress(tad_mac_level5[0], tad_mac_level5[1], tad_mac_level5[2]);
-  end
+  endgenerate
+
+  assign tad_mac_level1[10] = tad_mac_term[15];
+  assign tad_mac_level1[11] = tad_mac_term[16];
+  assign tad_mac_level3[4] = tad_mac_level2[6];
+  assign tad_mac_level3[5] = tad_mac_level2[7];
+  assign tad_mac_level5[0] =
+      tad_mac_csa_sum(tad_mac_level4[0], tad_mac_level4[1], tad_mac_level4[2]);
+  assign tad_mac_level5[1] =
+      tad_mac_csa_carry(tad_mac_level4[0], tad_mac_level4[1], tad_mac_level4[2]);
+  assign tad_mac_level5[2] = tad_mac_level4[3];
+  assign tad_mac_level6[0] =
+      tad_mac_csa_sum(tad_mac_level5[0], tad_mac_level5[1], tad_mac_level5[2]);
+  assign tad_mac_level6[1] =
+      tad_mac_csa_carry(tad_mac_level5[0], tad_mac_level5[1], tad_mac_level5[2]);
 
   reg [TAD_MAC_SUM_BITS-1:0] tad_mac_dot_sum_s3;
   reg [TAD_MAC_SUM_BITS-1:0] tad_mac_dot_carry_s3;
@@ -325,8 +353,8 @@ module tad_mac (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s2) begin
-      tad_mac_dot_sum_s3 <= tad_mac_level6[2*TAD_MAC_SUM_BITS-1:TAD_MAC_SUM_BITS];
-      tad_mac_dot_carry_s3 <= tad_mac_level6[TAD_MAC_SUM_BITS-1:0];
+      tad_mac_dot_sum_s3 <= tad_mac_level6[0];
+      tad_mac_dot_carry_s3 <= tad_mac_level6[1];
       tad_mac_int_s3 <= tad_mac_int_s2;
       tad_mac_zero_s3 <= tad_mac_zero_s2;
     end

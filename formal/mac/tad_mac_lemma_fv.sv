@@ -31,7 +31,11 @@ module tad_mac_lemma_fv (
   // A cut task starts with the row already in the group before, under that
   // group's lemma, and checks one cycle later. An entry task takes the row at
   // the stage input in step 1.
-`ifdef TAD_FV_CUT
+`ifdef TAD_FV_TREE
+  localparam int CHECK_STEP = 0;
+`elsif TAD_FV_TERMS
+  localparam int CHECK_STEP = 1;
+`elsif TAD_FV_CUT
   localparam int CHECK_STEP = 2;
 `else
   localparam int CHECK_STEP = 1 + LEMMA;
@@ -274,6 +278,62 @@ module tad_mac_lemma_fv (
         u_mac.tad_mac_zero_s4 == row_zero && u_mac.tad_mac_sum_s4 == want_int_wide;
   end
 
+  // Compressor tree
+  // Level 0 is the seventeen weighted terms. A tree task cuts the level below
+  // its own, so the level before is free, and checks that the sum of the
+  // level's words at the sum width is the sum of the words before. That holds
+  // for any words, so the s3 task can take it in every step.
+  // The terms are also added in the reference's order (per byte the high
+  // product, both middle ones, the low one, and the incoming word last), which
+  // the terms task needs to converge. Level 1 converges only on the sum in
+  // index order, so tree task 0 shows that both orders agree.
+  logic [34:0] tree_sum[7];
+  logic [34:0] terms_sum;
+
+  always_comb begin
+    tree_sum = '{default: '0};
+    terms_sum = '0;
+    for (int slot = 0; slot < 4; slot++) begin
+      terms_sum += u_mac.tad_mac_term[4*slot+3];
+      terms_sum += 35'(u_mac.tad_mac_term[4*slot+1] + u_mac.tad_mac_term[4*slot+2]);
+      terms_sum += u_mac.tad_mac_term[4*slot];
+    end
+    terms_sum = u_mac.tad_mac_term[16] + terms_sum;
+    for (int index = 0; index < 17; index++) tree_sum[0] += u_mac.tad_mac_term[index];
+    for (int index = 0; index < 12; index++) tree_sum[1] += u_mac.tad_mac_level1[index];
+    for (int index = 0; index < 8; index++) tree_sum[2] += u_mac.tad_mac_level2[index];
+    for (int index = 0; index < 6; index++) tree_sum[3] += u_mac.tad_mac_level3[index];
+    for (int index = 0; index < 4; index++) tree_sum[4] += u_mac.tad_mac_level4[index];
+    for (int index = 0; index < 3; index++) tree_sum[5] += u_mac.tad_mac_level5[index];
+    for (int index = 0; index < 2; index++) tree_sum[6] += u_mac.tad_mac_level6[index];
+  end
+
+  // The weighted terms of a row in s2 add up to the reference's untruncated
+  // sum. The terms task proves it on the s2 lemma, and the s3 task takes it.
+  logic lemma_int_terms;
+
+  assign lemma_int_terms = terms_sum == want_int_wide;
+
+`ifdef TAD_FV_TREE
+  if (`TAD_FV_TREE == 0) begin : g_order
+    always_comb if (step == 4'(CHECK_STEP)) assert (terms_sum == tree_sum[0]);
+  end else begin : g_level
+    always_comb if (step == 4'(CHECK_STEP)) assert (tree_sum[`TAD_FV_TREE] == tree_sum[`TAD_FV_TREE-1]);
+  end
+`endif
+
+`ifndef TAD_FV_TREE
+`ifndef TAD_FV_TERMS
+  always_comb begin
+    if (LEMMA == 3) begin
+      for (int level = 1; level < 7; level++) assume (tree_sum[level] == tree_sum[level-1]);
+      assume (terms_sum == tree_sum[0]);
+      if (check_in) assume (lemma_int_terms);
+    end
+  end
+`endif
+`endif
+
   // Premise of a cut task, or the lemma an entry task takes at its step
 `ifdef TAD_FV_CUT
   always_comb begin
@@ -306,7 +366,11 @@ module tad_mac_lemma_fv (
       end else if (want_valid) begin
         case (LEMMA)
           2: assert (lemma_int_s2);
+`ifdef TAD_FV_TERMS
+          3: assert (lemma_int_terms);
+`else
           3: assert (lemma_int_s3);
+`endif
           4: assert (lemma_int_s4);
           default: ;
         endcase

@@ -41,24 +41,22 @@ module tad_res_fp (
     end
   endfunction
 
-  // Residue of a 24-bit value as a tree of base-4 digit sums
+  // Residue of a 24-bit value
+  // We add the twelve base-4 digits in binary and fold the total into two
+  // more digits, which takes fewer cells than a mod-3 reduction at every
+  // level of the tree.
   function automatic [1:0] tad_res_fp_mod3;
     input [23:0] value;
-    reg [1:0] level0[0:11];
-    reg [1:0] level1[0:5];
-    reg [1:0] level2[0:2];
+    reg [5:0] digit_sum;
+    reg [3:0] fold;
     integer k;
     begin
+      digit_sum = 6'd0;
       for (k = 0; k < 12; k = k + 1) begin
-        level0[k] = tad_res_fp_add(value[2*k+:2], 2'd0);
+        digit_sum = digit_sum + {4'd0, value[2*k+:2]};
       end
-      for (k = 0; k < 6; k = k + 1) begin
-        level1[k] = tad_res_fp_add(level0[2*k], level0[2*k+1]);
-      end
-      for (k = 0; k < 3; k = k + 1) begin
-        level2[k] = tad_res_fp_add(level1[2*k], level1[2*k+1]);
-      end
-      tad_res_fp_mod3 = tad_res_fp_add(tad_res_fp_add(level2[0], level2[1]), level2[2]);
+      fold = {2'd0, digit_sum[1:0]} + {2'd0, digit_sum[3:2]} + {2'd0, digit_sum[5:4]};
+      tad_res_fp_mod3 = tad_res_fp_add(fold[1:0], fold[3:2]);
     end
   endfunction
 

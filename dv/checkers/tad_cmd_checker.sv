@@ -217,7 +217,7 @@ module tad_cmd_checker (
   localparam logic [2:0] JOB_HOLD = 3'd5;
   localparam logic [2:0] JOB_ABORT = 3'd6;
   localparam int ABORT_LIMIT = 4096 + 2;
-  localparam int PENDING_LIMIT = 4096 + 8;
+  localparam int PENDING_LIMIT = 4096 + 6;
 
   int abort_age;
   int pending_age;
@@ -253,7 +253,7 @@ module tad_cmd_checker (
   // The watchdog also bounds the wait of an abort for its last descriptor
   // beat: the fatal state follows it, and the job then ends in a few cycles
   abort_pending_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_age <= PENDING_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_abort_pending |-> pending_age <= PENDING_LIMIT);
 
   // An aborted job leaves every slot free by the time the engine is idle
   abort_returns_slots :

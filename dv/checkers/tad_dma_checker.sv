@@ -6,13 +6,28 @@ module tad_dma_checker #(
 ) (
     input logic                 clk,
     input logic                 rst_n,
+    input logic [          3:0] m_axi_arid,
+    input logic [         39:0] m_axi_araddr,
+    input logic [          7:0] m_axi_arlen,
+    input logic [          2:0] m_axi_arsize,
+    input logic [          1:0] m_axi_arburst,
     input logic                 m_axi_arvalid,
     input logic                 m_axi_arready,
     input logic                 m_axi_rvalid,
     input logic                 m_axi_rready,
     input logic                 m_axi_rlast,
+    input logic [          3:0] m_axi_awid,
+    input logic [         39:0] m_axi_awaddr,
+    input logic [          7:0] m_axi_awlen,
+    input logic [          2:0] m_axi_awsize,
+    input logic [          1:0] m_axi_awburst,
     input logic                 m_axi_awvalid,
     input logic                 m_axi_awready,
+    input logic [        127:0] m_axi_wdata,
+    input logic [         15:0] m_axi_wstrb,
+    input logic                 m_axi_wlast,
+    input logic                 m_axi_wvalid,
+    input logic                 m_axi_wready,
     input logic                 m_axi_bvalid,
     input logic                 m_axi_bready,
     input logic                 tad_dma_spm_req,
@@ -45,6 +60,23 @@ module tad_dma_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_outstanding <= RD_LIMIT);
   a_wr_limit :
   assert property (@(posedge clk) disable iff (!rst_n) wr_outstanding <= WR_LIMIT);
+
+  // AW, W and AR stay valid and unchanged until ready, also in the fatal state
+  a_aw_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+                   m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  a_w_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+                   m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+  a_ar_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+                   m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
 
   // A request stays with its address until the grant
   a_spm_hold :

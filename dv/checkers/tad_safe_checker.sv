@@ -17,8 +17,34 @@ module tad_safe_checker (
     input logic        m_axi_wlast,
     input logic [ 7:0] m_axi_awlen,
     input logic [15:0] m_axi_wstrb,
+    input logic        m_axi_bvalid,
+    input logic        m_axi_bready,
+    input logic        m_axi_rvalid,
+    input logic        m_axi_rready,
+    input logic        m_axi_rlast,
     input logic        tad_safe_drained
 );
+
+  // Bus counts of our own: W beats, responses and read bursts owed
+  int w_owed;
+  int b_owed;
+  int r_owed;
+
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_owed <= 0;
+      b_owed <= 0;
+      r_owed <= 0;
+    end else begin
+      w_owed <= w_owed + (aw_fire ? int'(m_axi_awlen) + 1 : 0) - int'(w_fire);
+      b_owed <= b_owed + int'(aw_fire) - int'(m_axi_bvalid && m_axi_bready);
+      r_owed <= r_owed + int'(m_axi_arvalid && m_axi_arready)
+                - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+    end
+  end
 
   // Fatal state
   a_fatal_sticky :
@@ -32,6 +58,27 @@ module tad_safe_checker (
   assert property (@(posedge clk) disable iff (!rst_n) tad_safe_fatal && m_axi_arvalid |-> $past(
       m_axi_arvalid && !m_axi_arready
   ));
+
+  a_fatal_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_safe_fatal |-> m_axi_bready && m_axi_rready);
+
+  a_fatal_aw_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_safe_fatal && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid);
+  a_fatal_ar_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_safe_fatal && m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid);
+
+  // Owed beats go out, and a beat that is not a stalled one carries no strobe
+  a_fatal_w_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_safe_fatal && w_owed > 0 |-> m_axi_wvalid);
+  a_fatal_w_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_safe_fatal && m_axi_wvalid |-> w_owed > 0 || $past(m_axi_wvalid && !m_axi_wready));
+  a_fatal_w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_safe_fatal && m_axi_wvalid && !$past(m_axi_wvalid && !m_axi_wready) |->
+                   m_axi_wstrb == '0);
 
   a_zero_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -57,6 +104,18 @@ module tad_safe_checker (
                    tad_safe_drained |-> tad_safe_fatal && tad_safe_burst_len_empty
                    && tad_safe_burst_wbeats == '0 && tad_safe_burst_b_owed == '0
                    && tad_safe_burst_r_owed == '0 && !m_axi_wvalid);
+
+  // Drained follows an empty bus, with two cycles for an address that was stalled
+  a_drained_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_safe_drained |-> w_owed == 0 && b_owed == 0 && r_owed == 0 &&
+                   !m_axi_awvalid && !m_axi_arvalid);
+  a_drained_reached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $past(tad_safe_fatal && w_owed == 0 && b_owed == 0 && r_owed == 0 &&
+                         !m_axi_awvalid && !m_axi_arvalid) &&
+                   !$past(m_axi_awvalid && !m_axi_awready, 2) &&
+                   !$past(m_axi_arvalid && !m_axi_arready, 2) |-> tad_safe_drained);
 
   // Drained stays once reached, because no new address goes out
   a_drained_sticky :

@@ -3,6 +3,7 @@ dv/checkers/tad_axi_checker.sv
 dv/checkers/tad_axil_checker.sv
 dv/checkers/tad_acc_checker.sv
 dv/checkers/tad_cmd_checker.sv
+dv/checkers/tad_job_checker.sv
 dv/checkers/tad_csr_checker.sv
 dv/checkers/tad_opf_checker.sv
 dv/checkers/tad_ppu_checker.sv

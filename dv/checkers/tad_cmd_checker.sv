@@ -44,6 +44,7 @@ module tad_cmd_checker (
     input logic [19:0] tad_cmd_tile_c_base,
     input logic tad_cmd_rd_valid,
     input logic tad_dma_rd_ready,
+    input logic tad_dma_rd_done,
     input logic [39:0] tad_cmd_rd_dram,
     input logic [19:0] tad_cmd_rd_spm,
     input logic tad_cmd_wr_valid,
@@ -266,6 +267,25 @@ module tad_cmd_checker (
       tad_cmd_sem_a_free, tad_cmd_sem_a_full, tad_cmd_sem_b_free, tad_cmd_sem_b_full,
       tad_cmd_sem_c_free, tad_cmd_sem_c_full);
 
+  // Reads owed by the DMA, which its abort drops
+  int rd_owed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_owed <= 0;
+    end else if (tad_cmd_dma_abort) begin
+      rd_owed <= 0;
+    end else begin
+      rd_owed <= rd_owed + int'(tad_cmd_rd_valid && tad_dma_rd_ready) - int'(tad_dma_rd_done);
+    end
+  end
+
+  // The slot proof holds for jobs that start with no read owed, because a
+  // read done left from the job before would fill a slot of the new one
+  job_starts_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_job_start |-> rd_owed == 0)
+  else $error("job start with %0d reads owed", rd_owed);
+
   // A safety abort while the job runs or holds its end fails the job
   end_hold_fails_job :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -318,6 +338,7 @@ bind tad_cmd tad_cmd_checker u_tad_cmd_checker (
     .tad_cmd_tile_c_base  (tad_cmd_tile_c_base),
     .tad_cmd_rd_valid     (tad_cmd_rd_valid),
     .tad_dma_rd_ready     (tad_dma_rd_ready),
+    .tad_dma_rd_done      (tad_dma_rd_done),
     .tad_cmd_rd_dram      (tad_cmd_rd_dram),
     .tad_cmd_rd_spm       (tad_cmd_rd_spm),
     .tad_cmd_wr_valid     (tad_cmd_wr_valid),

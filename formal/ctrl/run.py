@@ -2,20 +2,23 @@
 """Run the control proofs and print one line per task."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import time
 
 # Task, time limit in seconds
 TASKS = [
-    ("sem_bounds", 900),
-    ("sem_abort_return", 900),
+    ("sem_bounds", 300),
+    ("sem_abort_return", 300),
+    ("sem_job_cover", 1200),
     ("abort_bound", 300),
     ("end_hold", 300),
-    ("axi_stable", 600),
-    ("axi_outstanding", 600),
+    ("axi_stable", 300),
+    ("axi_outstanding", 300),
     ("burst_fatal", 600),
 ]
 
@@ -31,13 +34,20 @@ def option(sby_text, task, name):
 def run_task(sby, out, task, limit):
     start = time.monotonic()
     log = out / f"{task}.log"
+    # Each task keeps its own status database, because two tasks that open a
+    # shared one at once can fail with an SQLite I/O error
+    (out / task).mkdir(parents=True, exist_ok=True)
+    # The task runs in a process group of its own, so a time-out also ends its solvers
     with open(log, "w") as handle:
+        process = subprocess.Popen(["sby", "-f", "--prefix", str(out / task / "tad_ctrl"), str(sby), task],
+                                   stdout=handle, stderr=subprocess.STDOUT, cwd=sby.parent,
+                                   start_new_session=True)
         try:
-            subprocess.run(["sby", "-f", "--prefix", str(out / "tad_ctrl"), str(sby), task],
-                           stdout=handle, stderr=subprocess.STDOUT, timeout=limit, check=False,
-                           cwd=sby.parent)
+            process.wait(timeout=limit)
             timed_out = False
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             timed_out = True
     seconds = time.monotonic() - start
     text = log.read_text()
@@ -49,6 +59,8 @@ def run_task(sby, out, task, limit):
 def describe(sby_text, task, status):
     mode = option(sby_text, task, "mode")
     if status == "PASS":
+        if mode == "cover":
+            return f"covered within depth {option(sby_text, task, 'depth')}", True
         if mode == "bmc":
             return f"bounded to depth {option(sby_text, task, 'depth')}", True
         return "proved", True
@@ -74,6 +86,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     chosen = [(task, limit) for task, limit in TASKS if not args.tasks or task in args.tasks]
 
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda item: run_task(sby, out, *item), chosen))
 
@@ -82,6 +95,7 @@ def main():
         text, ok = describe(sby_text, task, status)
         all_ok = all_ok and ok
         print(f"{task:18s} {text}, {seconds:.0f} s")
+    print(f"{'all tasks':18s} {time.monotonic() - start:.0f} s")
     return 0 if all_ok else 1
 
 

@@ -2,6 +2,7 @@
 [tasks]
 sem_bounds
 sem_abort_return
+sem_job_cover
 abort_bound
 end_hold
 axi_stable
@@ -9,10 +10,12 @@ axi_outstanding
 burst_fatal
 
 [options]
-sem_bounds: mode bmc
-sem_bounds: depth 40
-sem_abort_return: mode bmc
-sem_abort_return: depth 50
+sem_bounds: mode prove
+sem_bounds: depth 4
+sem_abort_return: mode prove
+sem_abort_return: depth 4
+sem_job_cover: mode cover
+sem_job_cover: depth 60
 abort_bound: mode prove
 abort_bound: depth 6
 end_hold: mode prove
@@ -25,6 +28,7 @@ burst_fatal: depth 4
 [engines]
 sem_bounds: smtbmc yices
 sem_abort_return: smtbmc yices
+sem_job_cover: smtbmc yices
 abort_bound: smtbmc yices
 end_hold: abc pdr
 axi_stable: abc pdr
@@ -34,6 +38,7 @@ burst_fatal: smtbmc bitwuzla
 [script]
 sem_bounds: read_slang -I . -D FV_BOUNDS tad_sem_fv.sv tad_cmd.v tad_cmd_check.v tad_cmd_fetch.v tad_cmd_load.v tad_cmd_seq.v tad_cmd_store.v tad_cmd_walk.v tad_cmd_sem.v tad_safe_cmd_flags.v tad_safe_chk_hold.v tad_res_gen.v --top tad_sem_fv
 sem_abort_return: read_slang -I . -D FV_ABORT_RETURN tad_sem_fv.sv tad_cmd.v tad_cmd_check.v tad_cmd_fetch.v tad_cmd_load.v tad_cmd_seq.v tad_cmd_store.v tad_cmd_walk.v tad_cmd_sem.v tad_safe_cmd_flags.v tad_safe_chk_hold.v tad_res_gen.v --top tad_sem_fv
+sem_job_cover: read_slang -I . -D FV_JOB_COVER tad_sem_fv.sv tad_cmd.v tad_cmd_check.v tad_cmd_fetch.v tad_cmd_load.v tad_cmd_seq.v tad_cmd_store.v tad_cmd_walk.v tad_cmd_sem.v tad_safe_cmd_flags.v tad_safe_chk_hold.v tad_res_gen.v --top tad_sem_fv
 abort_bound: read_slang -I . -D FV_ABORT tad_job_fv.sv tad_cmd_fetch.v tad_safe_cmd_flags.v tad_safe.v --top tad_job_fv
 end_hold: read_slang -I . -D FV_HOLD tad_job_fv.sv tad_cmd_fetch.v tad_safe_cmd_flags.v tad_safe.v --top tad_job_fv
 axi_stable: read_slang -I . -D FV_STABLE tad_axi_fv.sv tad_dma.v tad_dma_ctrl.v tad_dma_data.v tad_dma_agen.v tad_dma_wfifo.v tad_dma_res_chk.v tad_dma_res_beat.v tad_fifo.v tad_res_gen.v tad_ram_1r1w.v fakeregfile_128x64.v --top tad_axi_fv

@@ -6,8 +6,14 @@ module tad_sem_fv (
 
   `include "tad_defs.vh"
 
+  localparam [2:0] JOB_IDLE = 3'd0;
+  localparam [2:0] JOB_FETCH_REQ = 3'd1;
+  localparam [2:0] JOB_FETCH_DATA = 3'd2;
+  localparam [2:0] JOB_CHECK = 3'd3;
   localparam [2:0] JOB_RUN = 3'd4;
+  localparam [2:0] JOB_HOLD = 3'd5;
   localparam [2:0] JOB_ABORT = 3'd6;
+  localparam [2:0] JOB_END = 3'd7;
 
   logic tad_csr_enable;
   logic [39:0] tad_csr_ring_base;
@@ -152,11 +158,32 @@ module tad_sem_fv (
   logic [3:0] wr_owed;
   logic [3:0] a_owed;
   logic [3:0] b_owed;
-  logic [3:0] c_owed;
+  // As wide as COMPUTE's count of tiles owed a c_done, so that both wrap alike
+  logic [15:0] c_owed;
   logic tile_fire;
   logic aborted;
   logic [1:0] free_count[0:2];
   logic [1:0] full_count[0:2];
+  logic [5:0] slot_events;
+  logic slots_idle;
+  logic clean;
+  logic job_ew;
+  logic stream_a;
+  logic stream_b;
+  logic stream_c;
+  logic [2:0] queue_count;
+  logic [3:0] queue_a;
+  logic [3:0] queue_b;
+  logic [3:0] queue_none;
+  logic read_a;
+  logic read_b;
+  logic read_none;
+  logic param_owed;
+  logic [7:0] slots_a;
+  logic [7:0] slots_b;
+  logic [16:0] slots_c;
+  logic owed_none;
+  logic copy;
 
   tad_cmd u_cmd (
       .clk(clk),
@@ -311,6 +338,52 @@ module tad_sem_fv (
   assign full_count[1] = u_cmd.u_sem_b.tad_cmd_sem_full;
   assign full_count[2] = u_cmd.u_sem_c.tad_cmd_sem_full;
 
+  assign slots_idle = (free_count[0] == 2'd2) && (full_count[0] == 2'd0) && (free_count[1] == 2'd2) &&
+      (full_count[1] == 2'd0) && (free_count[2] == 2'd2) && (full_count[2] == 2'd0);
+
+  // Job mode, as the engines see it
+  assign job_ew = (u_cmd.tad_cmd_chk_mode == TAD_MODE_EW);
+  assign stream_a = !u_cmd.tad_cmd_chk_ares;
+  assign stream_b = !u_cmd.tad_cmd_chk_bres && !u_cmd.tad_cmd_chk_b_once;
+  assign stream_c = !u_cmd.tad_cmd_chk_cres;
+
+  // Reads in flight by what they fill: on offer, in the LOAD queue, or a
+  // parameter read still to be issued for a B run already taken
+  assign queue_count = u_cmd.u_load.queue_wr - u_cmd.u_load.queue_rd;
+  always @(*) begin
+    queue_a = 4'd0;
+    queue_b = 4'd0;
+    queue_none = 4'd0;
+    for (int entry = 0; entry < 8; entry++) begin
+      if (3'(entry) < queue_count) begin
+        case (u_cmd.u_load.queue[3'(u_cmd.u_load.queue_rd + 3'(entry))])
+          2'b01: queue_a = queue_a + 4'd1;
+          2'b11: queue_b = queue_b + 4'd1;
+          default: queue_none = queue_none + 4'd1;
+        endcase
+      end
+    end
+  end
+  assign read_a = tad_cmd_rd_valid && !u_cmd.u_load.rd_is_b && u_cmd.u_load.rd_fills;
+  assign read_b = tad_cmd_rd_valid && u_cmd.u_load.rd_is_b && u_cmd.u_load.rd_fills;
+  assign read_none = tad_cmd_rd_valid && !u_cmd.u_load.rd_fills;
+  assign param_owed = (u_cmd.u_load.load_state == 3'd5);
+
+  // Every slot of an operand, wherever it is: free, being filled, full,
+  // held by COMPUTE, in a tile command, or in tad_opf until its release
+  assign slots_a = 8'(free_count[0]) + 8'(read_a) + 8'(queue_a) + 8'(full_count[0])
+      + 8'(u_cmd.u_seq.a_held) + 8'(stream_a && tad_cmd_tile_valid && tad_cmd_tile_a_release)
+      + (stream_a ? 8'(a_owed) : 8'd0);
+  assign slots_b = 8'(free_count[1]) + 8'(read_b) + 8'(queue_b) + 8'(param_owed)
+      + 8'(full_count[1]) + 8'(u_cmd.u_seq.b_held) + 8'(u_cmd.u_seq.b_rest_held)
+      + 8'(stream_b && tad_cmd_tile_valid && (job_ew ? tad_cmd_tile_a_release : tad_cmd_tile_b_release))
+      + (!stream_b ? 8'd0 : job_ew ? 8'(a_owed) : 8'(b_owed));
+  assign slots_c = 17'(free_count[2]) + 17'(u_cmd.u_seq.c_held) + 17'(u_cmd.u_seq.c_pending)
+      + 17'(full_count[2]) + 17'(tad_cmd_wr_valid) + 17'(u_cmd.u_store.outstanding);
+
+  assign copy = u_cmd.tad_cmd_chk_copy;
+  assign owed_none = (wr_owed == 4'd0) && (a_owed == 4'd0) && (b_owed == 4'd0) && (c_owed == 16'd0);
+
   // What the units owe the command processor
   assign tile_fire = tad_cmd_tile_valid && tad_opf_tile_ready;
 
@@ -320,14 +393,20 @@ module tad_sem_fv (
       wr_owed <= 4'd0;
       a_owed <= 4'd0;
       b_owed <= 4'd0;
-      c_owed <= 4'd0;
+      c_owed <= 16'd0;
       aborted <= 1'b0;
+      clean <= 1'b1;
     end else begin
+      // A job that starts with a read owed ends the proof, because LOAD
+      // restarts its queue and would take the old read's done as a fill
+      if (u_cmd.tad_cmd_job_start && (rd_owed != 4'd0)) begin
+        clean <= 1'b0;
+      end
       rd_owed <= rd_owed + {3'd0, tad_cmd_rd_valid && tad_dma_rd_ready} - {3'd0, tad_dma_rd_done};
       wr_owed <= wr_owed + {3'd0, tad_cmd_wr_valid && tad_dma_wr_ready} - {3'd0, tad_dma_wr_done};
       a_owed <= a_owed + {3'd0, tile_fire && tad_cmd_tile_a_release} - {3'd0, tad_opf_a_release};
       b_owed <= b_owed + {3'd0, tile_fire && tad_cmd_tile_b_release} - {3'd0, tad_opf_b_release};
-      c_owed <= c_owed + {3'd0, tile_fire && tad_cmd_tile_c_done} - {3'd0, tad_ppu_c_done};
+      c_owed <= c_owed + 16'(tile_fire && tad_cmd_tile_c_done) - 16'(tad_ppu_c_done);
       if (tad_cmd_job_state == JOB_ABORT) begin
         aborted <= 1'b1;
       end else if (tad_cmd_job_state == JOB_RUN) begin
@@ -336,7 +415,27 @@ module tad_sem_fv (
     end
   end
 
+  // Slot events of the current job: each pair taken and given back
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_events <= 6'd0;
+    end else if (u_cmd.tad_cmd_job_start) begin
+      slot_events <= 6'd0;
+    end else begin
+      slot_events <= slot_events | {u_cmd.tad_cmd_load_a_take, u_cmd.tad_cmd_a_release,
+                                    u_cmd.tad_cmd_load_b_take, u_cmd.tad_cmd_b_release,
+                                    u_cmd.tad_cmd_seq_c_take, u_cmd.tad_cmd_store_c_free};
+    end
+  end
+
   // Environment
+  // The safety unit stays fatal until reset
+  always @(posedge clk) begin
+    if (rst_n && past_valid && $past(rst_n && tad_safe_fatal)) begin
+      assume (tad_safe_fatal);
+    end
+  end
+
   always @(*) begin
     // one reset in the first cycle
     assume (rst_n == past_valid);
@@ -346,11 +445,11 @@ module tad_sem_fv (
     assume (!(tad_dma_wr_done && (wr_owed == 4'd0)));
     assume (!(tad_opf_a_release && (a_owed == 4'd0)));
     assume (!(tad_opf_b_release && (b_owed == 4'd0)));
-    assume (!(tad_ppu_c_done && (c_owed == 4'd0)));
+    assume (!(tad_ppu_c_done && (c_owed == 16'd0)));
 
     // a unit reports idle only once it owes nothing
     assume (!(tad_opf_idle && ((a_owed != 4'd0) || (b_owed != 4'd0))));
-    assume (!(tad_ppu_idle && (c_owed != 4'd0)));
+    assume (!(tad_ppu_idle && (c_owed != 16'd0)));
     assume (!(tad_dma_idle && ((rd_owed != 4'd0) || (wr_owed != 4'd0))));
   end
 
@@ -359,18 +458,199 @@ module tad_sem_fv (
     if (rst_n && past_valid) begin
 `ifdef FV_BOUNDS
       // no count goes below zero or above the two slots
-      for (int operand = 0; operand < 3; operand++) begin
-        assert (free_count[operand] <= 2'd2);
-        assert (full_count[operand] <= 2'd2);
+      if (clean) begin
+        for (int operand = 0; operand < 3; operand++) begin
+          assert (free_count[operand] <= 2'd2);
+          assert (full_count[operand] <= 2'd2);
+        end
+      end
+
+      // Strengthening for the induction. The job flags and the check
+      // follow the job state, and while a clean job runs every operand
+      // still has its two slots somewhere.
+      assert (!tad_cmd_df_valid || (tad_cmd_job_state == JOB_FETCH_REQ));
+      assert (u_cmd.u_fetch.job_open == u_cmd.u_fetch.u_flags.tad_safe_job_open_dup);
+      assert (u_cmd.u_fetch.fetch_owed == u_cmd.u_fetch.u_flags.tad_safe_fetch_owed_dup);
+      assert (!u_cmd.u_fetch.fetch_owed || (tad_cmd_job_state == JOB_FETCH_DATA) ||
+              (tad_safe_fatal && ((tad_cmd_job_state == JOB_ABORT) || (tad_cmd_job_state == JOB_END))));
+      assert (u_cmd.u_fetch.job_open == (tad_cmd_job_state != JOB_IDLE));
+      assert (u_cmd.u_fetch.end_ready == (tad_cmd_job_state == JOB_END));
+      if (tad_cmd_job_state == JOB_ABORT) begin
+        assert (u_cmd.u_fetch.err_valid);
+      end
+      if (u_cmd.tad_cmd_chk_start) begin
+        assert (tad_cmd_job_state == JOB_CHECK);
+      end
+      if (u_cmd.tad_cmd_chk_done) begin
+        assert (u_cmd.u_check.chk_state == 4'd0);
+        assert ((tad_cmd_job_state == JOB_CHECK) || (tad_cmd_job_state == JOB_ABORT));
+      end
+      if (u_cmd.u_check.chk_state != 4'd0) begin
+        assert ((tad_cmd_job_state == JOB_CHECK) || (tad_cmd_job_state == JOB_ABORT));
+      end
+      if ((tad_cmd_job_state == JOB_ABORT) && (u_cmd.u_fetch.drain_count != 2'd0)) begin
+        assert (u_cmd.u_check.chk_state == 4'd0);
+      end
+
+      // The check's job flags agree once it has passed its mode step
+      assert (u_cmd.u_check.job_ew == job_ew);
+      assert (u_cmd.tad_cmd_chk_mode != 2'd3);
+      assert (!copy || (u_cmd.tad_cmd_chk_mode == 2'd0));
+      if ((u_cmd.u_check.chk_state == 4'd0) || (u_cmd.u_check.chk_state >= 4'd7)) begin
+        if (u_cmd.tad_cmd_chk_done || (tad_cmd_job_state == JOB_RUN)) begin
+          assert (!u_cmd.tad_cmd_chk_b_once || (!u_cmd.tad_cmd_chk_bres && !job_ew));
+        end
+      end
+      if (u_cmd.u_check.chk_state == 4'd9) begin
+        assert (u_cmd.u_check.bad_unsup == (copy && (u_cmd.tad_cmd_chk_ares == u_cmd.tad_cmd_chk_cres)));
+      end
+      if ((u_cmd.tad_cmd_chk_done && (u_cmd.tad_cmd_chk_cause == 5'd0)) || (tad_cmd_job_state == JOB_RUN)) begin
+        assert (!(copy && (u_cmd.tad_cmd_chk_ares == u_cmd.tad_cmd_chk_cres)));
+      end
+      if (u_cmd.u_check.chk_state >= 4'd7) begin
+        assert (!u_cmd.tad_cmd_chk_b_once || (!u_cmd.tad_cmd_chk_bres && !job_ew));
+      end
+
+      // Between clean jobs nothing but reads is owed, unless the engine is fatal
+      if (clean) begin
+        for (int operand = 0; operand < 3; operand++) begin
+          assert ((free_count[operand] + full_count[operand]) <= 3'd2);
+        end
+        if ((tad_cmd_job_state == JOB_FETCH_REQ) || (tad_cmd_job_state == JOB_FETCH_DATA) ||
+            (tad_cmd_job_state == JOB_CHECK) || (tad_cmd_job_state == JOB_HOLD) ||
+            (((tad_cmd_job_state == JOB_IDLE) || (tad_cmd_job_state == JOB_END)) && !tad_safe_fatal)) begin
+          assert (owed_none);
+        end
+      end
+      if (clean && (tad_cmd_job_state != JOB_RUN)) begin
+        assert (!tad_cmd_tile_valid || (tad_cmd_job_state == JOB_ABORT));
+        assert (!tad_cmd_wr_valid || (tad_cmd_job_state == JOB_ABORT));
+      end
+
+      // Engines against the job mode
+      if (clean && (tad_cmd_job_state == JOB_RUN)) begin
+        if (copy) begin
+          assert (!u_cmd.u_seq.seq_active && !tad_cmd_tile_valid && !u_cmd.u_store.store_tiles);
+          assert (!u_cmd.u_seq.a_held && !u_cmd.u_seq.b_held && !u_cmd.u_seq.b_rest_held && !u_cmd.u_seq.c_held);
+          assert (u_cmd.u_seq.c_pending == 16'd0);
+          assert ((a_owed == 4'd0) && (b_owed == 4'd0) && (c_owed == 16'd0));
+          if (u_cmd.tad_cmd_chk_ares) begin
+            assert (u_cmd.u_load.load_state == 3'd7);
+            assert ((queue_count == 3'd0) && !tad_cmd_rd_valid);
+            assert ((4'(u_cmd.u_store.store_copy) + 4'(tad_cmd_wr_valid) + 4'(u_cmd.u_store.outstanding)) <= 4'd1);
+            assert (!u_cmd.tad_cmd_copy_finished || (!u_cmd.u_store.store_copy && !tad_cmd_wr_valid
+                                                     && (u_cmd.u_store.outstanding == 3'd0)));
+          end else begin
+            assert (!u_cmd.u_store.store_copy && !tad_cmd_wr_valid && (u_cmd.u_store.outstanding == 3'd0));
+            assert ((4'(queue_count) + 4'(tad_cmd_rd_valid) + 4'(u_cmd.u_load.load_state == 3'd1)) <= 4'd1);
+            assert (!u_cmd.tad_cmd_copy_finished || ((queue_count == 3'd0) && !tad_cmd_rd_valid
+                                                     && (u_cmd.u_load.load_state == 3'd7)));
+          end
+          assert ((u_cmd.u_load.load_state == 3'd1) || (u_cmd.u_load.load_state == 3'd7));
+          assert (!read_a && !read_b && (queue_a == 4'd0) && (queue_b == 4'd0));
+        end else begin
+          assert (!u_cmd.u_store.store_copy);
+          assert (u_cmd.u_load.load_state != 3'd1);
+        end
+        assert (!u_cmd.u_seq.a_held || stream_a);
+        assert (!u_cmd.u_seq.c_held || stream_c);
+        assert (!u_cmd.u_seq.b_held || u_cmd.tad_cmd_chk_b_once || (job_ew && stream_b));
+        assert (!u_cmd.u_seq.b_rest_held || (u_cmd.tad_cmd_chk_b_once && stream_a && u_cmd.u_seq.b_held));
+        if (u_cmd.tad_cmd_chk_b_once && !u_cmd.u_seq.b_held) begin
+          assert (u_cmd.u_seq_walk.tad_cmd_walk_first_group);
+        end
+        if (tad_cmd_tile_valid && tad_cmd_tile_a_release) begin
+          assert (stream_a || (job_ew && stream_b));
+        end
+        if (tad_cmd_tile_valid && tad_cmd_tile_b_release) begin
+          assert (stream_b && !job_ew);
+        end
+        if (!stream_a && !(job_ew && stream_b)) begin
+          assert (a_owed == 4'd0);
+        end
+        if (!(stream_b && !job_ew)) begin
+          assert (b_owed == 4'd0);
+        end
+        assert (!u_cmd.u_load.b_rest_owed || (u_cmd.tad_cmd_chk_b_once && stream_a));
+        assert ((u_cmd.u_load.load_state != 3'd2) || u_cmd.tad_cmd_chk_b_once);
+        assert ((u_cmd.u_load.load_state != 3'd4) || stream_b);
+        if (param_owed) begin
+          assert (stream_b && !job_ew && !copy);
+        end
+        if (read_none && !copy) begin
+          assert (param_owed && u_cmd.u_load.rd_is_b);
+        end
+        if (read_a || (queue_a != 4'd0)) begin
+          assert (stream_a);
+        end
+        if (read_b || (queue_b != 4'd0)) begin
+          assert (stream_b || u_cmd.tad_cmd_chk_b_once);
+        end
+        if (u_cmd.u_store.store_tiles || (tad_cmd_wr_valid && !copy)) begin
+          assert (stream_c && !copy);
+        end
+        if (!stream_c && !copy) begin
+          assert ((u_cmd.u_store.outstanding == 3'd0) && !tad_cmd_wr_valid);
+        end
+      end
+      if (clean && (tad_cmd_job_state == JOB_RUN)) begin
+        assert (rd_owed == {1'b0, queue_count});
+        assert (slots_a == 8'd2);
+        assert (slots_b == 8'd2);
+        assert (u_cmd.u_seq.c_pending == c_owed + 16'(tad_cmd_tile_valid && tad_cmd_tile_c_done));
+        assert (wr_owed == {1'b0, u_cmd.u_store.outstanding});
+        if (stream_c && !copy) begin
+          assert (slots_c == 17'd2);
+          assert (!(tad_cmd_tile_valid && tad_cmd_tile_c_done && (u_cmd.u_seq.c_pending == 16'd0)));
+        end else begin
+          assert ((free_count[2] == 2'd2) && (full_count[2] == 2'd0) && !u_cmd.u_seq.c_held);
+          assert (!u_cmd.u_store.store_tiles);
+        end
+        // A B run read that fills nothing is followed by its parameter read
+        if (!copy) begin
+          for (int entry = 0; entry < 8; entry++) begin
+            if ((3'(entry) < queue_count) && !u_cmd.u_load.queue[3'(u_cmd.u_load.queue_rd + 3'(entry))][0]) begin
+              if (3'(entry + 1) < queue_count) begin
+                assert (u_cmd.u_load.queue[3'(u_cmd.u_load.queue_rd + 3'(entry + 1))] == 2'b11);
+              end else begin
+                assert (read_b || (param_owed && !tad_cmd_rd_valid));
+              end
+            end
+          end
+        end
       end
 `endif
 `ifdef FV_ABORT_RETURN
       // an aborted job has returned every slot by the time the engine is idle
       if (aborted && tad_cmd_idle) begin
-        for (int operand = 0; operand < 3; operand++) begin
-          assert ((free_count[operand] == 2'd2) && (full_count[operand] == 2'd0));
-        end
+        assert (slots_idle);
       end
+
+      // Strengthening for the induction. The job flags agree with their
+      // duplicates and the state, as in the job harness. The drain clears the
+      // counts, and after an abort nothing changes them before the next run.
+      assert (!tad_cmd_df_valid || (tad_cmd_job_state == JOB_FETCH_REQ));
+      assert (u_cmd.u_fetch.job_open == u_cmd.u_fetch.u_flags.tad_safe_job_open_dup);
+      assert (u_cmd.u_fetch.fetch_owed == u_cmd.u_fetch.u_flags.tad_safe_fetch_owed_dup);
+      assert (!u_cmd.u_fetch.fetch_owed || (tad_cmd_job_state == JOB_FETCH_DATA) ||
+              (tad_safe_fatal && ((tad_cmd_job_state == JOB_ABORT) || (tad_cmd_job_state == JOB_END))));
+      assert (u_cmd.u_fetch.job_open == (tad_cmd_job_state != JOB_IDLE));
+      assert (u_cmd.u_fetch.end_ready == (tad_cmd_job_state == JOB_END));
+      assert (!tad_cmd_idle || (tad_cmd_job_state == JOB_IDLE) || (tad_cmd_job_state == JOB_FETCH_REQ));
+      assert (!(aborted && (tad_cmd_job_state == JOB_HOLD)));
+      if ((tad_cmd_job_state == JOB_ABORT) && (u_cmd.u_fetch.drain_count != 2'd0)) begin
+        assert (slots_idle);
+      end
+      if (aborted && (tad_cmd_job_state != JOB_ABORT) && (tad_cmd_job_state != JOB_RUN)) begin
+        assert (slots_idle);
+      end
+`endif
+`ifdef FV_JOB_COVER
+      // a clean job has taken an A and a B slot for LOAD
+      cover (clean && slot_events[5] && slot_events[3]);
+
+      // an abort of a job that had taken an A slot reaches idle
+      cover (aborted && tad_cmd_idle && slot_events[5]);
 `endif
     end
   end

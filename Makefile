@@ -11,7 +11,7 @@ SEED     ?= 1
 VERILATOR ?= verilator
 SLANG    ?= slang
 
-.PHONY: all lint elab test test-unit test-top test-sw mutants mutants-equiv formal formal-ctrl formal-ref faultgrade upsets model coverage clean \
+.PHONY: all lint elab test test-unit test-top test-sw mutants mutants-equiv formal formal-ctrl formal-ctrl-ci formal-ref faultgrade upsets model coverage clean \
 	pnr pnr-small pnr-large eqcheck gls
 all: lint elab test mutants
 
@@ -199,10 +199,16 @@ $(OUT)/pnr-small/synth/tad_top.v: rtl/tad_small.f $(wildcard rtl/*.v rtl/include
 gls: $(GLS_NETLIST)
 	$(PNR_GLS) $(GLS_NETLIST) $(GLS_TESTS) --build small --out $(OUT)/gls-small --seed $(SEED)
 
-# Control proofs, outside CI: two tasks at a time, each with its own time limit
+# Control proofs, two tasks at a time, each with its own time limit. CI runs
+# every proof but leaves out the cover task, which takes several minutes.
+CTRL_CI_TASKS := sem_bounds sem_abort_return abort_bound end_hold axi_stable axi_outstanding burst_fatal
+
 formal-ctrl:
 	@mkdir -p $(OUT)/formal-ctrl
 	$(PYTHON) formal/ctrl/run.py --out $(OUT)/formal-ctrl --jobs 2 $(CTRL_TASKS)
+
+formal-ctrl-ci:
+	$(MAKE) formal-ctrl CTRL_TASKS="$(CTRL_CI_TASKS)"
 
 # Murphi models, outside CI
 model:

@@ -41,9 +41,11 @@ with a SystemVerilog testbench and a Python reference model.
 ## Running
 
 `make lint elab test mutants` is the test command; `.ci/run` installs what it
-needs (Python packages numpy, ml-dtypes and softfloatpy in a venv) and runs it.
+needs (Python packages numpy, ml-dtypes and softfloatpy in a venv), runs it
+and then runs the control proofs with `make formal-ctrl-ci` (SymbiYosys and
+its solvers must be on the PATH).
 Outside CI: `make model` runs the Murphi models (needs `rumur`), `make formal`
-the stage proofs and `make formal-ctrl` the control proofs (SymbiYosys),
+the stage proofs, `make formal-ctrl` the control proofs with their cover task,
 `make formal-ref` checks the proofs' reference against the Python model,
 `make coverage` the Verilator coverage run, `make faultgrade` the stuck-at
 fault grade (Yosys and kyupy, with `FAULTGRADE_PYTHON` naming a Python 3.12
@@ -123,7 +125,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | line and branch coverage per unit, small build | every unit at least 97.8% line and 93.3% branch on 41 of the 94 small-build runs, on the tree before this release's RTL changes (`dv/coverage/README.rst`); the whole list was not run | 90% each | `make coverage` |
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
 | stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`); the multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
-| control proofs | 5 proved unbounded (abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state), 2 bounded (slot semaphores, to depths 40 and 50); of these, the abort bound, the job-end hold and the first semaphore task were run again on this release's command processor | proved | `make formal-ctrl` |
+| control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_acc`, `tad_ppu` and `tad_safe` of the small build meet both at both corners with no router violation, worst +47.0 ps setup at WC (`tad_spm`) and +6.3 ps hold at BC (`tad_acc`); the large `tad_acc` routes clean but misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
 | routed netlist against RTL | proved for the same seven units | proved | `make eqcheck-small-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
@@ -257,11 +259,12 @@ parameter, so the eight-cycle stage did not change it.
   count as not passed, and the integer s4, output and alarm tasks rest on the
   s3 lemma. The float lemma chain is not written. The proofs hold reset
   inactive and fix the format per task.
-- The slot semaphore proofs are bounded (depths 40 and 50 cover a job start
-  and early aborts, not a whole job). They found two faults that are fixed in
-  this release: a descriptor check left running by an abort could start the
-  next job on stale values, and an abort left the slot counts taken until the
-  next job.
+- The slot count bounds are proved for jobs that start with no read owed by
+  the DMA (`make formal-ctrl`, sem_bounds). That a job which ends normally
+  leaves no read owed is not proved, because it needs an invariant that ties
+  the LOAD and COMPUTE walkers together, which is not written. The checker
+  property `job_starts_clean` checks it in every top-level test
+  (`formal/ctrl/README.rst`).
 - The float path has checks on its significand products, on every FP32 word
   in flight and on the bypass flags passed between stages, but not on the
   element decode, exponent logic, alignment, addition, normalization and
@@ -347,7 +350,8 @@ parameter, so the eight-cycle stage did not change it.
   and none is proved.
 - Every row of the third design review (`doc/design_review.rst`) is closed
   in the specification, but T1, T3, T4 and T5 have no test of their own.
-- `make faultgrade`, `make formal`, `make formal-ctrl`, `make coverage`,
-  `make upsets`, `make pnr`, `make eqcheck` and `make gls` run outside CI.
-  `make faultgrade`, `make formal-ctrl` (three tasks re-run), `make gls` and
-  the layout of the changed units were not run again on this release's RTL.
+- `make faultgrade`, `make formal`, `make coverage`, `make upsets`,
+  `make pnr`, `make eqcheck` and `make gls` run outside CI, and so does the
+  cover task of `make formal-ctrl`, which takes several minutes. `make
+  faultgrade`, `make gls` and the layout of the changed units were not run
+  again on this release's RTL.

@@ -44,6 +44,7 @@ module tad_cmd_checker (
     input logic [19:0] tad_cmd_tile_c_base,
     input logic tad_cmd_rd_valid,
     input logic tad_dma_rd_ready,
+    input logic tad_dma_rd_done,
     input logic [39:0] tad_cmd_rd_dram,
     input logic [19:0] tad_cmd_rd_spm,
     input logic tad_cmd_wr_valid,
@@ -217,7 +218,7 @@ module tad_cmd_checker (
   localparam logic [2:0] JOB_HOLD = 3'd5;
   localparam logic [2:0] JOB_ABORT = 3'd6;
   localparam int ABORT_LIMIT = 4096 + 2;
-  localparam int PENDING_LIMIT = 4096 + 8;
+  localparam int PENDING_LIMIT = 4096 + 6;
 
   int abort_age;
   int pending_age;
@@ -253,7 +254,7 @@ module tad_cmd_checker (
   // The watchdog also bounds the wait of an abort for its last descriptor
   // beat: the fatal state follows it, and the job then ends in a few cycles
   abort_pending_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_age <= PENDING_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_abort_pending |-> pending_age <= PENDING_LIMIT);
 
   // An aborted job leaves every slot free by the time the engine is idle
   abort_returns_slots :
@@ -265,6 +266,25 @@ module tad_cmd_checker (
   else $error("slots after abort: A free %0d full %0d, B free %0d full %0d, C free %0d full %0d",
       tad_cmd_sem_a_free, tad_cmd_sem_a_full, tad_cmd_sem_b_free, tad_cmd_sem_b_full,
       tad_cmd_sem_c_free, tad_cmd_sem_c_full);
+
+  // Reads owed by the DMA, which its abort drops
+  int rd_owed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_owed <= 0;
+    end else if (tad_cmd_dma_abort) begin
+      rd_owed <= 0;
+    end else begin
+      rd_owed <= rd_owed + int'(tad_cmd_rd_valid && tad_dma_rd_ready) - int'(tad_dma_rd_done);
+    end
+  end
+
+  // The slot proof holds for jobs that start with no read owed, because a
+  // read done left from the job before would fill a slot of the new one
+  job_starts_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_job_start |-> rd_owed == 0)
+  else $error("job start with %0d reads owed", rd_owed);
 
   // A safety abort while the job runs or holds its end fails the job
   end_hold_fails_job :
@@ -318,6 +338,7 @@ bind tad_cmd tad_cmd_checker u_tad_cmd_checker (
     .tad_cmd_tile_c_base  (tad_cmd_tile_c_base),
     .tad_cmd_rd_valid     (tad_cmd_rd_valid),
     .tad_dma_rd_ready     (tad_dma_rd_ready),
+    .tad_dma_rd_done      (tad_dma_rd_done),
     .tad_cmd_rd_dram      (tad_cmd_rd_dram),
     .tad_cmd_rd_spm       (tad_cmd_rd_spm),
     .tad_cmd_wr_valid     (tad_cmd_wr_valid),

@@ -842,7 +842,7 @@ module tb_top;
     check(mem.rd_outst == 0 && mem.wr_outst == 0, $sformatf(
           "%0d reads and %0d writes still outstanding at the end", mem.rd_outst, mem.wr_outst));
     print_records();
-    mismatches += host.errors + mem.errors + faults.errors;
+    mismatches += host.errors + mem.errors + faults.errors + upsets.errors;
     if (mismatches == 0) begin
       $display("PASS %s: %0d checks", test_name, checks);
     end else begin

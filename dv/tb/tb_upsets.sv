@@ -123,6 +123,41 @@ module tb_upsets (
     drop_branch(reset_needed ? NOTE_RESUME : NOTE_RESET);
   endtask
 
+  function automatic string unit_of(input string name);
+    for (int i = 0; i < name.len(); i++) if (name[i] == ".") return name.substr(0, i - 1);
+    return name;
+  endfunction
+
+  // The unit checkers and the stage checkers below them assume their unit
+  // holds no upset, so the flip turns off every assertion under the unit
+  // it lands in until the engine is next reset. Other units stay checked.
+  string quiet_unit = "";
+
+  task automatic unit_assertions(input string unit, input bit on);
+    case (unit)
+      "u_cmd":   if (on) $asserton(0, tb_top.dut.u_cmd); else $assertoff(0, tb_top.dut.u_cmd);
+      "u_opf":   if (on) $asserton(0, tb_top.dut.u_opf); else $assertoff(0, tb_top.dut.u_opf);
+      "u_array":
+      if (on) $asserton(0, tb_top.dut.u_array);
+      else $assertoff(0, tb_top.dut.u_array);
+      "u_acc":   if (on) $asserton(0, tb_top.dut.u_acc); else $assertoff(0, tb_top.dut.u_acc);
+      "u_ppu":   if (on) $asserton(0, tb_top.dut.u_ppu); else $assertoff(0, tb_top.dut.u_ppu);
+      default: begin
+        errors++;
+        $display("ERROR: upset site in unit %s, which has no checker switch", unit);
+      end
+    endcase
+  endtask
+
+  always @(negedge tb_top.rst_n) begin
+    if (quiet_unit != "") begin
+      unit_assertions(quiet_unit, 1);
+      $display("UPSET assertions under %s on again at the reset, cycle %0d", quiet_unit,
+               tb_top.cycle);
+      quiet_unit = "";
+    end
+  end
+
   task automatic flip();
     bit known;
     string name;
@@ -131,6 +166,8 @@ module tb_upsets (
       errors++;
       $display("ERROR: upset site %0d bit %0d is not in the site table", site, bit_index);
     end else begin
+      quiet_unit = unit_of(name);
+      unit_assertions(quiet_unit, 0);
       $display("UPSET flip %s bit %0d at cycle %0d, %0d after the doorbell", name, bit_index,
                tb_top.cycle, tb_top.cycle - armed_cycle);
     end

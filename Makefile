@@ -153,10 +153,11 @@ faultgrade:
 UPSET_RUNS ?= 300
 UPSET_SEED ?= 1
 UPSET_JOBS ?= 4
+UPSET_ARGS ?=
 upsets:
 	@mkdir -p $(OUT)/upsets
 	$(PYTHON) dv/upsets/upsets.py --out $(OUT)/upsets --runs $(UPSET_RUNS) --seed $(UPSET_SEED) \
-		--jobs $(UPSET_JOBS) --yosys "$(YOSYS)" --verilate "$(VERILATE)"
+		--jobs $(UPSET_JOBS) --yosys "$(YOSYS)" --verilate "$(VERILATE)" $(UPSET_ARGS)
 
 # Layout, outside CI. A build whole is pnr-small or pnr-large, and one unit of
 # a build alone is, for example, pnr-large-tad_spm. Past some 40,000 cells the

@@ -195,6 +195,15 @@ checker assertion are counted on their own. A run that cannot be sorted
 fails the campaign. Each silent or hung run has a named test
 (`upset_*` in `dv/tests/list.txt`) that repeats its job, site, bit and cycle.
 
+The unit checkers are written for a unit that holds no upset, and an upset
+of, say, the ring head breaks the `tad_cmd` checker's `head_moves` even when
+the design handles it. So the testbench turns off every assertion under the
+unit it flips a bit in (`$assertoff` on `tb_top.dut.u_cmd`, for example) and
+turns them on again when the recovery resets the engine. The other units'
+checkers stay on throughout, and nothing is turned off in a test without an
+upset, so a checker assertion in the campaign is one that fires outside the
+upset unit or after the reset. The named upset tests run the same way.
+
 The campaign of the table listed 5,485 candidate bits in `tad_cmd`, 12,887
 in `tad_opf`, 4,481 in `tad_array`, 1,890 in `tad_acc` and 19,415 in
 `tad_ppu`. Six register array elements of the PPU parameter buffer (192 bits

@@ -72,28 +72,37 @@ test-top:
 
 # Line, branch and cover point coverage of the top-level tests in Verilator,
 # outside CI. Each build's model is compiled once and runs every test given to
-# it: the small model the whole list, the large one the tests listed only for it.
+# it: the small model the whole list, the large one the tests listed only for it
+# (COV_LARGE=all gives it every test listed for the large build).
 COV_BUILDS ?= small large
 COV_JOBS   ?= 2
 COV_BUILD_JOBS ?= 4
-COV_FLAGS  := --binary --timing --assert --coverage-line --coverage-user \
+COV_LARGE  ?= own
+COV_FLAGS  := --main --exe --timing --assert --coverage-line --coverage-user \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-TICKCOUNT \
-	--output-split 20000 --output-split-cfuncs 2000 \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -j $(COV_BUILD_JOBS) \
+	--output-split 20000 --output-split-cfuncs 2000 --output-groups $(COV_GROUPS) -j $(COV_BUILD_JOBS) \
 	dv/coverage/tb_faults.vlt
+COV_GROUPS := $(shell echo $$(( $(COV_BUILD_JOBS) * 4 )))
 COV_SOURCES := $(wildcard rtl/*.v rtl/macros/*.v rtl/include/*.vh rtl/include/*/*.vh \
 	dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv dv/coverage/tb_faults.vlt)
 
 coverage: $(foreach b,$(COV_BUILDS),$(OUT)/coverage/$(b)/obj/Vtb_top)
-	$(PYTHON) dv/coverage/coverage.py --out $(OUT)/coverage --builds $(COV_BUILDS) --jobs $(COV_JOBS)
+	$(PYTHON) dv/coverage/coverage.py --out $(OUT)/coverage --builds $(COV_BUILDS) --jobs $(COV_JOBS) \
+		$(if $(filter all,$(COV_LARGE)),--large-all)
 
+# Verilator exits before the C++ compile starts, so its own memory is free for the
+# compile jobs. The code run every cycle is compiled with -O1, the rest with -O0.
 $(OUT)/coverage/%/obj/Vtb_top: $(COV_SOURCES) rtl/tad_%.f
 	@mkdir -p $(OUT)/coverage/$*
 	@echo "verilator: $* model, log $(OUT)/coverage/$*/build.log"
-	@/usr/bin/time -f "$* model built in %e s" -o $(OUT)/coverage/$*/build.time \
+	@/usr/bin/time -f "$* model verilated in %e s, peak %M kB" -o $(OUT)/coverage/$*/build.time \
 		$(VERILATOR) $(COV_FLAGS) --top-module tb_top -Mdir $(OUT)/coverage/$*/obj \
 		-f rtl/tad_$*.f -f dv/tb/tb.f > $(OUT)/coverage/$*/build.log 2>&1 \
 		|| (grep -A3 '%Error' $(OUT)/coverage/$*/build.log | head -40; exit 1)
+	@/usr/bin/time -a -f "$* model compiled in %e s with $(COV_BUILD_JOBS) jobs" -o $(OUT)/coverage/$*/build.time \
+		$(MAKE) --no-print-directory -C $(OUT)/coverage/$*/obj -f Vtb_top.mk -j $(COV_BUILD_JOBS) \
+		OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> $(OUT)/coverage/$*/build.log 2>&1 \
+		|| (grep -B2 -A3 'rror' $(OUT)/coverage/$*/build.log | head -40; exit 1)
 	@cat $(OUT)/coverage/$*/build.time
 
 # Mutants: every row of the table whose unit's own tests pass runs against its test

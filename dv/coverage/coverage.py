@@ -105,8 +105,9 @@ def excluded(point, entries, used):
     return False
 
 
-def write_run_list(list_path, out_path, builds):
-    """The small model runs every test listed for it; a large-only test runs on the large."""
+def write_run_list(list_path, out_path, builds, large_all):
+    """The small model runs every test listed for it. The large model runs the tests
+    listed for the large build alone, or with large_all every test listed for it."""
     runs = []
     skipped = []
     with open(list_path) as listing, open(out_path, "w") as out:
@@ -120,12 +121,16 @@ def write_run_list(list_path, out_path, builds):
             if not words:
                 continue
             listed = words[1:] or ["large", "small"]
-            build = "small" if "small" in listed else "large"
-            if build not in builds:
-                skipped.append((words[0], build))
-                continue
-            out.write("%s %s%s\n" % (words[0], build, known))
-            runs.append((words[0], build, bool(known)))
+            if large_all:
+                targets = [build for build in ("small", "large") if build in listed]
+            else:
+                targets = ["small" if "small" in listed else "large"]
+            for build in targets:
+                if build not in builds:
+                    skipped.append((words[0], build))
+                    continue
+                out.write("%s %s%s\n" % (words[0], build, known))
+                runs.append((words[0], build, bool(known)))
     return runs, skipped
 
 
@@ -153,7 +158,7 @@ def percent(hit, total):
 
 
 def line_branch_report(points, entries, used, lines):
-    """Adds the unit table to lines; returns the units below target and the holes."""
+    """Adds the unit table of one build to lines; returns the units below target and the holes."""
     totals = collections.OrderedDict((unit, {"line": [0, 0], "branch": [0, 0]})
                                      for unit, _ in UNITS + [("shared", None)])
     holes = collections.defaultdict(list)
@@ -242,6 +247,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3000)
+    parser.add_argument("--large-all", action="store_true",
+                        help="run every test listed for the large build on the large model")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the data of an earlier run")
     parser.add_argument("--coverage-tool", default="verilator_coverage")
@@ -258,10 +265,10 @@ def main():
 
     # Tests
     run_list = os.path.join(args.out, "list.txt")
-    runs, skipped = write_run_list(args.list, run_list, args.builds)
+    runs, skipped = write_run_list(args.list, run_list, args.builds, args.large_all)
     lines = []
     for test, build in skipped:
-        lines.append("not run: %s (listed for the %s build alone)" % (test, build))
+        lines.append("not run: %s on the %s model" % (test, build))
     for build in args.builds:
         timing = os.path.join(args.out, build, "build.time")
         if os.path.exists(timing):
@@ -273,35 +280,54 @@ def main():
         if code:
             failed.append("a test failed (%s)" % os.path.join(args.out, "tests.log"))
 
-    # Merge
-    files = []
+    # Merge, per build and over both
+    files = collections.OrderedDict((build, []) for build in args.builds)
     for test, build, known in runs:
         path = os.path.join(args.out, "tests", build, test, "coverage.dat")
         if os.path.exists(path):
-            files.append(path)
+            files[build].append(path)
         elif known:
             lines.append("no coverage data from the known failure %s (%s)" % (test, build))
         else:
             lines.append("no coverage data: %s (%s)" % (test, build))
             failed.append("no coverage data from %s (%s)" % (test, build))
-    merged = os.path.join(args.out, "merged.dat")
-    if not files:
+    every_file = [path for paths in files.values() for path in paths]
+    if not every_file:
         print("no coverage data")
         return 1
-    subprocess.run([args.coverage_tool, "--write", merged] + files, check=True,
+    merged = os.path.join(args.out, "merged.dat")
+    subprocess.run([args.coverage_tool, "--write", merged] + every_file, check=True,
                    stdout=subprocess.DEVNULL)
     annotated = os.path.join(args.out, "annotated")
     subprocess.run([args.coverage_tool, "--annotate", annotated, "--annotate-min", "1", merged],
                    check=True, stdout=subprocess.DEVNULL)
 
-    # Report
-    points = read_points(merged)
+    # Line and branch report of each build's own runs
     entries = read_exclusions(args.exclusions)
     used = set()
-    lines.append("coverage of %d runs, builds %s" % (len(files), " and ".join(args.builds)))
-    lines.append("")
-    below, holes = line_branch_report(points, entries, used, lines)
-    goal_total, missed = bin_report(points, entries, used, lines)
+    below = []
+    holes_files = []
+    for build, paths in files.items():
+        lines.append("")
+        if not paths:
+            lines.append("%s build: no coverage data" % build)
+            failed.append("no coverage data from the %s build" % build)
+            continue
+        build_merged = os.path.join(args.out, "merged_%s.dat" % build)
+        subprocess.run([args.coverage_tool, "--write", build_merged] + paths, check=True,
+                       stdout=subprocess.DEVNULL)
+        lines.append("%s build: coverage of %d runs" % (build, len(paths)))
+        build_below, holes = line_branch_report(read_points(build_merged), entries, used, lines)
+        below += ["%s (%s)" % (unit, build) for unit in build_below]
+        holes_path = os.path.join(args.out, "holes_%s.txt" % build)
+        with open(holes_path, "w") as out:
+            for unit in holes:
+                for file_name, line, kind, what in sorted(holes[unit]):
+                    out.write("%s %s:%d %s %s\n" % (unit, file_name, line, kind, what))
+        holes_files.append(holes_path)
+
+    # Cover point bins over every run
+    goal_total, missed = bin_report(read_points(merged), entries, used, lines)
     if not goal_total:
         failed.append("no cover point bins in the data")
     if missed:
@@ -310,13 +336,8 @@ def main():
     for file_name, line, kind, _, _ in stale:
         failed.append("exclusion matches no point: %s:%s %s" % (file_name, line, kind))
 
-    with open(os.path.join(args.out, "holes.txt"), "w") as out:
-        for unit in holes:
-            for file_name, line, kind, what in sorted(holes[unit]):
-                out.write("%s %s:%d %s %s\n" % (unit, file_name, line, kind, what))
     lines.append("")
-    lines.append("holes by line: %s, annotated sources: %s" % (
-        os.path.join(args.out, "holes.txt"), annotated))
+    lines.append("holes by line: %s, annotated sources: %s" % (", ".join(holes_files), annotated))
     if below:
         failed.append("below target: %s" % ", ".join(below))
     lines += ["FAIL " + reason for reason in failed]

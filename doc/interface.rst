@@ -12,36 +12,81 @@ visible at the ports and in the registers. The unit structure is in
 Top-level ports
 ---------------
 
-================  ======  ======  ============================================
-port              dir     width   description
-================  ======  ======  ============================================
-``clk``           in      1       clock, 400 MHz target
-``rst_n``         in      1       asynchronous reset, active low
-``s_axil_aw*``    in/out          AXI4-Lite write address: ``awaddr[11:0]``, ``awprot[2:0]``, ``awvalid``, ``awready``
-``s_axil_w*``     in/out          write data: ``wdata[31:0]``, ``wstrb[3:0]``, ``wvalid``, ``wready``
-``s_axil_b*``     in/out          write response: ``bresp[1:0]``, ``bvalid``, ``bready``
-``s_axil_ar*``    in/out          read address: ``araddr[11:0]``, ``arprot[2:0]``, ``arvalid``, ``arready``
-``s_axil_r*``     in/out          read data: ``rdata[31:0]``, ``rresp[1:0]``, ``rvalid``, ``rready``
-``m_axi_aw*``     out/in          AXI4 write address: ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``, ``awprot[2:0]``, ``awqos[3:0]``, ``awvalid``, ``awready``
-``m_axi_w*``      out/in          write data: ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``, ``wvalid``, ``wready``
-``m_axi_b*``      in/out          write response: ``bid[3:0]``, ``bresp[1:0]``, ``bvalid``, ``bready``
-``m_axi_ar*``     out/in          read address, as for write
-``m_axi_r*``      in/out          read data: ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``, ``rvalid``, ``rready``
-``irq``           out     1       level interrupt, OR of the enabled pending causes
-``alarm_ce``      out     1       correctable safety alarm, held until cleared
-``alarm_ue``      out     1       uncorrectable safety alarm, held until cleared
-================  ======  ======  ============================================
+==================  =====  =====  =======================================================
+port                dir    width  description
+==================  =====  =====  =======================================================
+``clk``             in     1      clock, 400 MHz target
+``rst_n``           in     1      asynchronous reset, active low
+``s_axil_awaddr``   in     12     CSR write address, a byte offset
+``s_axil_awprot``   in     3      ignored
+``s_axil_awvalid``  in     1
+``s_axil_awready``  out    1
+``s_axil_wdata``    in     32
+``s_axil_wstrb``    in     4
+``s_axil_wvalid``   in     1
+``s_axil_wready``   out    1
+``s_axil_bresp``    out    2      always OKAY
+``s_axil_bvalid``   out    1
+``s_axil_bready``   in     1
+``s_axil_araddr``   in     12     CSR read address, a byte offset
+``s_axil_arprot``   in     3      ignored
+``s_axil_arvalid``  in     1
+``s_axil_arready``  out    1
+``s_axil_rdata``    out    32
+``s_axil_rresp``    out    2      always OKAY
+``s_axil_rvalid``   out    1
+``s_axil_rready``   in     1
+``m_axi_awid``      out    4      always 0
+``m_axi_awaddr``    out    40     byte address, a multiple of 16
+``m_axi_awlen``     out    8      beats less one, at most 31
+``m_axi_awsize``    out    3      always 4 (16-byte beats)
+``m_axi_awburst``   out    2      always INCR
+``m_axi_awlock``    out    1      always 0
+``m_axi_awcache``   out    4      always 0011 (normal, non-cacheable, bufferable)
+``m_axi_awprot``    out    3      always 000
+``m_axi_awqos``     out    4      always 0
+``m_axi_awvalid``   out    1
+``m_axi_awready``   in     1
+``m_axi_wdata``     out    128
+``m_axi_wstrb``     out    16     all ones, except in the drain of the fatal state
+``m_axi_wlast``     out    1      on the beat that AWLEN gives
+``m_axi_wvalid``    out    1
+``m_axi_wready``    in     1
+``m_axi_bid``       in     4
+``m_axi_bresp``     in     2      SLVERR and DECERR fail the job
+``m_axi_bvalid``    in     1
+``m_axi_bready``    out    1
+``m_axi_arid``      out    4      0 for data reads, 1 for descriptor fetches
+``m_axi_araddr``    out    40     byte address, a multiple of 16
+``m_axi_arlen``     out    8      beats less one, at most 31
+``m_axi_arsize``    out    3      always 4 (16-byte beats)
+``m_axi_arburst``   out    2      always INCR
+``m_axi_arlock``    out    1      always 0
+``m_axi_arcache``   out    4      always 0011
+``m_axi_arprot``    out    3      always 000
+``m_axi_arqos``     out    4      always 0
+``m_axi_arvalid``   out    1
+``m_axi_arready``   in     1
+``m_axi_rid``       in     4
+``m_axi_rdata``     in     128
+``m_axi_rresp``     in     2      SLVERR and DECERR fail the job
+``m_axi_rlast``     in     1
+``m_axi_rvalid``    in     1
+``m_axi_rready``    out    1
+``irq``             out    1      level interrupt, high while a pending cause is enabled
+``alarm_ce``        out    1      correctable safety alarm, held until cleared in ALARM
+``alarm_ue``        out    1      uncorrectable safety alarm, held until cleared in ALARM
+==================  =====  =====  =======================================================
 
-The master issues INCR bursts of 16-byte beats (``awsize`` = ``arsize`` = 4),
-at most 32 beats long, never crossing a 4 KiB boundary, with every strobe
-set. ``awcache`` and ``arcache`` are 0011 (normal, non-cacheable, bufferable),
-``awprot`` and ``arprot`` are 000, lock and QoS are zero. Data reads use ARID
-0 and descriptor reads ARID 1; writes use AWID 0. Up to 16 read bursts and 8
-write bursts are outstanding.
+The master issues INCR bursts that never cross a 4 KiB boundary. A
+descriptor fetch is one burst of eight beats from a 128-byte aligned
+address. Up to 16 read bursts, descriptor fetches included, and 8 write
+bursts are outstanding. A write beat is presented only once the AW of its
+burst has been accepted or is being presented, so W never runs ahead of AW
+at the port.
 
-The CSR slave ignores ``awprot`` and ``arprot``, answers every access with
-OKAY, ignores writes to read-only and unmapped offsets, and reads unmapped
-offsets as zero, and ignores address bits 1:0. Byte strobes apply to RW
+The CSR slave ignores address bits 1:0 and writes to read-only or unmapped
+offsets, and it reads unmapped offsets as zero. Byte strobes apply to RW
 fields; W1C and W1P bits act on the whole data word. A write and a read can be
 in flight at once, and each side handles one access at a time. The write
 response comes two cycles after both AW and W have been taken, and read data
@@ -675,9 +720,8 @@ it, and waits for every outstanding burst to complete.
 
 The lockstep also checks the DMA's write framing against the AW lengths
 accepted on ``m_axi``: a DMA ``wlast`` that does not fall on the last beat of
-its burst counts as a lockstep mismatch. ``m_axi_wlast`` itself always
-follows AWLEN once the burst's AW has been accepted, and a write beat is
-presented only once the AW of its burst is accepted or presented.
+its burst counts as a lockstep mismatch, while ``m_axi_wlast`` itself still
+follows AWLEN.
 
 Fatal state
 -----------

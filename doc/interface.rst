@@ -113,9 +113,11 @@ every queue, clears the alarms and the fatal state, and disarms error
 injection. Neither RAM is cleared by reset itself: after reset the scratchpad
 writes zero with valid check bits into every word (2,048 cycles on the large
 build, 512 on the small), and jobs are held until that zero-fill has finished
-(``STATUS.FILLED``). The start-up self-test (see Self-test) then runs, and
-jobs are held until it has ended too (``STATUS.STDONE``). The accumulator
-buffer is never read before it is written within a job.
+(``STATUS.FILLED``). The accumulator writes every row once in the same way
+(256 cycles, well inside the zero-fill), so a row that lost its write later
+reads as an uncorrectable error. The start-up self-test (see Self-test) then
+runs, and jobs are held until it has ended too (``STATUS.STDONE``). Within a
+job the accumulator buffer is never read before it is written.
 
 The CSR slave accepts a transfer from the first cycle in which the
 synchronized reset is released, two rising edges after ``rst_n`` rises; a
@@ -134,8 +136,8 @@ descriptors pending. Writing ``RING_TAIL`` is the doorbell. Software changes
 ``RING_BASE`` and ``RING_SIZE`` only while ``CTRL.ENABLE`` is clear and the
 engine is idle; setting ``ENABLE`` then resets the head to zero.
 
-With ``CTRL.ENABLE`` set, the zero-fill done and the engine neither halted
-nor fatal, the engine fetches the descriptor at the head whenever head and
+With ``CTRL.ENABLE`` set, the zero-fill done, no self-test running and the
+engine neither halted nor fatal, the engine fetches the descriptor at the head whenever head and
 tail differ. A job's descriptor is fetched only after the previous job has
 ended, so jobs never overlap. When a job ends successfully, the head advances
 by one, ``LAST_JOB`` and ``LAST_CAUSE`` are updated, and ``IRQ_STATUS.DONE``
@@ -545,10 +547,7 @@ offset   name            access  reset value
 0x100    counters        RO      0, 16 counters of 64 bits
 =======  ==============  ======  ==========================================
 
-BUILD: bits 7:0 the channel count, bits 23:8 the scratchpad size in KiB,
-bits 27:24 the stage latency in cycles (8 in both builds).
-
-CTRL:
+The bits of CTRL are:
 
 ====  ========  ======  ====================================================
 bit   name      access  function
@@ -561,28 +560,62 @@ bit   name      access  function
 5     CNTCLR    W1P     clear every counter
 ====  ========  ======  ====================================================
 
-STATUS (RO): bit 0 IDLE (no job and nothing outstanding), bit 1 BUSY (a job
-is being fetched or run), bit 2 HALTED, bit 3 FATAL, bit 4 FILLED (zero-fill
-done), bit 5 STDONE (the last self-test has ended; low from reset until the
-start-up self-test ends and while a self-test runs), bit 6 STPASS (the last
-self-test passed; valid while STDONE is set), bit 7 ABORTING, bit 8 DRAINED
-(fatal, and every burst accepted on ``m_axi`` has completed, see Fatal
-state).
+The fields of the other registers are below. ALARM and SELFTEST_FIRED
+have tables of their own (see Alarms and Self-test).
 
-RING_BASE_LO holds address bits 31:7 in bits 31:7 (bits 6:0 read as zero) and
-RING_BASE_HI holds bits 39:32 in bits 7:0. RING_SIZE, RING_HEAD and RING_TAIL
-use bits 15:0. A tail write of a value not below RING_SIZE is ignored.
+============  ======  =========  ========================================
+register      bits    field      meaning
+============  ======  =========  ========================================
+BUILD         7:0     CHANNELS   channels per group, 32 large or 16 small
+BUILD         23:8    SPM_KIB    scratchpad size in KiB, 512 large or 128 small
+BUILD         27:24   STAGE_LAT  stage latency in cycles, 8 in both builds
+STATUS        0       IDLE       no job and nothing outstanding
+STATUS        1       BUSY       a job is being fetched or run
+STATUS        2       HALTED     the ring is halted, from a failed job until RESUME
+STATUS        3       FATAL      the engine is fatal (see Fatal state)
+STATUS        4       FILLED     the zero-fill is done
+STATUS        5       STDONE     the last self-test has ended, low from reset until the start-up self-test ends and while a self-test runs
+STATUS        6       STPASS     the last self-test passed, valid while STDONE is set
+STATUS        7       ABORTING   an abort is being drained
+STATUS        8       DRAINED    fatal, and every burst accepted on ``m_axi`` has completed
+RING_BASE_LO  31:7    BASE       ring address bits 31:7 (bits 6:0 read as zero)
+RING_BASE_HI  7:0     BASE       ring address bits 39:32
+RING_SIZE     15:0    SIZE       descriptors in the ring
+RING_HEAD     15:0    HEAD       index of the next descriptor to run
+RING_TAIL     15:0    TAIL       one past the last descriptor written, the doorbell; a write of a value not below RING_SIZE is ignored
+IRQ_STATUS    0       DONE       a job whose descriptor asks for an interrupt ended successfully
+IRQ_STATUS    1       ERROR      a job ended with an error
+IRQ_STATUS    2       ALARM_CE   ``alarm_ce`` rose
+IRQ_STATUS    3       ALARM_UE   ``alarm_ue`` rose
+IRQ_STATUS    4       FATAL      the engine became fatal
+IRQ_STATUS    5       STDONE     a self-test started by ``CTRL.SELFTEST`` ended, pass or fail
+IRQ_ENABLE    5:0                enable of the IRQ_STATUS bit of the same position
+LAST_JOB      15:0    INDEX      ring index of the last job that ended
+LAST_JOB      31:16   TAG        its tag
+LAST_CAUSE    4:0     CAUSE      cause of the last job that ended, zero for success
+ERR_INFO      4:0     CAUSE      cause of the logged error
+ERR_INFO      8       VALID      the log holds an error (W1C, which clears OVERFLOW too)
+ERR_INFO      9       OVERFLOW   a later error arrived while VALID was set
+ERR_INFO      31:16   INDEX      ring index of the job that was running, or the ring head when no job was open
+ERR_ADDR_LO   31:0    ADDR       bits 31:0 of the logged address (see Error log)
+ERR_ADDR_HI   7:0     ADDR       bits 39:32 of the logged address
+ERR_DETAIL    7:0     DETAIL     ECC syndrome or AXI response of the logged error
+INJ_CTRL      0       ARM        inject into the next write to the target word, then clear
+INJ_CTRL      1       TARGET     0 scratchpad, 1 accumulator
+INJ_CTRL      2       DOUBLE     flip BIT1 as well as BIT0
+INJ_CTRL      14:8    BIT0       first code bit to flip
+INJ_CTRL      22:16   BIT1       second code bit to flip
+INJ_ADDR              ADDR       target word (see ECC error injection)
+============  ======  =========  ========================================
 
-IRQ_STATUS and IRQ_ENABLE share their bits: 0 DONE, 1 ERROR, 2 ALARM_CE,
-3 ALARM_UE, 4 FATAL, 5 STDONE. ``irq`` is high while any bit is set in both.
+Once the start-up self-test has passed, STATUS reads 0x00000071.
+
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 ALARM_CE and ALARM_UE are set when the alarm output rises, so they fire
-again after the alarm has been cleared and raised anew. STDONE is set when a
-self-test started by ``CTRL.SELFTEST`` ends, pass or fail. The start-up
-self-test does not set it, because software finds its result in STATUS.
-
-LAST_JOB: bits 15:0 the ring index of the last job that ended, bits 31:16 its
-tag. A job that ends with DESC_RD reports tag 0, because its descriptor was
-never read. LAST_CAUSE: bits 4:0 its cause, zero for success.
+again after the alarm has been cleared and raised anew. The start-up
+self-test does not set STDONE, because software finds its result in STATUS.
+A job that ends with DESC_RD reports tag 0 in LAST_JOB, because its
+descriptor was never read.
 
 Self-test
 ---------
@@ -674,17 +707,25 @@ changes nothing else that software can see.
 Error log
 ---------
 
-The log keeps the first error since it was last cleared. ERR_INFO bits 4:0
-hold the cause, bit 8 VALID, bit 9 OVERFLOW (a later error arrived while
-VALID was set) and bits 31:16 the ring index of the job that was running.
-ERR_ADDR holds the failing address: the AXI address of the failing burst
-(zero for a software abort), the
-scratchpad byte address of the word for a scratchpad ECC error, row and
-channel (bits 7:0 and 15:8) for an accumulator ECC error, or the descriptor
-address for a descriptor check. ERR_DETAIL holds the ECC syndrome or the AXI
-response in bits 7:0. Writing one to ERR_INFO.VALID clears VALID and
-OVERFLOW. When two errors arrive in the same cycle, a safety event is logged
-ahead of a job error.
+The log keeps the first error since it was last cleared, and OVERFLOW
+tells that a later one was lost. When two errors arrive in the same cycle,
+a safety event is logged ahead of a job error. ERR_ADDR is the 40-bit value
+of ERR_ADDR_HI and ERR_ADDR_LO:
+
+======================  =====================================  ============
+cause                   ERR_ADDR                               ERR_DETAIL
+======================  =====================================  ============
+OPCODE to UNSUPPORTED   address of the descriptor              not defined
+RD_SLVERR to WR_DECERR  AXI address of the failing burst       AXI response
+DESC_RD                 AXI address of the failing burst       AXI response
+ECC_UE, scratchpad      byte address of the 64-bit word        syndrome
+ECC_UE, accumulator     row in bits 7:0, channel in bits 15:8  syndrome
+ABORT                   zero                                   not defined
+RESIDUE to LOCKSTEP     not defined                            not defined
+WATCHDOG                not defined                            not defined
+======================  =====================================  ============
+
+Software must not rely on a field marked not defined.
 
 Alarms
 ------
@@ -787,13 +828,14 @@ holds the difference of the two address folds, not a bit position. An
 accumulator word that missed its last write (a lost or misdirected write)
 is reported the same way, with 0x38 in ERR_DETAIL when the row is right.
 
-INJ_CTRL bit 0 ARM, bit 1 TARGET (0 scratchpad, 1 accumulator), bit 2
-DOUBLE, bits 14:8 BIT0 and bits 22:16 BIT1. While ARM is set, the next write
-to the target word flips code bit BIT0, and BIT1 as well when DOUBLE is set,
-and ARM then clears itself. For the scratchpad INJ_ADDR is the byte address
-of the 64-bit word (bits 2:0 ignored) and the code word is 72 bits wide; for
-the accumulator INJ_ADDR bits 7:0 are the row, bits 15:8 the channel, and the
-code word is 39 bits wide.
+While INJ_CTRL.ARM is set, the next write to the target word flips code bit
+BIT0, and BIT1 as well when DOUBLE is set, and ARM then clears itself. For
+the scratchpad INJ_ADDR is the byte address of the 64-bit word (bits 2:0
+ignored) and the code word is 72 bits wide, with the check bits in bits
+71:64. Only DMA and write-back writes are injected, never the zero-fill or
+a corrected write-back. For the accumulator INJ_ADDR bits 7:0 are the row,
+bits 15:8 the channel, and the code word is 39 bits wide. Its start-up fill
+is never injected.
 
 Counters
 --------

@@ -506,9 +506,9 @@ cause  name          event
 9      WR_SLVERR     SLVERR on a write
 10     WR_DECERR     DECERR on a write
 11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator
-12     RESIDUE       arithmetic residue mismatch
-13     TRANSPORT     transport residue mismatch, an accumulator write row whose parity differs from the issued row, a stage valid, B half or accumulator enable that differs from the row sideband, a row sideband control bit that fails its parity, or a parity or valid mismatch of the operand stager's command queue or lane buses
-14     LOCKSTEP      lockstep comparator mismatch, or a parity mismatch of the descriptor check results held for the running job
+12     RESIDUE       residue mismatch of an arithmetic check: an integer stage sum, a float significand product, the accumulator read-modify-write, a requantization product, or an element lane product, sum or difference
+13     TRANSPORT     transport residue mismatch of a word in flight (the row, byte, weight and seed checks of the element lanes included), a stage A word that fails its parity, float bypass flags that disagree with their word, a row address parity mismatch at the accumulator write or the post-processor output buffer, a stage valid, B half or accumulator enable that differs from the row sideband, a row sideband control bit that fails its parity, or a parity or valid mismatch of the operand stager's command queue or lane buses
+14     LOCKSTEP      lockstep comparator mismatch, a DMA ``wlast`` that does not fall on the last beat of its burst, a job flag of the command processor that differs from its duplicate, or a parity mismatch of the descriptor check results held for the running job
 15     ABORT         software abort
 16     DESC_RD       error response on a descriptor fetch
 17     WATCHDOG      abort pending past its watchdog (the engine is then fatal)
@@ -623,18 +623,20 @@ Self-test
 The self-test runs a tile of its own through the array, the accumulator
 and the post-processor, once as INT8 and once as E4M3, then a depthwise row,
 an element-wise pair and three more element-wise B rows through the element
-lanes, and one beat through both DMA data FIFOs, with the
-prediction of each checker inverted, and then flips one compared bit of
-every lockstep comparator. It expects every one of them to raise
-its alarm. Its steps are
-described in the microarchitecture document. It starts in the cycle after
-the zero-fill ends, and again when software writes ``CTRL.SELFTEST`` while
-no job is being fetched, running or aborting. It fails if the checks it
-waits for have not all fired within 2,048 cycles, and the lockstep step
-still follows, so a failing self-test ends within about 2,060 cycles. From a ``CTRL.SELFTEST`` write to the STDONE
-interrupt it takes 1,049 cycles on the large build and 991 on the small, and
-STDONE is first set about 3,100 cycles (large) or 1,510 cycles (small) after
-the reset release, zero-fill included (``make test``, test ``selftest``).
+lanes, and one beat through both DMA data FIFOs, with the prediction of each
+checker inverted. It then flips one compared bit of every lockstep
+comparator, and it expects every one of these checkers to raise its alarm.
+Its steps are described in the microarchitecture document. It starts in the
+cycle after the zero-fill ends, and again when software writes
+``CTRL.SELFTEST`` while no job is being fetched, running or aborting.
+
+From a ``CTRL.SELFTEST`` write to IRQ_STATUS.STDONE it takes 1,049 cycles on
+the large build and 991 on the small, and STATUS.STDONE is first set about
+3,100 cycles (large) or 1,510 cycles (small) after the reset release,
+zero-fill included (``make test``, test ``selftest``). The self-test fails
+if the checks it waits for have not all fired within 2,048 cycles, and the
+lockstep step still follows, so a failing self-test ends within about 2,060
+cycles.
 
 While it runs, STATUS.STDONE is low, a doorbell waits, and a job starts
 only after it has ended, as during the zero-fill. The alarms it provokes
@@ -663,7 +665,7 @@ bit   name        reached      checker
 3     ARRAY_FP    yes          float significand products, every stage of every channel, both passes
 4     DMA_RD      yes          DMA read FIFO transport check at the scratchpad DMA port, all four words of the beat
 5     DMA_WR      yes          DMA write FIFO transport check before W, all four words of the beat
-6     LOCK_CMD    yes          ``tad_cmd``, A address generator, row issue, B loader and write-back lockstep comparators, all must fire
+6     LOCK_CMD    yes          ``tad_cmd``, A address generator, row issue, B loader, pixel address counter and write-back lockstep comparators, all must fire
 7     LOCK_DMA    yes          DMA control lockstep comparator
 8     ELEM        yes          every check of the element lanes, listed below
 ====  ==========  ===========  ==================================================
@@ -698,9 +700,26 @@ A testbench that blinds one lane check for a ``selftest_fail`` variant
 forces its flop low (see the force table of the microarchitecture document,
 Start-up self-test) and expects ELEM alone to stay clear.
 
-The self-test reads the top 4 KiB of the scratchpad and writes the 32 bytes
-at scratchpad byte 0x7F040 on the large build (0x1F040 on the small). After reset that region holds zeros. Software that starts a
-self-test must not keep data in those 32 bytes. The accumulator and the
+The self-test works in the top 4 KiB of the scratchpad. It reads the
+regions below and writes only its output row, and the values it reads do
+not matter to its checks:
+
+========================  =====================  =====================  ==========
+data                      large build            small build            access
+========================  =====================  =====================  ==========
+A, two 32-byte chunks     0x7F000 to 0x7F03F     0x1F000 to 0x1F03F     read
+element-wise B operand    0x7F020 to 0x7F03F     0x1F020 to 0x1F03F     read
+output row                0x7F040 to 0x7F05F     0x1F040 to 0x1F05F     written
+B, 64 bytes per channel   0x7F400 to 0x7FBFF     0x1F400 to 0x1F7FF     read
+depthwise weight rows     0x7F400 to 0x7F7FF     0x1F400 to 0x1F5FF     read
+parameters                0x7FC00 to 0x7FCFF     0x1FC00 to 0x1FC7F     read
+========================  =====================  =====================  ==========
+
+The element-wise B operand is the second chunk of A, and the depthwise
+weight rows, one of 32 bytes per channel, lie inside B. After the start-up
+self-test the output row holds what the self-test wrote, and the rest of the
+scratchpad holds the zeros of the zero-fill. Software that starts a
+self-test must not keep data in the output row. The accumulator and the
 parameter and weight buffers hold no state between jobs, so the self-test
 changes nothing else that software can see.
 
@@ -730,11 +749,11 @@ Software must not rely on a field marked not defined.
 Alarms
 ------
 
-``alarm_ce`` rises on a corrected ECC error. ``alarm_ue`` rises on an
-uncorrectable ECC error, a residue or transport mismatch, a lockstep
-mismatch, a self-test failure or an abort watchdog expiry, and the running
-job is aborted (a self-test runs with no job). Each output is held until
-software clears it in ALARM:
+``alarm_ce`` rises on a corrected ECC error, and the job goes on.
+``alarm_ue`` rises on an event of cause ECC_UE, RESIDUE, TRANSPORT or
+LOCKSTEP (see Descriptor checks), a self-test failure or an abort watchdog
+expiry, and the running job is aborted (a self-test runs with no job). Each
+output is held until software clears it in ALARM:
 
 ====  ==========  ============================================
 bit   name        meaning
@@ -743,9 +762,9 @@ bit   name        meaning
 1     UE          ``alarm_ue`` (W1C clears the output)
 8     ECC_CE      a corrected ECC error occurred
 9     ECC_UE      an uncorrectable ECC error occurred
-10    RESIDUE     arithmetic residue mismatch
-11    TRANSPORT   transport residue mismatch, a row parity mismatch at the accumulator write or the post-processor output buffer, a stage valid, B half or accumulator enable that differs from the row sideband, a row sideband control bit that fails its parity, or a parity or valid mismatch of the operand stager's command queue or lane buses
-12    LOCKSTEP    lockstep mismatch
+10    RESIDUE     an event of cause RESIDUE
+11    TRANSPORT   an event of cause TRANSPORT
+12    LOCKSTEP    an event of cause LOCKSTEP, with or without a job open
 13    SELFTEST    self-test failure
 14    WATCHDOG    abort watchdog expired (the engine is then fatal)
 ====  ==========  ============================================
@@ -758,11 +777,6 @@ because the word can be wider than the product takes.
 An abort stops issuing loads, tile commands and stores, lets the rows
 already in the array drain, discards the output buffer instead of writing
 it, and waits for every outstanding burst to complete.
-
-The lockstep also checks the DMA's write framing against the AW lengths
-accepted on ``m_axi``: a DMA ``wlast`` that does not fall on the last beat of
-its burst counts as a lockstep mismatch, while ``m_axi_wlast`` itself still
-follows AWLEN.
 
 Fatal state
 -----------

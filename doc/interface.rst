@@ -414,12 +414,14 @@ passes for each group, the first over the group's chunk of A and the second
 over the same chunk of B. B in DRAM moves through its staging region like
 A, one band per tile.
 
-Rows are issued at one per cycle when the operands are resident. An
-element-wise output row needs two rows, one of A and one of B, so an
-element-wise job writes at most one output row every two cycles. A
-depthwise pass loads its tap weights as a CONV pass loads its B words, so
-passes shorter than 105 rows on the large build or 89 on the small stall
-(see the microarchitecture document).
+Rows are issued at one per cycle when the operands are resident. A pass
+keeps that rate only when it has at least 105 rows on the large build or 89
+on the small, because a B half is reloaded only after the pass before the
+previous one has left the array, and a depthwise pass loads its tap weights
+in the same way. Shorter passes give the same results but stall (see the
+microarchitecture document, Minimum full-rate pass length). An element-wise
+output row needs two rows, one of A and one of B, so an element-wise job
+writes at most one output row every two cycles.
 
 Post-processing
 ---------------
@@ -901,32 +903,40 @@ A driver brings the engine up as follows:
 For each descriptor with its interrupt bit set, DONE rises as the head moves
 past it. A job that fails raises ERROR instead and halts the ring at its
 descriptor. The driver reads LAST_CAUSE, ERR_INFO, ERR_ADDR and ERR_DETAIL,
-clears IRQ_STATUS, ALARM and ERR_INFO.VALID, and then acts on the cause:
+clears IRQ_STATUS, ALARM and ERR_INFO.VALID, and then acts on the cause. An
+alarm can also rise with no job ended, and then the ALARM bit tells what to
+do:
 
-==========================  =================================================
-cause                       what software does
-==========================  =================================================
-OPCODE to UNSUPPORTED       rewrite the descriptor and write RESUME, or write
-                            SKIP and then RESUME to drop it
-RD_SLVERR to WR_DECERR      correct the address or the memory map, then
-                            RESUME, which runs the whole job again
-DESC_RD                     correct RING_BASE or the memory behind it, then
-                            RESUME
-ECC_UE                      rewrite every resident tensor that the job reads
-                            (ERR_ADDR names the first bad word), then RESUME;
-                            an accumulator error needs no rewrite
-RESIDUE, TRANSPORT          RESUME; a transient fault is gone, and a fault
-                            that repeats on the same job points to a
-                            permanent defect
-LOCKSTEP                    RESUME; if the alarm rises again or the engine
-                            becomes fatal, reset it, because a lockstep pair
-                            that an upset left out of step gets back in step
-                            only through reset
-ABORT                       RESUME to run the job again, or SKIP to drop it
-WATCHDOG                    the engine is fatal: wait for STATUS.DRAINED and
-                            reset the engine alone, or reset it with the
-                            interconnect if DRAINED stays clear
-==========================  =================================================
+============================  ====================================================
+event                         what software does
+============================  ====================================================
+OPCODE to UNSUPPORTED         rewrite the descriptor and write RESUME, or write
+                              SKIP and then RESUME to drop it
+RD_SLVERR to WR_DECERR        correct the address or the memory map, then RESUME,
+                              which runs the whole job again
+DESC_RD                       correct RING_BASE or the memory behind it, then
+                              RESUME
+ECC_UE                        rewrite every resident tensor that the job reads
+                              (ERR_ADDR names the first bad word), then RESUME. An
+                              accumulator error needs no rewrite.
+RESIDUE, TRANSPORT            RESUME. A transient fault is gone, and a fault that
+                              repeats on the same job points to a permanent
+                              defect.
+LOCKSTEP                      RESUME. If the alarm rises again or the engine
+                              becomes fatal, reset it, because a lockstep pair
+                              that an upset left out of step gets back in step
+                              only through reset.
+ABORT                         RESUME to run the job again, or SKIP to drop it
+WATCHDOG                      the engine is fatal. Wait for STATUS.DRAINED and
+                              reset the engine alone, or reset it with the
+                              interconnect if DRAINED stays clear.
+ALARM.CE alone                nothing more, because the word was corrected and the
+                              job went on
+ALARM.LOCKSTEP, no job ended  nothing to resume, because no job failed. If the
+                              alarm rises again, reset the engine.
+ALARM.SELFTEST                treat the engine as faulty. SELFTEST_FIRED shows
+                              which checker stayed silent.
+============================  ====================================================
 
 A job that wrote part of its output before failing leaves that part in
 memory, and RESUME writes it again in full. The one exception is an
@@ -935,72 +945,85 @@ STATUS.FATAL, from any cause, is left only by reset, and the procedure is
 that of WATCHDOG above.
 
 The limits of the fields and of the engine are collected here. A job that
-breaks one fails its descriptor check with the cause given.
+breaks a limit with a check fails its descriptor check with the cause given.
 
-===================================  ==========================  ============
-limit                                value                       check
-===================================  ==========================  ============
-channels per group                   32 large, 16 small          none
-scratchpad size                      512 KiB large, 128 KiB      RANGE
-                                     small
-tile                                 at most 256 output pixels   SHAPE
-kernel height and width, strides,    1 to 15 each (padding 0     SHAPE
-dilations, paddings                  to 15)
-DWCONV taps (kernel height x width)  at most 32                  SHAPE
-K passes of a group                  at most 65,535              SHAPE
-channel chunks per pixel             at most 4,095               SHAPE
-heights, widths and channel counts   1 to 65,535                 SHAPE
-scratchpad addresses, strides and    multiples of 32 bytes       ALIGN
-sizes
-DRAM addresses, strides and COPY     multiples of 16 bytes       ALIGN
-line lengths
-DRAM output pixel stride             the padded output pixel     SHAPE
-descriptors pending                  RING_SIZE - 1               none
-outstanding bursts on ``m_axi``      16 reads, 8 writes          none
-===================================  ==========================  ============
+=========================================  ==================================  =====
+limit                                      value                               check
+=========================================  ==================================  =====
+channels per group                         32 large, 16 small                  none
+scratchpad size                            512 KiB large, 128 KiB small        RANGE
+tile (GEMM: pixels)                        at most 256 output pixels           SHAPE
+output width (CONV, DWCONV, ELTWISE)       at most 256, because a tile is      SHAPE
+                                           whole output rows
+kernel height and width                    1 to 15 each                        SHAPE
+strides and dilations                      1 to 15 each                        SHAPE
+paddings                                   0 to 15 each                        none
+DWCONV taps (kernel height x width)        at most 32                          SHAPE
+K passes of a group                        at most 65,535                      SHAPE
+channel chunks per pixel                   at most 4,095                       SHAPE
+heights, widths and channel counts         1 to 65,535                         SHAPE
+requantization and element-wise shift      0 to 47, larger values act as 47    none
+scratchpad addresses, strides, sizes       multiples of 32 bytes               ALIGN
+DRAM addresses and strides                 multiples of 16 bytes               ALIGN
+COPY bytes per line                        a multiple of 16 bytes              ALIGN
+DRAM output pixel stride                   the padded output pixel             SHAPE
+ring base                                  128-byte aligned                    none
+ring size                                  at most 65,535 descriptors,         none
+                                           RING_SIZE - 1 of them pending
+outstanding bursts on ``m_axi``            16 reads, 8 writes                  none
+full-rate pass of an array job or DWCONV   at least 105 rows large, 89 small,  none
+                                           or the pass stalls
+=========================================  ==================================  =====
 
 Concurrent requests
 -------------------
 
-==========================================  ==================================
-requests that meet                          outcome
-==========================================  ==================================
-CSR clear and hardware set of one bit       the bit stays set
-in one cycle (IRQ_STATUS, ALARM)
-clear of ERR_INFO.VALID and a new error     the log empties first, and the new
-in one cycle                                error becomes the first entry
-INJ_CTRL write and the injection in one     the write wins
-cycle
-several safety events in one cycle          one abort request and one log
-                                            entry, in the order scratchpad
-                                            ECC, accumulator ECC, residue,
-                                            transport
-doorbell during a self-test                 the job waits until the self-test
-                                            ends
-CTRL.SELFTEST while a job is fetched,       ignored; STATUS.STDONE, STPASS and
-running or aborting, or during the zero-    SELFTEST_FIRED keep their values
-fill or a self-test
-doorbell during a descriptor fetch          the fetch completes; the new tail
-                                            is compared with the head when the
-                                            job ends, so no doorbell is lost
-abort in the same cycle as job completion   a job whose end has not been
-                                            reported ends with cause ABORT;
-                                            an abort with no job running does
-                                            nothing
-abort during the descriptor check, up to    the job ends with ABORT and
-the cycle in which the check reports        ``ERR_ADDR`` zero, whatever the
-                                            check would have found
-RESUME and SKIP in one write                SKIP acts first, then RESUME
-two scratchpad ports on one bank pair       the arbitration order of the
-                                            scratchpad, with ageing
-                                            (architecture, Scratchpad)
-pending corrected write-back and a newer    the write-back is cancelled, the
-write to the same word                      newer data stays
-overlapping tensor regions within a job,    not detected; the overlapped bytes
-or a staging region over a resident         end up in an undefined mix of old
-tensor                                      and new values, with no alarm and
-                                            no hang
-==========================================  ==================================
++------------------------------------------+------------------------------------------+
+| requests that meet                       | outcome                                  |
++==========================================+==========================================+
+| CSR clear and hardware set of one bit in | the bit stays set                        |
+| one cycle (IRQ_STATUS, ALARM)            |                                          |
++------------------------------------------+------------------------------------------+
+| clear of ERR_INFO.VALID and a new error  | the log empties first, and the new error |
+| in one cycle                             | becomes the first entry                  |
++------------------------------------------+------------------------------------------+
+| INJ_CTRL write and the injection in one  | the write wins                           |
+| cycle                                    |                                          |
++------------------------------------------+------------------------------------------+
+| several safety events in one cycle       | one abort request and one log entry, in  |
+|                                          | the order scratchpad ECC, accumulator    |
+|                                          | ECC, residue, transport                  |
++------------------------------------------+------------------------------------------+
+| doorbell during a self-test              | the job waits until the self-test ends   |
++------------------------------------------+------------------------------------------+
+| CTRL.SELFTEST while a job is fetched,    | ignored, and STATUS.STDONE, STPASS and   |
+| running or aborting, or during the       | SELFTEST_FIRED keep their values         |
+| zero-fill or a self-test                 |                                          |
++------------------------------------------+------------------------------------------+
+| doorbell during a descriptor fetch       | the fetch completes, and the new tail is |
+|                                          | compared with the head when the job      |
+|                                          | ends, so no doorbell is lost             |
++------------------------------------------+------------------------------------------+
+| abort in the same cycle as job           | a job whose end has not been reported    |
+| completion                               | ends with cause ABORT, and an abort with |
+|                                          | no job running does nothing              |
++------------------------------------------+------------------------------------------+
+| abort during the descriptor check, up to | the job ends with ABORT and ``ERR_ADDR`` |
+| the cycle in which the check reports     | zero, whatever the check would have      |
+|                                          | found                                    |
++------------------------------------------+------------------------------------------+
+| RESUME and SKIP in one write             | SKIP acts first, then RESUME             |
++------------------------------------------+------------------------------------------+
+| two scratchpad ports on one bank pair    | the arbitration order of the scratchpad, |
+|                                          | with ageing (architecture, Scratchpad)   |
++------------------------------------------+------------------------------------------+
+| pending corrected write-back and a newer | the write-back is cancelled, and the     |
+| write to the same word                   | newer data stays                         |
++------------------------------------------+------------------------------------------+
+| overlapping tensor regions within a job, | not detected, and the overlapped bytes   |
+| or a staging region over a resident      | end up in an undefined mix of old and    |
+| tensor                                   | new values, with no alarm and no hang    |
++------------------------------------------+------------------------------------------+
 
 Floating-point stage
 --------------------

@@ -137,17 +137,18 @@ descriptors pending. Writing ``RING_TAIL`` is the doorbell. Software changes
 engine is idle; setting ``ENABLE`` then resets the head to zero.
 
 With ``CTRL.ENABLE`` set, the zero-fill done, no self-test running and the
-engine neither halted nor fatal, the engine fetches the descriptor at the head whenever head and
-tail differ. A job's descriptor is fetched only after the previous job has
+engine neither halted nor fatal, the engine fetches the descriptor at the
+head whenever head and tail differ. A job's descriptor is fetched only after the previous job has
 ended, so jobs never overlap. When a job ends successfully, the head advances
 by one, ``LAST_JOB`` and ``LAST_CAUSE`` are updated, and ``IRQ_STATUS.DONE``
 is set if the descriptor asked for an interrupt.
 
 When a job fails (a descriptor check, an AXI error response, an uncorrectable
-error, a residue or transport mismatch, or a software abort), the job ends
-with error status: ``LAST_CAUSE`` holds the cause, ``IRQ_STATUS.ERROR`` is
-set, the first-error log records the event if it is empty, and the ring
-halts with the head left at the failed descriptor (``STATUS.HALTED``).
+error, a residue, transport or lockstep mismatch, or a software abort), the
+job ends with error status: ``LAST_CAUSE`` holds the cause,
+``IRQ_STATUS.ERROR`` is set, the first-error log records the event if it is
+empty, and the ring halts with the head left at the failed descriptor
+(``STATUS.HALTED``).
 Writing ``CTRL.RESUME`` runs the descriptor at the head again; writing
 ``CTRL.SKIP`` advances the head by one, past the failed descriptor, and
 leaves the ring halted until ``RESUME``. A failed descriptor is therefore
@@ -507,7 +508,7 @@ cause  name          event
 8      RD_DECERR     DECERR on a data read
 9      WR_SLVERR     SLVERR on a write
 10     WR_DECERR     DECERR on a write
-11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator
+11     ECC_UE        uncorrectable ECC error in the scratchpad or accumulator, a word read from a wrong address or a lost accumulator write included (see ECC error injection)
 12     RESIDUE       residue mismatch of an arithmetic check: an integer stage sum, a float significand product, the accumulator read-modify-write, a requantization product, or an element lane product, sum or difference
 13     TRANSPORT     transport residue mismatch of a word in flight (the row, byte, weight and seed checks of the element lanes included), a stage A word that fails its parity, float bypass flags that disagree with their word, a row address parity mismatch at the accumulator write or the post-processor output buffer, a stage valid, B half or accumulator enable that differs from the row sideband, a row sideband control bit that fails its parity, or a parity or valid mismatch of the operand stager's command queue or lane buses
 14     LOCKSTEP      lockstep comparator mismatch, a DMA ``wlast`` that does not fall on the last beat of its burst, a job flag of the command processor that differs from its duplicate, or a parity mismatch of the descriptor check results held for the running job

@@ -177,8 +177,8 @@ Job end waits for the safety checks of the job. A job ends only after its
 last write response has returned (or, with resident output, its last
 write-back has been committed) and a further 16 cycles have passed; the
 longest latency from a datapath fault or a lockstep mismatch to its
-abort request is shorter than that (a differing output of the command
-processor or DMA control raises the abort request four cycles later). An
+abort request is shorter than that (a lockstep comparator raises the abort
+request four cycles after the outputs of a pair differ). An
 alarm in that window fails the job, so the log and the interrupt name the
 job that was running.
 
@@ -785,14 +785,14 @@ Fatal state
 -----------
 
 The engine enters the fatal state when an abort has been pending for more
-than 4,096 cycles, or when the lockstep comparator finds a mismatch in outputs
-that the command processor or DMA control produced while aborting (the
-controller that drains the abort is then not trusted to finish it). An abort
+than 4,096 cycles, or when a lockstep comparator finds a mismatch in outputs
+that its unit produced while the engine was aborting (the controller that
+drains the abort is then not trusted to finish it). An abort
 is pending from the cycle after a job records its first failure until the job
 ends. This includes the wait of an abort during a descriptor fetch for the
 last beat as well as the drain (STATUS.ABORTING), so no abort keeps
-STATUS.BUSY set for longer than the watchdog. When the watchdog expires, ALARM.WATCHDOG and
-ALARM.UE are set and the error log records WATCHDOG if it is empty.
+STATUS.BUSY set for longer than the watchdog. When the watchdog expires,
+ALARM.WATCHDOG and ALARM.UE are set and the error log records WATCHDOG if it is empty.
 STATUS.FATAL and IRQ_STATUS.FATAL are set, the running job ends at once with
 the cause of its abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even
 when it still waits for a descriptor beat, and no job runs until reset. A job

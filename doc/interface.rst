@@ -585,7 +585,7 @@ RING_BASE_LO  31:7    BASE       ring address bits 31:7 (bits 6:0 read as zero)
 RING_BASE_HI  7:0     BASE       ring address bits 39:32
 RING_SIZE     15:0    SIZE       descriptors in the ring
 RING_HEAD     15:0    HEAD       index of the next descriptor to run
-RING_TAIL     15:0    TAIL       one past the last descriptor written, the doorbell; a write of a value not below RING_SIZE is ignored
+RING_TAIL     15:0    TAIL       one past the last descriptor written, and a write of a value not below RING_SIZE is ignored
 IRQ_STATUS    0       DONE       a job whose descriptor asks for an interrupt ended successfully
 IRQ_STATUS    1       ERROR      a job ended with an error
 IRQ_STATUS    2       ALARM_CE   ``alarm_ce`` rose

@@ -574,9 +574,9 @@ code           address          fold columns, address bit 0 upward    bit set in
 =============  ===============  ====================================  ==========================
 (72,64)        word address,    the 8-bit values of weight 4 with     check bit 7
                byte address     bit 7 set, ascending: 0x87, 0x8B,
-               bits 19:3        0x8D, 0x8E, 0x93, 0x95, 0x96, 0x99,
-               (16 bits large,  0x9A, 0x9C, 0xA3, 0xA5, 0xA6, 0xA9,
-               14 small)        0xAA, 0xAC (check bits 71:64)
+               bits 18:3 large  0x8D, 0x8E, 0x93, 0x95, 0x96, 0x99,
+               (16 bits), 16:3  0x9A, 0x9C, 0xA3, 0xA5, 0xA6, 0xA9,
+               small (14 bits)  0xAA, 0xAC (check bits 71:64)
 (39,32)        row, 8 bits      0x21, 0x22, 0x24, 0x28, 0x30, 0x63,   check bit 5 (code bit 37)
                                 0x65, 0x66 over code bits 38:32
                                 (overall parity in bit 6)

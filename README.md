@@ -130,7 +130,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed netlist against RTL | proved for the same seven units | proved | `make eqcheck-small-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired, on the tree before this release's checks; the silent run is now detected (Known issues) | no silent and no hung run | `make upsets` |
-| mutants | 104 rows: 87 killed by their tests, m23 waived, 16 proved equivalent (`make mutants-equiv`), none left. The 86 kills of the last whole run stand, and m56 was run alone against `axi_w_early` (`dv/mutants/run.py`). The eight rows proved in this release (m92, m94, m95, m96, m99, m100, m104, m105) were proved alone, not in a whole `make mutants-equiv` run | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants | 104 rows: 87 killed by their tests, m23 waived, 16 proved equivalent, none left. The 86 kills of the last whole run stand, and m56 was run alone against `axi_w_early` (`dv/mutants/run.py`). The 16 proofs come from one whole `make mutants-equiv` run on this release's RTL (m50 and m51 on the changed `tad_res_fp`), in which every row was proved equivalent, in about 90 s | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
@@ -368,7 +368,8 @@ parameter, so the eight-cycle stage did not change it.
   machine), but only 41 of its 94 runs ended on the tree before this
   release's RTL changes, and the large model was not built, so `make
   coverage` has not passed and is not part of CI (`dv/coverage/README.rst`).
-- Mutants: no row survives, but the proofs of m99, m104 and m105 rest on
+- Mutants: no row survives (the last whole `make mutants-equiv` run proved
+  all 16 of its rows), but the proofs of m99, m104 and m105 rest on
   harnesses that copy a valid line from `tad_acc` and `tad_ppu`. That the
   copies match the RTL was read, not proved.
 - Self-test end with a blinded DMA check: `selftest_dma_limit` fails on

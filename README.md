@@ -119,8 +119,8 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | none stated | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | none stated | `make test` (eltwise_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 1,053 cycles large, 991 small | none stated | `make test` (selftest) |
-| worst raw setup slack at the slow corner, 2.5 ns | +72.4 ps small, no failing endpoint, and the layout estimate meets by 130 ps; +78.6 ps large on a tree before the row, queue, lane bus and job flag checks | no negative slack | `make synth-small`, `make synth-large` |
-| safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 13.60% small (13.23% in safety modules, 0.38% in other units' registers), 15.07% before the residue generators were made smaller; 13.33% large (13.02% and 0.31%) on the tree before the new checks | under 15% | `make synth-small`, `make synth-large` |
+| worst raw setup slack at the slow corner, 2.5 ns | +23.9 ps small and +39.5 ps large with no failing endpoint in either build, and the layout estimate meets by 6.3 ps small and 96.2 ps large | no negative slack | `make synth-small`, `make synth-large` |
+| safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 13.58% small (13.20% in safety modules, 0.38% in other units' registers) and 11.83% large (11.51% and 0.32%) | under 15% | `make synth-small`, `make synth-large` |
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) on the stage of the previous release; not measured again on this release's stage | at least 90% | `make faultgrade` |
 | line and branch coverage per unit, small build | every unit at least 97.8% line and 93.3% branch on 41 of the 94 small-build runs, on the tree before this release's RTL changes (`dv/coverage/README.rst`); the whole list was not run | 90% each | `make coverage` |
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
@@ -174,9 +174,13 @@ alarm pipes of each stage's residue check were merged after s5 (15.04% to
 the float product check in `tad_res_fp`) were changed to add their base-4
 digits as plain binary numbers and fold the total once, instead of reducing
 mod 3 at every level of the tree. That took the small build from 15.07% to
-13.60% (`make synth-small`), mostly in the stages, whose `tad_res_stage`
-and `tad_res_fp` together came to 22 um2 less per stage. The old and new
-netlists of both modules were compared and found equivalent.
+13.60% on the tree of that change (`make synth-small`), mostly in the
+stages, whose `tad_res_stage` and `tad_res_fp` together came to 22 um2 less
+per stage. The old and new netlists of both modules were compared and found
+equivalent. The large build was last measured at 13.33% before this
+release's checks and the smaller generators (`make synth-large`). Its fall
+to the figure of the table is about what 22 um2 less in each of its 256
+stages gives (1.4% of its standard-cell area).
 
 The fault grade synthesizes one stage with Yosys, with its registers turned
 into wires and the format held at INT8, and simulates every single stuck-at
@@ -311,8 +315,6 @@ parameter, so the eight-cycle stage did not change it.
   is always a multiple of 3 escape mod 3. A fault on an integer multiplier's
   own input pin is missed on a row whose paired B element is a nonzero
   multiple of 3, and the A input parity misses an even number of wrong bits.
-- The large build's safety share, 13.33% (`make synth-large`), was measured
-  before this release's checks.
 - The checks added in this release leave some single faults to chance
   (each named in the Safety mechanisms section of `doc/architecture.rst`):
   an even number of flipped bits among one reader's fields of a `tad_opf`

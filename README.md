@@ -121,7 +121,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 1,053 cycles large, 991 small | none stated | `make test` (selftest) |
 | worst raw setup slack at the slow corner, 2.5 ns | +23.9 ps small and +39.5 ps large with no failing endpoint in either build, and the layout estimate meets by 6.3 ps small and 96.2 ps large | no negative slack | `make synth-small`, `make synth-large` |
 | safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 13.58% small (13.20% in safety modules, 0.38% in other units' registers) and 11.83% large (11.51% and 0.32%) | under 15% | `make synth-small`, `make synth-large` |
-| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) on the stage of the previous release; not measured again on this release's stage | at least 90% | `make faultgrade` |
+| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on this release's stage | at least 90% | `make faultgrade` |
 | line and branch coverage per unit, small build | every unit at least 97.8% line and 93.3% branch on 41 of the 94 small-build runs, on the tree before this release's RTL changes (`dv/coverage/README.rst`); the whole list was not run | 90% each | `make coverage` |
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
 | stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`); the multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
@@ -184,10 +184,13 @@ stages gives (1.4% of its standard-cell area).
 
 The fault grade synthesizes one stage with Yosys, with its registers turned
 into wires and the format held at INT8, and simulates every single stuck-at
-fault with kyupy on the 266,375 INT8 rows that tb_mac drives. A fault counts
+fault with kyupy on the 266,284 INT8 rows that tb_mac drives. A fault counts
 as output-corrupting when some row gives a wrong sum, and as flagged when the
 residue or transport alarm rises on such a row. Faults on the flip-flops' own
 pins, the valid pipe, the format decode and the float path are not modelled.
+The 198 rows into which tb_mac injects a fault of its own are left out. The
+grade of the table took 381 s. kyupy compiles its simulator with numba when
+numba is installed beside it, as it was for that run.
 
 The upset campaign (`make upsets`, outside CI; `UPSET_RUNS`, `UPSET_SEED`
 and `UPSET_JOBS` set its size, seed and parallel runs) flips one register
@@ -310,7 +313,7 @@ parameter, so the eight-cycle stage did not change it.
   `tad_ppu`. A fault there gives a wrong result with no alarm.
 - The stage's own residue check is taken at its s4 sum, so a fault in the
   output registers after it is caught only by the next stage's check of the
-  incoming word (64 of the 68 fault-grade escapes). A stuck signedness bit of
+  incoming word (64 of the 67 fault-grade escapes). A stuck signedness bit of
   B fools the B check and the multipliers alike, and adder faults whose error
   is always a multiple of 3 escape mod 3. A fault on an integer multiplier's
   own input pin is missed on a row whose paired B element is a nonzero
@@ -385,5 +388,5 @@ parameter, so the eight-cycle stage did not change it.
 - `make faultgrade`, `make formal`, `make coverage`, `make upsets`,
   `make pnr`, `make eqcheck` and `make gls` run outside CI, and so does the
   cover task of `make formal-ctrl`, which takes several minutes. `make
-  faultgrade`, `make gls` and the layout of the changed units were not run
-  again on this release's RTL.
+  gls` and the layout of the changed units were not run again on this
+  release's RTL.

@@ -119,9 +119,9 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | none stated | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | none stated | `make test` (eltwise_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 1,053 cycles large, 991 small | none stated | `make test` (selftest) |
-| worst raw setup slack at the slow corner, 2.5 ns | +72.4 ps small, no failing endpoint, and the layout estimate meets by 130 ps; +78.6 ps large on a tree before the row, queue, lane bus and job flag checks | no negative slack | `make synth-small`, `make synth-large` |
-| safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 13.60% small (13.23% in safety modules, 0.38% in other units' registers), 15.07% before the residue generators were made smaller; 13.33% large (13.02% and 0.31%) on the tree before the new checks | under 15% | `make synth-small`, `make synth-large` |
-| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) on the stage of the previous release; not measured again on this release's stage | at least 90% | `make faultgrade` |
+| worst raw setup slack at the slow corner, 2.5 ns | +23.9 ps small and +39.5 ps large with no failing endpoint in either build, and the layout estimate meets by 6.3 ps small and 96.2 ps large | no negative slack | `make synth-small`, `make synth-large` |
+| safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 13.58% small (13.20% in safety modules, 0.38% in other units' registers) and 11.83% large (11.51% and 0.32%) | under 15% | `make synth-small`, `make synth-large` |
+| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on this release's stage | at least 90% | `make faultgrade` |
 | line and branch coverage per unit, small build | every unit at least 97.8% line and 93.3% branch on 41 of the 94 small-build runs, on the tree before this release's RTL changes (`dv/coverage/README.rst`); the whole list was not run | 90% each | `make coverage` |
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
 | stage proofs | 114 of 118 tasks proved in one whole run: multipliers, product facts with the residue fact by an exhaustive sweep, the integer lemma chain (s2, terms, compressor tree, s3, s4, output) for INT4 and INT8 with every signedness pair, the float lemma chain from s2 to the output for E4M3, E5M2, BF16 and FP16, float special rows, corner covers, FP8 and FP16 alarms. The 4 integer alarm tasks were undecided at their 240 s limit. The run took 1,727 s on 2 jobs (`formal/README.rst`). The multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
@@ -174,16 +174,23 @@ alarm pipes of each stage's residue check were merged after s5 (15.04% to
 the float product check in `tad_res_fp`) were changed to add their base-4
 digits as plain binary numbers and fold the total once, instead of reducing
 mod 3 at every level of the tree. That took the small build from 15.07% to
-13.60% (`make synth-small`), mostly in the stages, whose `tad_res_stage`
-and `tad_res_fp` together came to 22 um2 less per stage. The old and new
-netlists of both modules were compared and found equivalent.
+13.60% on the tree of that change (`make synth-small`), mostly in the
+stages, whose `tad_res_stage` and `tad_res_fp` together came to 22 um2 less
+per stage. The old and new netlists of both modules were compared and found
+equivalent. The large build was last measured at 13.33% before this
+release's checks and the smaller generators (`make synth-large`). Its fall
+to the figure of the table is about what 22 um2 less in each of its 256
+stages gives (1.4% of its standard-cell area).
 
 The fault grade synthesizes one stage with Yosys, with its registers turned
 into wires and the format held at INT8, and simulates every single stuck-at
-fault with kyupy on the 266,375 INT8 rows that tb_mac drives. A fault counts
+fault with kyupy on the 266,284 INT8 rows that tb_mac drives. A fault counts
 as output-corrupting when some row gives a wrong sum, and as flagged when the
 residue or transport alarm rises on such a row. Faults on the flip-flops' own
 pins, the valid pipe, the format decode and the float path are not modelled.
+The 198 rows into which tb_mac injects a fault of its own are left out. The
+grade of the table took 381 s. kyupy compiles its simulator with numba when
+numba is installed beside it, as it was for that run.
 
 The upset campaign (`make upsets`, outside CI; `UPSET_RUNS`, `UPSET_SEED`
 and `UPSET_JOBS` set its size, seed and parallel runs) flips one register
@@ -309,13 +316,11 @@ parameter, so the eight-cycle stage did not change it.
   `tad_ppu`. A fault there gives a wrong result with no alarm.
 - The stage's own residue check is taken at its s4 sum, so a fault in the
   output registers after it is caught only by the next stage's check of the
-  incoming word (64 of the 68 fault-grade escapes). A stuck signedness bit of
+  incoming word (64 of the 67 fault-grade escapes). A stuck signedness bit of
   B fools the B check and the multipliers alike, and adder faults whose error
   is always a multiple of 3 escape mod 3. A fault on an integer multiplier's
   own input pin is missed on a row whose paired B element is a nonzero
   multiple of 3, and the A input parity misses an even number of wrong bits.
-- The large build's safety share, 13.33% (`make synth-large`), was measured
-  before this release's checks.
 - The checks added in this release leave some single faults to chance
   (each named in the Safety mechanisms section of `doc/architecture.rst`):
   an even number of flipped bits among one reader's fields of a `tad_opf`
@@ -387,5 +392,5 @@ parameter, so the eight-cycle stage did not change it.
 - `make faultgrade`, `make formal`, `make coverage`, `make upsets`,
   `make pnr`, `make eqcheck` and `make gls` run outside CI, and so does the
   cover task of `make formal-ctrl`, which takes several minutes. `make
-  faultgrade`, `make gls` and the layout of the changed units but `tad_opf`
-  were not run again on this release's RTL.
+  gls` and the layout of the changed units but `tad_opf` were not run again
+  on this release's RTL.

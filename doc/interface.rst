@@ -633,7 +633,7 @@ Its steps are described in the microarchitecture document. It starts in the
 cycle after the zero-fill ends, and again when software writes
 ``CTRL.SELFTEST`` while no job is being fetched, running or aborting.
 
-From a ``CTRL.SELFTEST`` write to IRQ_STATUS.STDONE it takes 1,049 cycles on
+From a ``CTRL.SELFTEST`` write to IRQ_STATUS.STDONE it takes 1,053 cycles on
 the large build and 991 on the small, and STATUS.STDONE is first set about
 3,100 cycles (large) or 1,510 cycles (small) after the reset release,
 zero-fill included (``make test``, test ``selftest``). The self-test fails

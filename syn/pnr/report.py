@@ -28,12 +28,19 @@ def number(text, pattern, what):
 
 
 def worst_path(text, delay):
+    """Corner and slack of the worst path, since the report gives one path per group."""
     body = section(text, f"report_checks -path_delay {delay}")
-    corner = re.search(r"^Corner: (\S+)$", body, re.M)
-    slack = re.search(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)$", body, re.M)
-    if not corner or not slack:
-        raise Missing(f"no corner or slack in the {delay} path")
-    return corner.group(1), float(slack.group(1))
+    paths = []
+    for path in re.split(r"^Startpoint: ", body, flags=re.M)[1:]:
+        corner = re.search(r"^Corner: (\S+)$", path, re.M)
+        slack = re.search(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)$", path, re.M)
+        if not corner or not slack:
+            raise Missing(f"no corner or slack in a {delay} path")
+        paths.append((float(slack.group(1)), corner.group(1)))
+    if not paths:
+        raise Missing(f"no {delay} path")
+    slack, corner = min(paths)
+    return corner, slack
 
 
 def corner_slacks(path):

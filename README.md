@@ -29,7 +29,7 @@ with a SystemVerilog testbench and a Python reference model.
 
 | folder | contents |
 |---|---|
-| `rtl/` | the design; `tad_large.f` and `tad_small.f` select the two builds, `include/` holds the shared localparams, `macros/` the behavioural models of the RAM macros |
+| `rtl/` | the design; `tad_large.f` and `tad_small.f` select the two builds (`tad_mini.f`, a reduced build of 4 channels, does not elaborate), `include/` holds the shared localparams, `macros/` the behavioural models of the RAM macros |
 | `dv/` | reference model (`model/tad_model.py`, with the float stage and conversions in `model/tad_fp.py`), top-level testbench and tests, unit testbenches of `tad_spm`, `tad_dma`, `tad_mac`, `tad_opf` and the element lanes, assertion checkers, mutants, the Verilator coverage run (`coverage/`) and the stuck-at fault grade (`faultgrade/`) |
 | `doc/` | `interface.rst` (ports, registers, descriptors: what software and the SoC see), `architecture.rst` (the units), `design_review.rst` |
 | `sw/` | `tad_regs.h`, the register and descriptor header, and its check against the RTL |
@@ -126,8 +126,9 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
 | stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`); the multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
-| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_acc`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners with no router violation, worst +47.0 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the large `tad_acc` routes clean but misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
-| routed netlist against RTL | proved for the same nine units and the large `tad_acc` | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-tad_acc` |
+| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners with no router violation, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` routes clean but misses hold at BC by 41.4 ps on 16 seed output ports, and the large `tad_acc`, laid out before this release's checks, by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-tad_acc` |
+| routed netlist against RTL | proved for the nine small units and the large `tad_acc` | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-tad_acc` |
+| routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired, on the tree before this release's checks; the silent run is now detected (Known issues) | no silent and no hung run | `make upsets` |
 | mutants | 104 rows: 87 killed by their tests, m23 waived, 16 proved equivalent (`make mutants-equiv`), none left. The 86 kills of the last whole run stand, and m56 was run alone against `axi_w_early` (`dv/mutants/run.py`). The eight rows proved in this release (m92, m94, m95, m96, m99, m100, m104, m105) were proved alone, not in a whole `make mutants-equiv` run | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
@@ -266,16 +267,19 @@ parameter, so the eight-cycle stage did not change it.
   an upset of that residue), because those checkers assume no upset. The
   campaign and its reproducer tests run on the small build only.
 - Layout: the whole small build (about 1.5 million cells) was not laid out,
-  because the run ran out of memory here, and the whole block at a reduced
-  size was not tried, so paths between units are timed only in synthesis.
-  `make pnr` lays out units alone. The large build's units but `tad_acc`
-  were not laid out in this release, and the large `tad_acc` misses hold at
-  BC by 63.6 ps (`make pnr-large-tad_acc`, `syn/pnr/README.rst`). The units were laid out from the RTL as it stood
-  before this release's checks were added to the command processor,
-  accumulator, post-processor and alarm aggregation, so the figures of
-  `tad_cmd`, `tad_acc`, `tad_ppu` and `tad_safe` are not those of this
-  release's RTL, which was not laid out. `tad_opf` was laid out from this
-  release's RTL.
+  because the run ran out of memory here, so paths between units are timed
+  only in synthesis. `make pnr` lays out units alone. The reduced build
+  `rtl/tad_mini.f` (4 channels, a 64 KB scratchpad) fails `make lint-mini`
+  and `make elab-mini`, because the PPU row packing needs at least 8 channels
+  and the output buffer banks of `tad_ppu_wb` and its lockstep copy need at
+  least 16. A 32 KB scratchpad also fails lint in `tad_ram_sp`. With 16
+  channels the build keeps the whole array of the small build and was not
+  laid out (`syn/pnr/README.rst`). The small `tad_acc` misses hold at BC by
+  41.4 ps on 16 seed output ports after hold repair stopped at its buffer
+  limit (`make pnr-small-tad_acc`). The large build's units but `tad_acc`
+  were not laid out in this release, and the large `tad_acc`, laid out from
+  the RTL before this release's checks, misses hold at BC by 63.6 ps (`make
+  pnr-large-tad_acc`).
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers and fault sites, which name
   RTL hierarchy. The behavioural RAM models keep their read data across idle
@@ -383,5 +387,4 @@ parameter, so the eight-cycle stage did not change it.
 - `make faultgrade`, `make formal`, `make coverage`, `make upsets`,
   `make pnr`, `make eqcheck` and `make gls` run outside CI, and so does the
   cover task of `make formal-ctrl`, which takes several minutes. `make
-  faultgrade`, `make gls` and the layout of the changed units but `tad_opf`
-  were not run again on this release's RTL.
+  faultgrade` and `make gls` were not run again on this release's RTL.

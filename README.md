@@ -126,8 +126,8 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
 | stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`); the multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
-| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners with no router violation, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` routes clean but misses hold at BC by 41.4 ps on 16 seed output ports at the placement density of the layout settings (0.60), and meets both at a density of 0.50 (+202.3 ps setup at WC, +6.8 ps hold at BC); the large `tad_acc`, laid out before this release's checks, misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-small-tad_acc PLACE_DENSITY=0.50`, `make pnr-large-tad_acc` |
-| routed netlist against RTL | proved for the nine small units (`tad_acc` at both densities) and the large `tad_acc` | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-tad_acc` |
+| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners with no router violation, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` routes clean but misses hold at BC by 41.4 ps on 16 output ports at the placement density of the layout settings (0.60), and meets both at a density of 0.50 (+202.3 ps setup at WC, +6.8 ps hold at BC); the large `tad_acc` routes clean but misses hold by 105.3 ps at WC and 14.9 ps at BC at 0.60, and by 76.5 ps at BC at 0.50; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-small-tad_acc PLACE_DENSITY=0.50`, `make pnr-large-tad_acc`, `make pnr-large-tad_acc PLACE_DENSITY=0.50` |
+| routed netlist against RTL | proved for the nine small units and the large `tad_acc` (`tad_acc` at both densities) | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-tad_acc` |
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired, on the tree before this release's checks; the silent run is now detected (Known issues) | no silent and no hung run | `make upsets` |
@@ -275,13 +275,14 @@ parameter, so the eight-cycle stage did not change it.
   least 16. A 32 KB scratchpad also fails lint in `tad_ram_sp`. With 16
   channels the build keeps the whole array of the small build and was not
   laid out (`syn/pnr/README.rst`). The small `tad_acc` misses hold at BC by
-  41.4 ps on 16 seed output ports after hold repair stopped at its buffer
-  limit (`make pnr-small-tad_acc`). It meets at a placement density of 0.50
+  41.4 ps on 16 output ports after hold repair stopped at its buffer limit
+  (`make pnr-small-tad_acc`). It meets at a placement density of 0.50
   (`make pnr-small-tad_acc PLACE_DENSITY=0.50`), but the layout settings
-  keep 0.60 for every unit. The large build's units but `tad_acc`
-  were not laid out in this release, and the large `tad_acc`, laid out from
-  the RTL before this release's checks, misses hold at BC by 63.6 ps (`make
-  pnr-large-tad_acc`).
+  keep 0.60 for every unit. The large build's units but `tad_acc` were not
+  laid out in this release, and the large `tad_acc` misses hold at both
+  densities, by 105.3 ps at WC and 14.9 ps at BC at 0.60 (`make
+  pnr-large-tad_acc`) and by 76.5 ps at BC at 0.50 (`make pnr-large-tad_acc
+  PLACE_DENSITY=0.50`).
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers and fault sites, which name
   RTL hierarchy. The behavioural RAM models keep their read data across idle

@@ -129,7 +129,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_acc`, `tad_ppu` and `tad_safe` of the small build meet both at both corners with no router violation, worst +47.0 ps setup at WC (`tad_spm`) and +6.3 ps hold at BC (`tad_acc`); the large `tad_acc` routes clean but misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
 | routed netlist against RTL | proved for the same seven units | proved | `make eqcheck-small-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
-| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired, on the tree before this release's checks; the silent run is now detected (Known issues) | no silent and no hung run | `make upsets` |
+| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
 | mutants | 104 rows: 87 killed by their tests, m23 waived, 16 proved equivalent (`make mutants-equiv`), none left. The 86 kills of the last whole run stand, and m56 was run alone against `axi_w_early` (`dv/mutants/run.py`). The eight rows proved in this release (m92, m94, m95, m96, m99, m100, m104, m105) were proved alone, not in a whole `make mutants-equiv` run | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
@@ -213,8 +213,10 @@ the testbench reads the outcome, then takes the recovery that the
 specification gives: a reset after a fatal state or a lockstep or watchdog
 alarm, otherwise a clear of the alarms and the log and a resume, which runs a
 failed job again. A second job then runs, and both outputs are checked
-against the model. A run is masked (right output, no alarm), detected
-(alarm, the job ended with its error, both jobs right after the recovery),
+against the model. The job with the upset may send beats with no byte
+strobe, as a fatal engine does to drain its bursts. A run is masked (right
+output, no alarm), detected (alarm, the job ended with its error, both jobs
+right after the recovery),
 silent (success with a wrong output) or hung (the testbench's cycle
 watchdog, three times the clean run's cycles plus 20,000). An alarm with a
 success, an error with no alarm, a wrong job after the recovery and a
@@ -231,21 +233,21 @@ checkers stay on throughout, and nothing is turned off in a test without an
 upset, so a checker assertion in the campaign is one that fires outside the
 upset unit or after the reset. The named upset tests run the same way.
 
-The campaign of the table listed 5,485 candidate bits in `tad_cmd`, 12,887
-in `tad_opf`, 4,481 in `tad_array`, 1,890 in `tad_acc` and 19,415 in
+The campaign of the table listed 5,505 candidate bits in `tad_cmd`, 12,963
+in `tad_opf`, 4,616 in `tad_array`, 1,984 in `tad_acc` and 19,420 in
 `tad_ppu`. Six register array elements of the PPU parameter buffer (192 bits
 of shifts and 128 of their residues) are left out of those because the
 simulator refuses a write to an element that is itself an array; the
-campaign lists them in `build/upsets/refused.txt`. The run took 57 minutes on 4 parallel
-jobs (10 of them for the register list) on a machine shared with other
-runs. Its four runs outside masked and detected were run again with
-`--recheck` after the job with the upset was allowed zero-strobe beats, which
-a fatal engine sends to drain its bursts, and one of them moved from a wrong
-next job to detected. Bits are drawn evenly over a unit's candidate bits, so
-wide registers (the skew data lines, the PPU lane words) take most of the
-runs. Only one run landed on a site of the ten known upset failures of the
-list (bit 6 of the C base of queue entry 1, 33 cycles in), and it was
-masked.
+campaign lists them in `build/upsets/refused.txt`. The run took 86 minutes
+on 3 parallel jobs (2 of them for the register list) on a machine shared
+with other runs, and a run of two jobs took 49 s on average. Of the 42
+detected runs, 17 took a reset and 25 a resume. Their causes were TRANSPORT
+(20), LOCKSTEP (17), RESIDUE (4) and ECC_UE (1). Bits are drawn evenly over
+a unit's candidate bits, so wide registers (the skew data lines, the PPU
+lane words) take most of the runs. Run 192 landed on the C line stride of
+the `tad_cmd` descriptor check 253 cycles into the BF16 GEMM, as the silent
+run of the earlier campaign did (bit 12 here, bit 3 there), and was
+detected.
 
 The Murphi models passed when re-run in this release (`make model`: 17,834
 and 3,396 states). Their pass pipeline is a scaled timeline with no latency
@@ -254,16 +256,20 @@ parameter, so the eight-cycle stage did not change it.
 ## Known issues
 
 - Single upsets: the campaign of the table (`make upsets`, 300 runs at seed
-  1) ran on the tree before this release's checks, and found one silent run,
-  bit 3 of the C line stride held by the `tad_cmd` descriptor check flipped
-  in a BF16 GEMM. The parity over the descriptor check's results now ends
-  that job with LOCKSTEP (`upset_bf16_check_c_line` and `check_c_line_upset`
-  pass). On this release's tree the campaign was stopped for time after 25
-  of its 300 runs had ended (23 masked, 2 detected, none silent or hung), so
-  no silent and no hung run is not yet shown. In two detected runs a
-  checker assertion fired (the `tad_cmd` checker's `head_moves` after an
-  upset of the ring head, the `tad_acc` checker's seed residue check after
-  an upset of that residue), because those checkers assume no upset. The
+  1 on this release's tree) found no silent and no hung run. That is a
+  sample of 300 of the 44,488 candidate bits, each flipped at one cycle,
+  and bits in RAMs, SECDED code words and data words with a residue or
+  check companion are not flipped. The campaign on the tree before this
+  release's checks found one silent run, bit 3 of the C line stride held by
+  the `tad_cmd` descriptor check flipped in a BF16 GEMM, which the parity
+  over the descriptor check's results now ends with LOCKSTEP
+  (`upset_bf16_check_c_line` and `check_c_line_upset` pass on the small
+  build). In two detected runs of that campaign a checker assertion fired
+  (the `tad_cmd` checker's `head_moves` after an upset of the ring head,
+  the `tad_acc` checker's seed residue check after an upset of that
+  residue), because those checkers assume no upset. The assertions under the upset unit are now off
+  until the recovery reset, and in the 283 runs of this release's campaign
+  that took no reset they stayed off to the end, second job included. The
   campaign and its reproducer tests run on the small build only.
 - Layout: the whole small build (about 1.5 million cells) was not laid out,
   because the run ran out of memory here, and the whole block at a reduced

@@ -216,9 +216,9 @@ failed job again. A second job then runs, and both outputs are checked
 against the model. The job with the upset may send beats with no byte
 strobe, as a fatal engine does to drain its bursts. A run is masked (right
 output, no alarm), detected (alarm, the job ended with its error, both jobs
-right after the recovery),
-silent (success with a wrong output) or hung (the testbench's cycle
-watchdog, three times the clean run's cycles plus 20,000). An alarm with a
+right after the recovery), silent (success with a wrong output) or hung (the
+testbench's cycle watchdog, three times the clean run's cycles plus 20,000).
+An alarm with a
 success, an error with no alarm, a wrong job after the recovery and a
 checker assertion are counted on their own. A run that cannot be sorted
 fails the campaign. Each silent or hung run has a named test

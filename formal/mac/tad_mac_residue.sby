@@ -6,20 +6,30 @@
 # between the two of its width. acc_word flips one bit of the incoming word
 # behind its carried residue and expects the residue alarm with that row.
 [tasks]
-int8
-int4
-fp8
-fp16
-acc_word_int8 acc_word
-acc_word_int4 acc_word
+int8 alarm
+int4 alarm
+fp8 alarm
+fp16 alarm
+acc_word_int8 alarm acc_word
+acc_word_int4 alarm acc_word
+int8_sum sum
+int4_sum sum
+int8_predict predict
+int4_predict predict
 
 [options]
 mode bmc
-depth 10
-skip 9
+alarm: depth 10
+alarm: skip 9
+sum: depth 2
+sum: skip 1
+predict: depth 3
+predict: skip 2
 int8: timeout 240
 int4: timeout 240
 acc_word: timeout 240
+sum: timeout 120
+predict: timeout 120
 fp8: timeout 600
 fp16: timeout 600
 vcd off
@@ -28,12 +38,16 @@ vcd off
 smtbmc --nopresat yices
 
 [script]
-int8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-int4: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-fp8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_FP8 tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-fp16: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_FP16 tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-acc_word_int8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_ACC_WORD tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
-acc_word_int4: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_ACC_WORD -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+int8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+int4: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+int8_sum: read_slang -I . -D TAD_FV_SUM -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+int4_sum: read_slang -I . -D TAD_FV_SUM -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+int8_predict: read_slang -I . -D TAD_FV_PREDICT -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+int4_predict: read_slang -I . -D TAD_FV_PREDICT -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+fp8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_FP8 tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+fp16: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_FP16 tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+acc_word_int8: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_ACC_WORD tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
+acc_word_int4: read_slang -I . -D TAD_FV_TOP=tad_mac_residue_fv -D TAD_FV_RESIDUE_FACTS -D TAD_FV_ACC_WORD -D TAD_FV_INT4 tad_mac_fv_pkg.sv tad_res_fv_pkg.sv tad_mac_ref.sv tad_mac_residue_fv.sv tad_mac_imul_free.sv tad_mac_fp_mul_free.sv tad_mac.v tad_mac_fp.v tad_mac_fp_align.v tad_mac_fp_unpack.v tad_mac_fp_round.v tad_res_stage.v tad_res_fp.v tad_res_chk.v tad_res_gen.v --top tad_mac_residue_fv
 prep -top tad_mac_residue_fv
 # Map the small register arrays but keep the product tables as arrays, whose
 # contents stay fixed because nothing writes them
@@ -41,10 +55,13 @@ memory_map r:SIZE<1024
 async2sync
 
 [file tad_fv_task.vh]
-`define TAD_FV_DEPTH 10
+alarm: `define TAD_FV_DEPTH 10
+sum: `define TAD_FV_DEPTH 2
+predict: `define TAD_FV_DEPTH 3
 
 [files]
 tad_mac_fv_pkg.sv
+tad_res_fv_pkg.sv
 tad_mac_ref.sv
 tad_mac_residue_fv.sv
 tad_mac_imul_free.sv

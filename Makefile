@@ -134,6 +134,7 @@ formal:
 	  --limit $(FORMAL_LIMIT) --sweep '$(SIM) -I formal/mac formal/mac/tad_mac_fv_pkg.sv \
 	  rtl/tad_mac_imul.v rtl/tad_mac_fp_mul.v formal/mac/tad_mac_mul_sweep.sv --top tad_mac_mul_sweep' \
 	  formal/mac/tad_mac_mul.sby formal/mac/tad_mac_int.sby formal/mac/tad_mac_stage.sby \
+	  formal/mac/tad_mac_res_sum.sby \
 	  formal/mac/tad_mac_residue.sby formal/mac/tad_mac_fp.sby
 
 # Reference of the stage proofs against the testbench model, outside CI

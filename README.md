@@ -124,7 +124,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) on the stage of the previous release; not measured again on this release's stage | at least 90% | `make faultgrade` |
 | line and branch coverage per unit, small build | every unit at least 97.8% line and 93.3% branch on 41 of the 94 small-build runs, on the tree before this release's RTL changes (`dv/coverage/README.rst`); the whole list was not run | 90% each | `make coverage` |
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
-| stage proofs | 114 of 118 tasks proved in one whole run: multipliers, product facts with the residue fact by an exhaustive sweep, the integer lemma chain (s2, terms, compressor tree, s3, s4, output) for INT4 and INT8 with every signedness pair, the float lemma chain from s2 to the output for E4M3, E5M2, BF16 and FP16, float special rows, corner covers, FP8 and FP16 alarms. The 4 integer alarm tasks were undecided at their 240 s limit. The run took 1,727 s on 2 jobs (`formal/README.rst`). The multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
+| stage proofs | 128 of 128 tasks proved in one whole run: multipliers, product facts with the residue fact by an exhaustive sweep, the integer lemma chain (s2, terms, compressor tree, s3, s4, output) for INT4 and INT8 with every signedness pair, the float lemma chain from s2 to the output for E4M3, E5M2, BF16 and FP16, float special rows, corner covers, the residue lemmas, and the INT4, INT8, FP8 and FP16 alarms. The integer alarm tasks took 62 to 79 s each. The run took 1,369 s on 2 jobs (`formal/README.rst`). The multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_acc`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners with no router violation, worst +47.0 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the large `tad_acc` routes clean but misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
 | routed netlist against RTL | proved for the same nine units and the large `tad_acc` | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-tad_acc` |
@@ -287,15 +287,11 @@ parameter, so the eight-cycle stage did not change it.
   `mac_fp_cancel` (`make test`, targets `known-mac-fp_cancel-*`) checks the
   bound on that example and on the random stage vectors that meet the
   condition, and fails on each of them.
-- Stage proofs: the four integer alarm tasks (`tad_mac_residue:int8`,
-  `int4`, `acc_word_int8` and `acc_word_int4`) were undecided at their
-  240 s limit in the last whole `make formal` run, and `int8` also at 900 s
-  with bitwuzla in a copy run by hand. They count as not passed, so `make
-  formal` fails, and it is not proved that a fault-free integer row never
-  raises the residue alarm or that a flipped bit of the incoming word always
-  does. The other 114 tasks were proved in that run, the integer and float
-  lemma chains among them. The proofs hold reset inactive and fix the format
-  per task.
+- Stage proofs: the proofs hold reset inactive and fix the format per
+  task. The alarm tasks take rows whose carried residues are right, except
+  for the one flipped bit of the incoming word in the `acc_word` tasks, and
+  the residue fact of the significand products is proved by the exhaustive
+  sweep only (`make formal`, `formal/README.rst`).
 - The slot count bounds are proved for jobs that start with no read owed by
   the DMA (`make formal-ctrl`, sem_bounds). That a job which ends normally
   leaves no read owed is not proved, because it needs an invariant that ties

@@ -22,3 +22,38 @@ foreach corner $::env(CORNERS) {
 }
 
 close $corner_file
+
+# Hold paths and failing hold ends of each corner
+set hold_file [file join $::env(REPORTS_DIR) 6_hold_paths.rpt]
+set hold_channel [open $hold_file w]
+
+proc end_kind { pin } {
+  if { [get_property $pin is_port] } {
+    return port
+  }
+  set master [get_property [get_cells -of_objects $pin] ref_name]
+  if { [string match fake* $master] } {
+    return "macro [get_property $pin lib_pin_name]"
+  }
+  return "register [get_property $pin lib_pin_name]"
+}
+
+foreach corner $::env(CORNERS) {
+  set failing [find_timing_paths -path_delay min -corner $corner -slack_max 0.0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  set kinds [dict create]
+  foreach path $failing {
+    set kind "[end_kind [get_property $path endpoint]] from [end_kind [get_property $path startpoint]]"
+    dict incr kinds $kind
+  }
+  puts $hold_channel "corner $corner hold failing [llength $failing]"
+  dict for {kind count} $kinds {
+    puts $hold_channel "  $count to $kind"
+  }
+}
+close $hold_channel
+
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay min -corner $corner -group_path_count 3 -endpoint_path_count 1 \
+    -format full_clock_expanded -fields {slew cap fanout} -digits 1 >> $hold_file
+}

@@ -42,5 +42,23 @@ export MACRO_PLACE_HALO  = 2 2
 # so the reset arcs stay timed from placement on.
 export REMOVE_ABC_BUFFERS = 1
 
+# Settings of one unit of one build, keyed by the run's folder
+TAD_RUN := $(notdir $(WORK_HOME))
+
+# The large tad_opf has 11,196 port bits, and at every second track the die's
+# edge holds only 8,076 of them, so its pins take every track.
+ifeq ($(TAD_RUN),pnr-large-tad_opf)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# On the large tad_acc the flow's hold repair reaches its cap of new buffers
+# with ends still short, so hold_repair.tcl repairs hold again after the clock
+# tree with a higher cap. The margin covers what detailed routing and
+# extraction take from hold after the last repair.
+ifeq ($(TAD_RUN),pnr-large-tad_acc)
+export POST_CTS_TCL       = $(abspath $(PNR_DIR)/hold_repair.tcl)
+export HOLD_SLACK_MARGIN  = 25
+endif
+
 # Reports
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)/corners.tcl)

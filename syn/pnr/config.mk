@@ -51,11 +51,11 @@ ifeq ($(TAD_RUN),pnr-large-tad_opf)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# On the large tad_acc the flow's hold repair reaches its cap of new buffers
-# with ends still short, so hold_repair.tcl repairs hold again after the clock
-# tree with a higher cap. The margin covers what detailed routing and
-# extraction take from hold after the last repair.
-ifeq ($(TAD_RUN),pnr-large-tad_acc)
+# On the large tad_acc and tad_opf the flow's hold repair reaches its cap of
+# new buffers with ends still short, so hold_repair.tcl repairs hold again
+# after the clock tree with a higher cap. The margin covers what detailed
+# routing and extraction take from hold after the last repair.
+ifneq ($(filter $(TAD_RUN),pnr-large-tad_acc pnr-large-tad_opf),)
 export POST_CTS_TCL       = $(abspath $(PNR_DIR)/hold_repair.tcl)
 export HOLD_SLACK_MARGIN  = 25
 endif

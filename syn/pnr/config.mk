@@ -60,5 +60,11 @@ export POST_CTS_TCL       = $(abspath $(PNR_DIR)/hold_repair.tcl)
 export HOLD_SLACK_MARGIN  = 25
 endif
 
+# The large tad_ppu closes hold on the global routes with the flow's repair
+# alone, and the margin keeps what detailed routing and extraction take.
+ifeq ($(TAD_RUN),pnr-large-tad_ppu)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # Reports
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_DIR)/corners.tcl)

@@ -126,7 +126,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
 | stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`); the multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
-| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_acc`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +47.0 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); of the large build `tad_mac`, `tad_opf` and `tad_acc` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), `tad_ppu` misses hold at BC by 10.1 ps on 3 outputs and `tad_spm` misses hold by 152.6 ps at BC and 12.1 ps at WC (Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
+| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_acc`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +47.0 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); of the large build `tad_mac`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), and `tad_spm` misses hold by 152.6 ps at BC and 12.1 ps at WC (Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
 | routed netlist against RTL | proved for the same nine units of the small build and for `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` of the large build | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 280, detected 17, silent 1, hung 0, and 2 detected runs in which a checker assertion fired, on the tree before this release's checks; the silent run is now detected (Known issues) | no silent and no hung run | `make upsets` |
@@ -268,22 +268,21 @@ parameter, so the eight-cycle stage did not change it.
 - Layout: the whole small build (about 1.5 million cells) was not laid out,
   because the run ran out of memory here, and the whole block at a reduced
   size was not tried, so paths between units are timed only in synthesis.
-  `make pnr` lays out units alone. The large `tad_ppu` misses hold at BC by
-  10.1 ps on three outputs (`make pnr-large-tad_ppu`), because detailed
-  routing and extraction took what hold repair had closed on the global
-  routes. The large `tad_spm` misses hold by 152.6 ps at BC and 12.1 ps at WC
-  (`make pnr-large-tad_spm`), mostly on paths from an input straight to an
-  output such as its grants. The port clock has one latency for both
-  corners, from the BC tree's earliest arrival to the WC tree's last early
-  one, so such a path sees the whole spread of about 340 ps, and hold repair
-  left these paths short. A mode for each corner was not tried. The large `tad_acc` and `tad_opf` met both corners only with a
-  second hold repair after the clock tree and a 25 ps hold margin, because
-  the flow's repair stops at 20% new buffers (`syn/pnr/README.rst`). The
-  small units were laid out from the RTL as it stood before this release's
-  checks were added to the command processor, accumulator, post-processor
-  and alarm aggregation, so the figures of the small `tad_cmd`, `tad_acc`,
-  `tad_ppu` and `tad_safe` are not those of this release's RTL. The small
-  `tad_opf` and every large unit were laid out from this release's RTL.
+  `make pnr` lays out units alone. The large `tad_spm` misses hold by
+  152.6 ps at BC and 12.1 ps at WC (`make pnr-large-tad_spm`), mostly on
+  paths from an input straight to an output such as its grants. The port
+  clock has one latency for both corners, from the BC tree's earliest
+  arrival to the WC tree's last early one, so such a path sees the whole
+  spread of about 340 ps, and hold repair left these paths short. A mode for
+  each corner was not tried. The large `tad_acc` and `tad_opf` met both
+  corners only with a second hold repair after the clock tree and a 25 ps
+  hold margin, because the flow's repair stops at 20% new buffers, and the
+  large `tad_ppu` with the margin alone (`syn/pnr/README.rst`). The small
+  units were laid out from the RTL as it stood before this release's checks
+  were added to the command processor, accumulator, post-processor and alarm
+  aggregation, so the figures of the small `tad_cmd`, `tad_acc`, `tad_ppu`
+  and `tad_safe` are not those of this release's RTL. The small `tad_opf`
+  and every large unit were laid out from this release's RTL.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers and fault sites, which name
   RTL hierarchy. The behavioural RAM models keep their read data across idle

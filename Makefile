@@ -78,11 +78,11 @@ COV_BUILDS ?= small large
 COV_JOBS   ?= 2
 COV_BUILD_JOBS ?= 4
 COV_LARGE  ?= own
+COV_GROUPS := $(shell echo $$(( $(COV_BUILD_JOBS) * 4 )))
 COV_FLAGS  := --main --exe --timing --assert --coverage-line --coverage-user \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-TICKCOUNT \
 	--output-split 20000 --output-split-cfuncs 2000 --output-groups $(COV_GROUPS) -j $(COV_BUILD_JOBS) \
 	dv/coverage/tb_faults.vlt
-COV_GROUPS := $(shell echo $$(( $(COV_BUILD_JOBS) * 4 )))
 COV_SOURCES := $(wildcard rtl/*.v rtl/macros/*.v rtl/include/*.vh rtl/include/*/*.vh \
 	dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv dv/coverage/tb_faults.vlt)
 

@@ -122,8 +122,8 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | worst raw setup slack at the slow corner, 2.5 ns | +72.4 ps small, no failing endpoint, and the layout estimate meets by 130 ps; +78.6 ps large on a tree before the row, queue, lane bus and job flag checks | no negative slack | `make synth-small`, `make synth-large` |
 | safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 13.60% small (13.23% in safety modules, 0.38% in other units' registers), 15.07% before the residue generators were made smaller; 13.33% large (13.02% and 0.31%) on the tree before the new checks | under 15% | `make synth-small`, `make synth-large` |
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,324 of 16,392) on the stage of the previous release; not measured again on this release's stage | at least 90% | `make faultgrade` |
-| line and branch coverage per unit, small build | every unit at least 97.8% line and 93.3% branch on 41 of the 94 small-build runs, on the tree before this release's RTL changes (`dv/coverage/README.rst`); the whole list was not run | 90% each | `make coverage` |
-| cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
+| line and branch coverage per unit, small build | every unit at least 98.1% line and 97.7% branch on 68 of the 130 small-build runs, the rest not run (`dv/coverage/README.rst`); the large model was not built | 90% each | `make coverage` |
+| cover point bins | 117 of 124 hit on those 68 runs | every bin | `make coverage` |
 | stage proofs | 41 tasks proved (multipliers, product facts with the residue fact by an exhaustive sweep, the integer s2, s4 and output lemmas, float special rows, corner covers, FP8 and FP16 alarms), 26 undecided at the limits of their `.sby` files, in 2,250 s on 3 jobs (`formal/README.rst`); the multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_acc`, `tad_ppu` and `tad_safe` of the small build meet both at both corners with no router violation, worst +47.0 ps setup at WC (`tad_spm`) and +6.3 ps hold at BC (`tad_acc`); the large `tad_acc` routes clean but misses hold at BC by 63.6 ps; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>` |
@@ -360,11 +360,13 @@ parameter, so the eight-cycle stage did not change it.
 - BF16 GEMM reaches 86.0% (no target is stated): a 16-bit output row needs
   two write-back grants, and most of the loss is waiting for output-buffer
   credit.
-- Coverage of this release's RTL was not measured. The Verilator model of
-  the small build now builds with the fault hooks (1,317 s on a loaded
-  machine), but only 41 of its 94 runs ended on the tree before this
-  release's RTL changes, and the large model was not built, so `make
-  coverage` has not passed and is not part of CI (`dv/coverage/README.rst`).
+- Coverage was measured on 68 of the 130 small-build runs only. The small
+  model took 1,659 s to build on a loaded machine, and the runs were stopped
+  after 6,470 s on two jobs. Seven cover point bins were not hit (software
+  aborts in two `tad_cmd` states and the scratchpad contention grants). The
+  large model was not built, so `make coverage` has not passed. It cannot
+  join CI under 60 minutes, because its build alone and the rest of CI
+  exceed that (`dv/coverage/README.rst`).
 - Mutants: no row survives, but the proofs of m99, m104 and m105 rest on
   harnesses that copy a valid line from `tad_acc` and `tad_ppu`. That the
   copies match the RTL was read, not proved.

@@ -142,6 +142,9 @@ head whenever head and tail differ. A job's descriptor is fetched only after the
 ended, so jobs never overlap. When a job ends successfully, the head advances
 by one, ``LAST_JOB`` and ``LAST_CAUSE`` are updated, and ``IRQ_STATUS.DONE``
 is set if the descriptor asked for an interrupt.
+Clearing ``ENABLE`` only stops the next fetch. A job that is running, or
+whose descriptor is being fetched or checked, runs to its end and reports as
+usual. To stop a running job, software writes ``CTRL.ABORT``.
 
 When a job fails (a descriptor check, an AXI error response, an uncorrectable
 error, a residue, transport or lockstep mismatch, or a software abort), the
@@ -493,7 +496,8 @@ resident B needs them to be multiples of 32 bytes even when A is in DRAM.
 DWCONV ignores the element-wise operation and the K run field. A staging
 region always counts as two slots, and a region may end exactly at the end
 of the scratchpad. The tile is the smaller of the tile
-field and the output height (GEMM: M); a tile field over 256 fails SHAPE. A
+field and the output height (GEMM: M); a tile field of zero or over 256
+fails SHAPE. A
 streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R
 passes; R of zero, or at least the pass count, is a whole group. More than
 65,535 passes or 4,095 channel chunks per pixel fail SHAPE. Whether B is

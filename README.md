@@ -413,9 +413,5 @@ parameter, so the eight-cycle stage did not change it.
   gls` was not run again on this release's RTL: its synthesis of the whole
   small build was stopped unfinished after 40 minutes on a machine loaded
   with the other runs.
-- The interface does not yet state what clearing CTRL.ENABLE does to a
-  running job, whether a tile height of zero fails the SHAPE check, where a
-  lockstep event falls in the order of safety events that meet in one
-  cycle, what STATUS reads before the zero-fill ends, or the width of
-  INJ_ADDR. Neither document gives these, so they were left out rather than
-  read from the RTL.
+- The interface does not state where a lockstep event falls in the order
+  of safety events that meet in one cycle.

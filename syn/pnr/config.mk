@@ -54,8 +54,10 @@ endif
 # On the large tad_acc and tad_opf the flow's hold repair reaches its cap of
 # new buffers with ends still short, so hold_repair.tcl repairs hold again
 # after the clock tree with a higher cap. The margin covers what detailed
-# routing and extraction take from hold after the last repair.
-ifneq ($(filter $(TAD_RUN),pnr-large-tad_acc pnr-large-tad_opf),)
+# routing and extraction take from hold after the last repair. The small
+# tad_acc reaches the cap as well, with outputs short at BC, and the large
+# tad_spm leaves its grants and outputs short at BC after the one repair.
+ifneq ($(filter $(TAD_RUN),pnr-large-tad_acc pnr-large-tad_opf pnr-small-tad_acc pnr-large-tad_spm),)
 export POST_CTS_TCL       = $(abspath $(PNR_DIR)/hold_repair.tcl)
 export HOLD_SLACK_MARGIN  = 25
 endif

@@ -126,7 +126,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | cover point bins | 65 of 124 hit on those 41 runs (117 of 124 in the last whole run, of the previous release) | every bin | `make coverage` |
 | stage proofs | 128 of 128 tasks proved in one whole run: multipliers, product facts with the residue fact by an exhaustive sweep, the integer lemma chain (s2, terms, compressor tree, s3, s4, output) for INT4 and INT8 with every signedness pair, the float lemma chain from s2 to the output for E4M3, E5M2, BF16 and FP16, float special rows, corner covers, the residue lemmas, and the INT4, INT8, FP8 and FP16 alarms. The integer alarm tasks took 62 to 79 s each. The run took 1,369 s on 2 jobs (`formal/README.rst`). The multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
-| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` misses hold at BC by 41.4 ps on 16 output ports at the placement density of the layout settings (0.60), and meets both at a density of 0.50 (+202.3 ps setup at WC, +6.8 ps hold at BC); of the large build `tad_mac`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), and `tad_spm` misses hold by 152.6 ps at BC and 12.1 ps at WC (Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-small-tad_acc PLACE_DENSITY=0.50`, `make pnr-large-<unit>` |
+| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` meets both with the second hold repair (+137.0 ps setup at WC, +19.3 ps hold at BC); of the large build `tad_mac`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), and `tad_spm` misses hold on paths from an input straight to an output, at best by 152.6 ps at BC and 12.1 ps at WC with the flow's repair alone and by 160.0 ps and 22.1 ps with the second repair (Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
 | routed netlist against RTL | proved for the nine units of the small build (`tad_acc` at both densities) and for `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` of the large build | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist | pass | `make gls` |
@@ -287,20 +287,23 @@ parameter, so the eight-cycle stage did not change it.
   and the output buffer banks of `tad_ppu_wb` and its lockstep copy need at
   least 16. A 32 KB scratchpad also fails lint in `tad_ram_sp`. With 16
   channels the build keeps the whole array of the small build and was not
-  laid out (`syn/pnr/README.rst`). The small `tad_acc` misses hold at BC by
-  41.4 ps on 16 output ports after hold repair stopped at its buffer limit
-  (`make pnr-small-tad_acc`). It meets at a placement density of 0.50
-  (`make pnr-small-tad_acc PLACE_DENSITY=0.50`), but the layout settings
-  keep 0.60 for every unit. The large `tad_spm` misses hold by
-  152.6 ps at BC and 12.1 ps at WC (`make pnr-large-tad_spm`), mostly on
-  paths from an input straight to an output such as its grants. The port
-  clock has one latency for both corners, from the BC tree's earliest
-  arrival to the WC tree's last early one, so such a path sees the whole
-  spread of about 340 ps, and hold repair left these paths short. A mode for
-  each corner was not tried. The large `tad_acc` and `tad_opf` met both
-  corners only with a second hold repair after the clock tree and a 25 ps
-  hold margin, because the flow's repair stops at 20% new buffers, and the
-  large `tad_ppu` with the margin alone (`syn/pnr/README.rst`). Every unit
+  laid out (`syn/pnr/README.rst`). The large `tad_spm` misses hold on paths
+  from an input straight to an output, its grants among them. With the
+  flow's repair alone it missed by 152.6 ps at BC and 12.1 ps at WC, its
+  best figures, and with the second hold repair and the margin it misses by
+  160.0 ps on 4 ends at BC and 22.1 ps on 2 at WC (`make
+  pnr-large-tad_spm`). The port clock has one latency for both corners, from
+  the BC tree's earliest arrival to the WC tree's last early one, so the
+  constraints ask such a path for at least 294.5 ps at either corner. The
+  grants take about 135 ps at BC, and their last gates also carry the
+  address paths, which meet setup at WC by only 67.4 ps, so hold repair
+  left them short. A mode for each corner was not tried. The large
+  `tad_acc` and `tad_opf` and the small `tad_acc` (`make pnr-small-tad_acc`,
+  +19.3 ps hold at BC) met both corners only with a
+  second hold repair after the clock tree and a 25 ps hold margin, because
+  the flow's repair stops at 20% new buffers, and the large `tad_ppu` with
+  the margin alone (`syn/pnr/README.rst`). The small `tad_acc` had missed
+  hold at BC by 41.4 ps with the flow's repair alone. Every unit
   of both builds was laid out from this release's RTL but the small
   `tad_csr`, whose RTL has not changed since its layout.
 - The gate-level tests run on the synthesized netlist of the small build,

@@ -303,7 +303,8 @@ parameter, so the eight-cycle stage did not change it.
   second hold repair after the clock tree and a 25 ps hold margin, because
   the flow's repair stops at 20% new buffers, and the large `tad_ppu` with
   the margin alone (`syn/pnr/README.rst`). The small `tad_acc` had missed
-  hold at BC by 41.4 ps with the flow's repair alone. Every unit
+  hold at BC by 41.4 ps with the flow's repair alone (`make
+  pnr-small-tad_acc` with the earlier settings). Every unit
   of both builds was laid out from this release's RTL but the small
   `tad_csr`, whose RTL has not changed since its layout.
 - The gate-level tests run on the synthesized netlist of the small build,

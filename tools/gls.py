@@ -46,7 +46,10 @@ def write_file_list(args, work):
     for word in list_words(ROOT / "dv/tb/tb.f"):
         if word in DROPPED:
             continue
-        words.append(str(faults) if word == FAULTS else str(ROOT / word))
+        if word.startswith("+incdir+"):
+            words.append("+incdir+" + str(ROOT / word[len("+incdir+"):]))
+        else:
+            words.append(str(faults) if word == FAULTS else str(ROOT / word))
     words.append(str(ROOT / KNOWN_CHECKER))
 
     # The runner names the list by build, so it adds no RTL list of its own

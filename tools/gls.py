@@ -38,11 +38,11 @@ def write_file_list(args, work):
     words += [str(path) for path in sorted(CELLS.glob("*RVT*.v"))]
     words += [str(CELLS / "empty.v"), str(Path(args.netlist).resolve())]
 
-    # Fault sites name RTL hierarchy, so the copy leaves them undefined and a
+    # Fault sites and their triggers name RTL hierarchy, so the copy leaves them undefined and a
     # test that forces one fails with the site's name.
     faults = work / "tb_faults.sv"
     text = (ROOT / FAULTS).read_text()
-    faults.write_text(re.sub(r"(?m)^`define TAD_SITE_\w+ .*$", "", text))
+    faults.write_text(re.sub(r"(?m)^`define TAD_(SITE|TRIG)_\w+ .*$", "", text))
     for word in list_words(ROOT / "dv/tb/tb.f"):
         if word in DROPPED:
             continue

@@ -43,6 +43,15 @@ def write_file_list(args, work):
     faults = work / "tb_faults.sv"
     text = (ROOT / FAULTS).read_text()
     faults.write_text(re.sub(r"(?m)^`define TAD_(SITE|TRIG)_\w+ .*$", "", text))
+    # The upset sites name RTL hierarchy too, so the campaign's table is
+    # replaced by one that knows no site.
+    (work / "tad_upset_campaign.svh").write_text(
+        "  task automatic tad_upset_flip(input int site, input int unsigned bit_index,\n"
+        "                               output bit known, output string name);\n"
+        "    known = 0;\n"
+        "    name = \"\";\n"
+        "  endtask\n")
+    words += ["+define+TAD_UPSET_CAMPAIGN", f"+incdir+{work}"]
     for word in list_words(ROOT / "dv/tb/tb.f"):
         if word in DROPPED:
             continue

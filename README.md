@@ -129,7 +129,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` meets both with the second hold repair (+137.0 ps setup at WC, +19.3 ps hold at BC); of the large build `tad_mac`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), and `tad_spm` misses hold on paths from an input straight to an output, at best by 152.6 ps at BC and 12.1 ps at WC with the flow's repair alone and by 160.0 ps and 22.1 ps with the second repair (Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
 | routed netlist against RTL | proved for the nine units of the small build (`tad_acc` at both densities) and for `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` of the large build | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
-| gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every output known from 35,357, 25,995 and 11,424 cycles after reset | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
+| gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
 | mutants | 104 rows: 87 killed by their tests (m56 by `axi_w_early`), m23 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (30.5 min on 8 jobs, in `.ci/run`). The 16 proofs come from one whole `make mutants-equiv` run on this release's RTL (m50 and m51 on the changed `tad_res_fp`), in which every row was proved equivalent, in about 90 s | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
 

@@ -753,6 +753,30 @@ WATCHDOG                not defined                            not defined
 
 Software must not rely on a field marked not defined.
 
+Safety events of one cycle make one log entry, with the cause, address and
+detail of the first event in this order: ECC_UE of the scratchpad, ECC_UE of
+the accumulator, RESIDUE, TRANSPORT, LOCKSTEP and WATCHDOG. The lockstep
+comparators, the burst tracker, the job flags of the command processor and
+the parity of the held check results all raise LOCKSTEP with no address, so
+no order among them can be seen. Unless the watchdog expiry is the only
+event, the cycle also makes one abort request with the same cause, and the
+job that it ends takes that cause unless it had already failed. The events
+that lose are not logged and set no OVERFLOW, but each of them sets its own
+ALARM bit and counts one cycle in its own counter (the watchdog has no
+counter). For example, a RESIDUE and a LOCKSTEP event in one cycle log
+RESIDUE, set ALARM.RESIDUE and ALARM.LOCKSTEP, and add one to both counters.
+A scratchpad and an accumulator ECC_UE in one cycle count one cycle in the
+ECC_UE counter, and the log keeps the scratchpad's address and syndrome.
+
+Two causes can go unlogged because of this order. A LOCKSTEP event that
+meets an ECC_UE, RESIDUE or TRANSPORT event ends its job with the other
+cause, and only ALARM.LOCKSTEP and the LOCKSTEP counter show it. The driver
+should therefore take the LOCKSTEP recovery whenever ALARM.LOCKSTEP is set,
+whatever cause was logged. WATCHDOG is logged only in a cycle with no other
+safety event, so an event in the cycle the watchdog expires takes the entry
+when the log is empty, and only ALARM.WATCHDOG and STATUS.FATAL show the
+expiry.
+
 Alarms
 ------
 
@@ -995,9 +1019,9 @@ Concurrent requests
 | INJ_CTRL write and the injection in one  | the write wins                           |
 | cycle                                    |                                          |
 +------------------------------------------+------------------------------------------+
-| several safety events in one cycle       | one abort request and one log entry, in  |
-|                                          | the order scratchpad ECC, accumulator    |
-|                                          | ECC, residue, transport                  |
+| several safety events in one cycle       | one abort request and one log entry, of  |
+|                                          | the first event in the order given in    |
+|                                          | Error log                                |
 +------------------------------------------+------------------------------------------+
 | doorbell during a self-test              | the job waits until the self-test ends   |
 +------------------------------------------+------------------------------------------+

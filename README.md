@@ -414,5 +414,3 @@ parameter, so the eight-cycle stage did not change it.
 - `make faultgrade`, `make formal`, `make coverage`, `make upsets`,
   `make pnr`, `make eqcheck` and `make gls` run outside CI, and so does the
   cover task of `make formal-ctrl`, which takes several minutes.
-- The interface does not state where a lockstep event falls in the order
-  of safety events that meet in one cycle.

@@ -96,7 +96,7 @@ ACTIONS = {
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
-    "CNTKEEP": 43, "CNTREL": 44,
+    "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -114,14 +114,18 @@ SITES = {
     "st_blind_elem_seed": 38, "st_blind_elem_diff": 39, "st_blind_elem_sum": 40,
     "st_blind_weight_word": 41, "acc_wr_sel": 50, "acc_side": 51,
     "acc_wr_row": 60, "acc_rd_sel": 61, "chk_c_line": 70, "lane_row_res": 71,
+    "alm_transport": 72,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 # Events that a fault can wait for in the background
 TRIGGERS = {
     "desc_req": 1, "desc_ar": 2, "aborting": 3, "drain_idle": 4, "report": 5,
     "cmdq_push1": 6, "stage3_row": 7, "lane_row": 8, "ppu_row3": 9,
-    "acc_write": 20, "acc_read": 21,
+    "acc_write": 20, "acc_read": 21, "spm_ue": 22, "acc_ue": 23, "residue": 24,
+    "transport": 25, "lockstep": 26,
 }
+# Safety events that the testbench's event monitor tells apart at the inputs of tad_safe
+SAFETY_EVENTS = {"spm_ue": 1, "acc_ue": 2, "residue": 4, "transport": 8, "lockstep": 16}
 EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}
 
 # Alarm bits that each uncorrectable cause sets besides ALARM.UE
@@ -1819,6 +1823,18 @@ class Test:
         """wbeat: beat count of a burst detail beats long; bresp, desc: the
         count-th handshake from now; counter: counter detail reaches count."""
         self.act("WAITEV", EVENTS[kind], count, detail, timeout, note=note or kind)
+
+    def watch_events(self, *names):
+        """Clears the event monitor and watches for the named safety events together."""
+        mask = 0
+        for name in names:
+            mask |= SAFETY_EVENTS[name]
+        self.act("EVCLR", mask, note="watch " + " ".join(names))
+
+    def check_events(self, each, together):
+        """Each watched event was seen in each cycles since watch_events, and
+        all of them in together cycles."""
+        self.act("EVCHK", each, together, note="safety events")
 
     def rd_set(self, reg, values, mask, note=""):
         """The field under mask must be one of values."""

@@ -71,6 +71,8 @@
 `define TAD_SITE_CHK_C_LINE tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line
 // Residues of the row words on the lane bus, two bits a word
 `define TAD_SITE_LANE_ROW_RES tb_top.dut.tad_opf_lane_row_res
+// Transport alarm into tad_safe
+`define TAD_SITE_ALM_TRANSPORT tb_top.dut.tad_res_alm_transport
 // Self-test checker copies: channel 5 of the accumulator read-modify-write
 // check, word 2 of the scratchpad DMA port check and the tad_dma_ctrl comparator
 `define TAD_SITE_ST_BLIND_ACC tb_top.dut.u_acc.tad_acc_cap_bad[5]
@@ -112,6 +114,15 @@
 `define TAD_SITE_ACC_RD_SEL tb_top.dut.u_acc.u_ram.g_macros.tad_ram_rd_sel
 `define TAD_TRIG_ACC_WRITE `TAD_SITE_ACC_WR_EN
 `define TAD_TRIG_ACC_READ (tb_top.dut.tad_opf_row_valid && !tb_top.dut.tad_opf_row_first && !tb_top.dut.tad_opf_row_lane)
+
+// Safety events at the inputs of tad_safe, as triggers and for the event
+// monitor below. Lockstep events of the self-test's lockstep step are left
+// out, because tad_safe drops them.
+`define TAD_TRIG_SPM_UE tb_top.dut.tad_spm_ue
+`define TAD_TRIG_ACC_UE tb_top.dut.tad_acc_ue
+`define TAD_TRIG_RESIDUE tb_top.dut.tad_res_alm_residue
+`define TAD_TRIG_TRANSPORT tb_top.dut.tad_res_alm_transport
+`define TAD_TRIG_LOCKSTEP ((tb_top.dut.tad_safe_lock_cmd_mismatch || tb_top.dut.tad_safe_lock_dma_mismatch || tb_top.dut.tad_safe_lock_agen_mismatch || tb_top.dut.tad_safe_lock_wb_mismatch || tb_top.dut.tad_safe_lock_issue_mismatch || tb_top.dut.tad_safe_lock_bload_mismatch || tb_top.dut.tad_safe_lock_pix_mismatch || tb_top.dut.tad_safe_burst_mismatch || tb_top.dut.tad_cmd_hold_err) && !tb_top.dut.tad_res_st_lock_step)
 
 module tb_faults (
     input logic clk
@@ -159,7 +170,8 @@ module tb_faults (
   // descriptor check results
   localparam int SITE_CHK_C_LINE = 70;
   localparam int SITE_LANE_ROW_RES = 71;
-  localparam int SITES = 72;
+  localparam int SITE_ALM_TRANSPORT = 72;
+  localparam int SITES = 73;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -175,6 +187,8 @@ module tb_faults (
   localparam int TRIG_REPORT = 5, TRIG_CMDQ_PUSH1 = 6, TRIG_STAGE3_ROW = 7, TRIG_LANE_ROW = 8;
   localparam int TRIG_PPU_ROW3 = 9;
   localparam int TRIG_ACC_WRITE = 20, TRIG_ACC_READ = 21;
+  localparam int TRIG_SPM_UE = 22, TRIG_ACC_UE = 23, TRIG_RESIDUE = 24, TRIG_TRANSPORT = 25;
+  localparam int TRIG_LOCKSTEP = 26;
   localparam int TRIG_LIMIT = 400000;
   logic [63:0] captured;
   logic [63:0] mask;
@@ -230,6 +244,7 @@ module tb_faults (
       SITE_ACC_RD_SEL: return "TAD_SITE_ACC_RD_SEL";
       SITE_CHK_C_LINE: return "TAD_SITE_CHK_C_LINE";
       SITE_LANE_ROW_RES: return "TAD_SITE_LANE_ROW_RES";
+      SITE_ALM_TRANSPORT: return "TAD_SITE_ALM_TRANSPORT";
       default: return "unknown site";
     endcase
   endfunction
@@ -358,6 +373,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_LANE_ROW_RES
       SITE_LANE_ROW_RES: `TAD_FAULT_FORCE(`TAD_SITE_LANE_ROW_RES)
+`endif
+`ifdef TAD_SITE_ALM_TRANSPORT
+      SITE_ALM_TRANSPORT: `TAD_FAULT_FORCE(`TAD_SITE_ALM_TRANSPORT)
 `endif
 `ifdef TAD_SITE_ST_BLIND_ACC
       SITE_ST_BLIND_ACC: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_ACC)
@@ -510,6 +528,9 @@ module tb_faults (
 `ifdef TAD_SITE_LANE_ROW_RES
       SITE_LANE_ROW_RES: `TAD_FAULT_RELEASE(`TAD_SITE_LANE_ROW_RES)
 `endif
+`ifdef TAD_SITE_ALM_TRANSPORT
+      SITE_ALM_TRANSPORT: `TAD_FAULT_RELEASE(`TAD_SITE_ALM_TRANSPORT)
+`endif
 `ifdef TAD_SITE_ST_BLIND_ACC
       SITE_ST_BLIND_ACC: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_ACC)
 `endif
@@ -569,6 +590,11 @@ module tb_faults (
       TRIG_PPU_ROW3: return "TAD_TRIG_PPU_ROW3";
       TRIG_ACC_WRITE: return "TAD_TRIG_ACC_WRITE";
       TRIG_ACC_READ: return "TAD_TRIG_ACC_READ";
+      TRIG_SPM_UE: return "TAD_TRIG_SPM_UE";
+      TRIG_ACC_UE: return "TAD_TRIG_ACC_UE";
+      TRIG_RESIDUE: return "TAD_TRIG_RESIDUE";
+      TRIG_TRANSPORT: return "TAD_TRIG_TRANSPORT";
+      TRIG_LOCKSTEP: return "TAD_TRIG_LOCKSTEP";
       default: return "unknown trigger";
     endcase
   endfunction
@@ -608,6 +634,21 @@ module tb_faults (
 `endif
 `ifdef TAD_TRIG_ACC_READ
       TRIG_ACC_READ: return int'(`TAD_TRIG_ACC_READ);
+`endif
+`ifdef TAD_TRIG_SPM_UE
+      TRIG_SPM_UE: return int'(`TAD_TRIG_SPM_UE);
+`endif
+`ifdef TAD_TRIG_ACC_UE
+      TRIG_ACC_UE: return int'(`TAD_TRIG_ACC_UE);
+`endif
+`ifdef TAD_TRIG_RESIDUE
+      TRIG_RESIDUE: return int'(`TAD_TRIG_RESIDUE);
+`endif
+`ifdef TAD_TRIG_TRANSPORT
+      TRIG_TRANSPORT: return int'(`TAD_TRIG_TRANSPORT);
+`endif
+`ifdef TAD_TRIG_LOCKSTEP
+      TRIG_LOCKSTEP: return int'(`TAD_TRIG_LOCKSTEP);
 `endif
       default: return -1;
     endcase
@@ -687,6 +728,70 @@ module tb_faults (
     @(posedge clk);
     #0.2;
     undrive(site);
+  endtask
+
+  // Event monitor: the cycles in which each safety event reaches tad_safe,
+  // and those in which every event of the watched set is there at once.
+  // Bits: 0 scratchpad ECC_UE, 1 accumulator ECC_UE, 2 RESIDUE, 3 TRANSPORT,
+  // 4 LOCKSTEP.
+  localparam int EVENT_KINDS = 5;
+  localparam int EVENT_TRIGGERS[EVENT_KINDS] = '{
+      TRIG_SPM_UE, TRIG_ACC_UE, TRIG_RESIDUE, TRIG_TRANSPORT, TRIG_LOCKSTEP
+  };
+  int unsigned event_cycles[EVENT_KINDS];
+  longint unsigned event_first[EVENT_KINDS];
+  int unsigned watch_cycles = 0;
+  longint unsigned watch_first = 0;
+  logic [EVENT_KINDS-1:0] watched = '0;
+  bit events_published = 1;
+
+  // Sampled just before the edge, as the registers of tad_safe take them
+  always @(negedge clk) begin
+    logic [EVENT_KINDS-1:0] now;
+    int level;
+    for (int kind = 0; kind < EVENT_KINDS; kind++) begin
+      level = trigger_now(EVENT_TRIGGERS[kind]);
+      if (level < 0) events_published = 0;
+      now[kind] = level == 1;
+      if (now[kind]) begin
+        if (event_cycles[kind] == 0) event_first[kind] = tb_top.cycle;
+        event_cycles[kind]++;
+      end
+    end
+    if (watched != 0 && (now & watched) == watched) begin
+      if (watch_cycles == 0) watch_first = tb_top.cycle;
+      watch_cycles++;
+    end
+  end
+
+  task automatic events_clear(input logic [EVENT_KINDS-1:0] kinds);
+    for (int kind = 0; kind < EVENT_KINDS; kind++) event_cycles[kind] = 0;
+    watched = kinds;
+    watch_cycles = 0;
+  endtask
+
+  // Every watched event seen in each cycles cycles, and together in
+  // together cycles
+  task automatic events_check(input int action, input int unsigned each,
+                              input int unsigned together);
+    bit ok = events_published && watch_cycles == together;
+    string line = "";
+    for (int kind = 0; kind < EVENT_KINDS; kind++)
+    if (watched[kind]) begin
+      ok = ok && event_cycles[kind] == each;
+      line = {line, $sformatf(" %s %0d from cycle %0d,", trigger_name(EVENT_TRIGGERS[kind]),
+                              event_cycles[kind], event_cycles[kind] ? event_first[kind] : 0)};
+    end
+    $display("safety events:%s together %0d from cycle %0d", line, watch_cycles,
+             watch_cycles ? watch_first : 0);
+    if (!events_published) begin
+      errors++;
+      $display("ERROR: action %0d: a safety event of the monitor is not published", action);
+    end else if (!ok) begin
+      errors++;
+      $display("ERROR: action %0d: safety events, expected %0d cycles each and %0d together",
+               action, each, together);
+    end
   endtask
 
   task automatic release_site(input int site);

@@ -16,6 +16,7 @@ module tb_top;
   localparam int A_WRBURSTS = 24, A_FAULT = 25, A_FAULTOFF = 26, A_WAITEV = 27, A_RDSET = 28;
   localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_RATE = 32;
   localparam int A_SKIPIF = 40, A_WRAT = 41, A_WEARLY = 42, A_CNTKEEP = 43, A_CNTREL = 44;
+  localparam int A_EVCLR = 45, A_EVCHK = 46;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
@@ -681,6 +682,8 @@ module tb_top;
         A_FAULT: faults.apply(a[7:0], a[15:8], b, c, cycle);
         A_FAULTOFF: faults.release_site(a[7:0]);
         A_WAITEV: wait_event(i, a, b, c, d);
+        A_EVCLR: faults.events_clear(a[4:0]);
+        A_EVCHK: faults.events_check(i, a, b);
         A_RDSET: begin
           logic [31:0] field;
           csr_read(a[11:0], data);

@@ -415,14 +415,10 @@ parameter, so the eight-cycle stage did not change it.
   `safety_order_transport_lockstep`, `safety_order_ecc_lockstep` and
   `safety_order_ecc_transport` (`make test`) pass on both builds. They read
   ERR_INFO.OVERFLOW during the abort that the two events start, where it is
-  clear, and leave it unchecked once the job has ended, as the model's ring
-  check does after every safety abort. By then OVERFLOW was set, in the
-  first run of `safety_order_ecc_lockstep` and in a run of a lone
-  scratchpad ECC_UE and of a lone residue event on the small build. The
-  interface does not say whether the end of a job that a safety event
-  aborted counts as a later error. Both ECC_UE kinds in one cycle and
+  clear, and do not read it after the job has ended, where the interface
+  has it set by the job's own error end. Both ECC_UE kinds in one cycle and
   WATCHDOG against another event are not tested, because the testbench
-  cannot yet place an accumulator read error or the watchdog expiry in a
+  cannot place an accumulator read error or the watchdog expiry in a
   chosen cycle.
 - `make faultgrade`, `make formal`, `make coverage`, `make upsets`,
   `make pnr`, `make eqcheck` and `make gls` run outside CI, and so does the

@@ -737,8 +737,8 @@ The log keeps the first error since it was last cleared, and OVERFLOW
 tells that a later one was lost. When two errors arrive in the same cycle,
 a safety event is logged ahead of a job error. A job that a safety abort
 ends also reports its end as a job error, so that end finds the log full
-and sets OVERFLOW, unless software has cleared the log in between. ERR_ADDR is the 40-bit value
-of ERR_ADDR_HI and ERR_ADDR_LO:
+and sets OVERFLOW, unless software has cleared the log in between.
+ERR_ADDR is the 40-bit value of ERR_ADDR_HI and ERR_ADDR_LO:
 
 ======================  =====================================  ============
 cause                   ERR_ADDR                               ERR_DETAIL

@@ -62,6 +62,27 @@ export POST_CTS_TCL       = $(abspath $(PNR_DIR)/hold_repair.tcl)
 export HOLD_SLACK_MARGIN  = 25
 endif
 
+# The large tad_spm has inputs that reach an output with no register between,
+# and in one mode for both corners these see the whole spread of the port
+# clock between them. There every step that times the design from placement
+# on gives each corner a mode of its own, so the port clock follows that
+# corner's tree alone (corner_modes.tcl).
+ifeq ($(TAD_RUN),pnr-large-tad_spm)
+TAD_CORNER_MODES = 1
+endif
+
+ifeq ($(TAD_CORNER_MODES),1)
+TAD_MODES_TCL = $(abspath $(PNR_DIR)/corner_modes.tcl)
+export PRE_GLOBAL_PLACE_TCL           = $(TAD_MODES_TCL)
+export PRE_RESIZE_TCL                 = $(TAD_MODES_TCL)
+export PRE_DETAIL_PLACE_TCL           = $(TAD_MODES_TCL)
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(TAD_MODES_TCL)
+export PRE_CTS_TCL                    = $(TAD_MODES_TCL)
+export PRE_GLOBAL_ROUTE_TCL           = $(abspath $(PNR_DIR)/pre_global_route.tcl)
+export PRE_DETAIL_ROUTE_TCL           = $(TAD_MODES_TCL)
+export PRE_FINAL_REPORT_TCL           = $(TAD_MODES_TCL)
+endif
+
 # The large tad_ppu closes hold on the global routes with the flow's repair
 # alone, and the margin keeps what detailed routing and extraction take.
 ifeq ($(TAD_RUN),pnr-large-tad_ppu)

@@ -57,3 +57,11 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -group_path_count 3 -endpoint_path_count 1 \
     -format full_clock_expanded -fields {slew cap fanout} -digits 1 >> $hold_file
 }
+
+# Paths from an input straight to an output see both latencies of the port
+# clock, so the worst of them at each corner is written out as well
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay min -corner $corner -from [all_inputs -no_clocks] -to [all_outputs] \
+    -group_path_count 1 -endpoint_path_count 1 -format full_clock_expanded -fields {slew cap fanout} \
+    -digits 1 >> $hold_file
+}

@@ -126,7 +126,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | cover point bins | 117 of 124 hit on those 68 runs | every bin | `make coverage` |
 | stage proofs | 128 of 128 tasks proved in one whole run: multipliers, product facts with the residue fact by an exhaustive sweep, the integer lemma chain (s2, terms, compressor tree, s3, s4, output) for INT4 and INT8 with every signedness pair, the float lemma chain from s2 to the output for E4M3, E5M2, BF16 and FP16, float special rows, corner covers, the residue lemmas, and the INT4, INT8, FP8 and FP16 alarms. The integer alarm tasks took 62 to 79 s each. The run took 1,369 s on 2 jobs (`formal/README.rst`). The multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
-| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` meets both with the second hold repair (+137.0 ps setup at WC, +19.3 ps hold at BC); of the large build `tad_mac`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), and `tad_spm` misses hold on paths from an input straight to an output, at best by 152.6 ps at BC and 12.1 ps at WC with the flow's repair alone and by 160.0 ps and 22.1 ps with the second repair (Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
+| routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` meets both with the second hold repair (+137.0 ps setup at WC, +19.3 ps hold at BC); of the large build `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), `tad_spm` only with a timing mode for each corner (+127.3 ps setup at WC, +8.8 ps hold at BC, Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
 | routed netlist against RTL | proved for the nine units of the small build (`tad_acc` at both densities) and for `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` of the large build | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
@@ -287,17 +287,18 @@ parameter, so the eight-cycle stage did not change it.
   and the output buffer banks of `tad_ppu_wb` and its lockstep copy need at
   least 16. A 32 KB scratchpad also fails lint in `tad_ram_sp`. With 16
   channels the build keeps the whole array of the small build and was not
-  laid out (`syn/pnr/README.rst`). The large `tad_spm` misses hold on paths
-  from an input straight to an output, its grants among them. With the
-  flow's repair alone it missed by 152.6 ps at BC and 12.1 ps at WC, its
-  best figures, and with the second hold repair and the margin it misses by
-  160.0 ps on 4 ends at BC and 22.1 ps on 2 at WC (`make
-  pnr-large-tad_spm`). The port clock has one latency for both corners, from
-  the BC tree's earliest arrival to the WC tree's last early one, so the
-  constraints ask such a path for at least 294.5 ps at either corner. The
-  grants take about 135 ps at BC, and their last gates also carry the
-  address paths, which meet setup at WC by only 67.4 ps, so hold repair
-  left them short. A mode for each corner was not tried. The large
+  laid out (`syn/pnr/README.rst`). The large `tad_spm` meets hold only with a
+  timing mode for each corner, by 8.8 ps at BC and 38.5 ps at WC (`make
+  pnr-large-tad_spm`). With both corners in one mode the port clock had one
+  latency for both, from the BC tree's earliest arrival to the WC tree's
+  last early one, so the constraints asked a path from an input straight
+  to an output for at least 294.5 ps at either corner. The grants took
+  about 135 ps at BC, and their last gates also carry the address paths,
+  so hold repair left them short by 152.6 ps at BC and 12.1 ps at WC at
+  best (`make pnr-large-tad_spm` with the earlier settings). Each corner's
+  mode asks such a path for at least 2.0 ps at BC and 76.4 ps at WC. The
+  other units keep one mode for both corners and were not laid out with
+  a mode for each. The large
   `tad_acc` and `tad_opf` and the small `tad_acc` (`make pnr-small-tad_acc`,
   +19.3 ps hold at BC) met both corners only with a
   second hold repair after the clock tree and a 25 ps hold margin, because

@@ -1,15 +1,11 @@
-# One timing mode for each corner
-#
-# The port clock follows the clock tree, but with both corners in one mode it
-# has one latency for both. We give every corner a mode and a scene of its own
-# with the same constraints, so its port clock takes the latency of that
-# corner's tree alone. The flow's own scenes cannot be removed, so they are
-# left in a mode with no constraints, where nothing is timed. Scenes are
-# looked up by name from here on, and the name finds the newer scene.
+# A timing mode for each corner, with the constraints the step has read
 
 set mode_constraints [file join $::env(RESULTS_DIR) corner_modes.sdc]
 write_sdc -no_timestamp $mode_constraints
 
+# No command removes the flow's own scenes, so they stay behind in a mode
+# without constraints, where nothing is timed. A scene name finds the newer
+# scene, so reports by corner read the modes below.
 set_mode unconstrained
 
 foreach corner $::env(CORNERS) {

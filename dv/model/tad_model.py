@@ -96,7 +96,7 @@ ACTIONS = {
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
-    "CNTKEEP": 43, "CNTREL": 44,
+    "CNTKEEP": 43, "CNTREL": 44, "COVER": 45,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -1297,11 +1297,14 @@ class Test:
     def wait(self, cycles):
         self.act("WAIT", cycles)
 
-    def memcfg(self, latency=150, bp_aw=0, bp_w=0, bp_b=0, bp_ar=0, bp_r=0, seed=1, w_early=False):
+    def memcfg(self, latency=150, bp_aw=0, bp_w=0, bp_b=0, bp_ar=0, bp_r=0, seed=1, w_early=False,
+               hold_ar=False):
         """Latency in cycles, backpressure as stall probability out of 256.
-        With w_early the memory takes W beats before their AW."""
+        With w_early the memory takes W beats before their AW, and with
+        hold_ar it takes no AR until the next memcfg."""
         packed = bp_aw | bp_w << 8 | bp_b << 16 | bp_ar << 24
-        self.act("MEMCFG", latency, packed, bp_r | (256 if w_early else 0), seed)
+        flags = (256 if w_early else 0) | (512 if hold_ar else 0)
+        self.act("MEMCFG", latency, packed, bp_r | flags, seed)
 
     def error_range(self, slot, kind, resp, addr, nbytes):
         """kind 'rd' or 'wr': bursts touching [addr, addr + nbytes) get resp."""

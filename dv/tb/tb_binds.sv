@@ -163,6 +163,22 @@ bind tad_top tad_cov_checker u_cov_checker (
     .m_axi_bready                (m_axi_bready)
 );
 
+// Counts of the samples above, for the tests aimed at single bins
+bind tad_top tb_cover_watch u_cover_watch (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tad_csr_abort    (tad_csr_abort),
+    .tad_cmd_job_state(tad_cmd_job_state),
+    .tad_dma_spm_req  (tad_dma_spm_req),
+    .tad_spm_dma_gnt  (tad_spm_dma_gnt),
+    .tad_opf_spma_req (tad_opf_spma_req),
+    .tad_spm_a_gnt    (tad_spm_a_gnt),
+    .tad_opf_spmb_req (tad_opf_spmb_req),
+    .tad_spm_b_gnt    (tad_spm_b_gnt),
+    .tad_ppu_wb_req   (tad_ppu_wb_req),
+    .tad_spm_wb_gnt   (tad_spm_wb_gnt)
+);
+
 bind tad_mac tad_mac_checker u_mac_checker (.*);
 
 // Multiplier facts that the stage proofs take of their free stand-ins

@@ -16,6 +16,7 @@ module tb_top;
   localparam int A_WRBURSTS = 24, A_FAULT = 25, A_FAULTOFF = 26, A_WAITEV = 27, A_RDSET = 28;
   localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_RATE = 32;
   localparam int A_SKIPIF = 40, A_WRAT = 41, A_WEARLY = 42, A_CNTKEEP = 43, A_CNTREL = 44;
+  localparam int A_COVER = 45;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
@@ -235,6 +236,31 @@ module tb_top;
 
   // Register upsets of the upset campaign, set up by NOTE actions
   tb_upsets upsets (.clk(clk));
+
+  // Counts of tb_cover_watch
+  bit cover_watched = 0;
+  longint unsigned cover_aborts[8] = '{default: 0};
+  longint unsigned cover_state_cycles[8] = '{default: 0};
+  longint unsigned cover_grants[16] = '{default: 0};
+  longint unsigned cover_all_request = 0;
+
+  task automatic cover_report();
+    string line = "";
+    if (!cover_watched) begin
+      $display("cover: no watch bound, nothing counted");
+      return;
+    end
+    for (int i = 0; i < 8; i++) line = {line, $sformatf(" %0d:%0d", i, cover_aborts[i])};
+    $display("cover: CTRL.ABORT by job state%s", line);
+    line = "";
+    for (int i = 0; i < 8; i++) line = {line, $sformatf(" %0d:%0d", i, cover_state_cycles[i])};
+    $display("cover: cycles by job state%s", line);
+    line = "";
+    for (int i = 0; i < 16; i++)
+      if (cover_grants[i] != 0) line = {line, $sformatf(" %04b:%0d", 4'(i), cover_grants[i])};
+    $display("cover: %0d cycles with all four scratchpad ports requesting, grants (wb b a dma)%s",
+             cover_all_request, line);
+  endtask
 
   // Test state
   string test_name;
@@ -583,7 +609,8 @@ module tb_top;
           mem.bp_aw = b[7:0];
           mem.bp_w = b[15:8];
           mem.bp_b = b[23:16];
-          mem.bp_ar = b[31:24];
+          // bit 9 of c holds AR until the next MEMCFG
+          mem.bp_ar = c[9] ? 256 : b[31:24];
           mem.bp_r = c[7:0];
           mem.w_early = c[8];
           mem.lfsr = {32'h9e37_79b9, d} | 64'h1;
@@ -758,6 +785,14 @@ module tb_top;
                 "action %0d: %0d write beats taken before their address (least %0d), %0d not yet placed",
                 i, mem.early_beats, a, mem.early_count));
         end
+        A_COVER: begin
+          longint unsigned seen = a == 0 ? cover_aborts[b[2:0]] : cover_grants[b[3:0]];
+          string what = a == 0 ? "CTRL.ABORT in job state" : "grant pattern";
+          $display("action %0d: %0s %0d sampled %0d times", i, what, b, seen);
+          check(cover_watched && seen >= c, $sformatf(
+                "action %0d: %0s %0d sampled %0d times, expected at least %0d (watch bound %b)",
+                i, what, b, seen, c, cover_watched));
+        end
         A_MEMIDLE:
         check(
             mem.rd_outst == 0 && mem.wr_outst == 0, $sformatf(
@@ -872,6 +907,7 @@ module tb_top;
     check(mem.rd_outst == 0 && mem.wr_outst == 0, $sformatf(
           "%0d reads and %0d writes still outstanding at the end", mem.rd_outst, mem.wr_outst));
     print_records();
+    cover_report();
     mismatches += host.errors + mem.errors + faults.errors + upsets.errors;
     if (mismatches == 0) begin
       $display("PASS %s: %0d checks", test_name, checks);

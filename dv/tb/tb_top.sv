@@ -3,7 +3,7 @@
 
 module tb_top;
 
-  localparam int MAX_ACTIONS = 4096;
+  localparam int MAX_ACTIONS = 16384;
   localparam int MAX_EXPECT = 131072;
   localparam logic [39:0] DRAM_BASE = 40'h40_0000_0000;
 

@@ -1,2 +1,2 @@
-# Simulation and synthesis commands that .ci/run needs on PATH; neither apt nor pip provides them
-TEAM_TOOLS="poppy gatesyn"
+# Simulation, synthesis and equivalence commands that .ci/run needs on PATH; neither apt nor pip provides them
+TEAM_TOOLS="poppy gatesyn eqcheck"

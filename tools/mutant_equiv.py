@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -17,6 +18,8 @@ LIBS = [
     "asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
     "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
     "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
+    # RAM macros last, since the first library sets the time unit
+    "fakeram7_2048x39.lib", "fakeram7_256x32.lib", "fakeregfile_128x64.lib",
 ]
 
 # Registers without a reset power up alike in both copies (coupled), and the
@@ -68,11 +71,11 @@ def synthesize(top, build, rtl, netlist, threads, log):
            "--threads", str(threads), "-o", str(netlist), *source_args(build, rtl)]
     done = subprocess.run(cmd, capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
     log.write_text(done.stdout + done.stderr)
-    if done.returncode != 0 or not netlist.exists():
-        sys.exit(f"synthesis of {rtl.parent.name} failed, see {log}")
+    return done.returncode == 0 and netlist.exists()
 
 
 def prove(args, ident, top):
+    start = time.monotonic()
     _, _, path, number, old, new, _ = find_row(Path(args.table), ident)
     work = Path(args.out).resolve() / ident
     if work.exists():
@@ -86,13 +89,16 @@ def prove(args, ident, top):
     lines = target.read_text().splitlines(keepends=True)
     line = lines[int(number) - 1]
     if line.strip() != old:
-        sys.exit(f"{ident}: {path}:{number} no longer holds the old text")
+        print(f"{ident}: {path}:{number} no longer holds the old text")
+        return "line gone"
     lines[int(number) - 1] = line[: len(line) - len(line.lstrip())] + new + "\n"
     target.write_text("".join(lines))
 
     for side in ("golden", "mutant"):
-        synthesize(top, args.build, inputs / side / "rtl", inputs / f"{side}.v", args.threads,
-                   work / f"synth_{side}.log")
+        if not synthesize(top, args.build, inputs / side / "rtl", inputs / f"{side}.v", args.threads,
+                          work / f"synth_{side}.log"):
+            print(f"{ident}: synthesis of the {side} copy failed, see {work / f'synth_{side}.log'}")
+            return "not proved (synthesis failed)"
     libs = ", ".join(f"'{PLATFORM / name}'" for name in LIBS)
     (work / "job.yaml").write_text(JOB.format(top=top, libs=libs, budget=args.budget,
                                               threads=args.threads))
@@ -103,9 +109,9 @@ def prove(args, ident, top):
     (work / "eqcheck.out").write_text(done.stdout + done.stderr)
     verdict = re.findall(r"Verdict: .*", done.stdout + done.stderr)
     verdict = verdict[-1] if verdict else f"no verdict, exit {done.returncode}"
-    proved = done.returncode == 0
-    print(f"{ident} {path}:{number} in {top}: {'equivalent' if proved else 'not proved'} ({verdict})")
-    return proved
+    result = "equivalent" if done.returncode == 0 else "not proved"
+    print(f"{ident} {path}:{number} in {top}: {result} ({verdict}, {time.monotonic() - start:.0f} s)")
+    return result
 
 
 def main():
@@ -116,9 +122,18 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build/mutants-equiv"))
     parser.add_argument("--budget", type=int, default=1800, help="seconds per proof")
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--results", help="file that gets one line per row: id and result")
     args = parser.parse_args()
-    results = [prove(args, *pair.split(":")) for pair in args.rows.split()]
-    if not results or not all(results):
+    start = time.monotonic()
+    pairs = [pair.split(":") for pair in args.rows.split()]
+    results = [prove(args, ident, top) for ident, top in pairs]
+    if args.results:
+        Path(args.results).parent.mkdir(parents=True, exist_ok=True)
+        Path(args.results).write_text("".join(f"{ident}\t{result}\n"
+                                              for (ident, _), result in zip(pairs, results)))
+    proved = results.count("equivalent")
+    print(f"{proved} of {len(results)} rows proved equivalent in {time.monotonic() - start:.0f} s")
+    if not results or proved != len(results):
         sys.exit(1)
 
 

@@ -105,7 +105,8 @@ $(OUT)/coverage/%/obj/Vtb_top: $(COV_SOURCES) rtl/tad_%.f
 		|| (grep -B2 -A3 'rror' $(OUT)/coverage/$*/build.log | head -40; exit 1)
 	@cat $(OUT)/coverage/$*/build.time
 
-# Mutants: every row of the table whose unit's own tests pass runs against its test
+# Mutants: every row of the table runs against its test, and every row that
+# waivers.tsv marks proved is proved again in the same run
 MUTANT_TESTS := unit-spm-large unit-dma-large unit-opf-large unit-mac-large \
 	top:gemm_dram_bp top:gemm_groups top:gemm_ragged top:desc_checks top:ecc_ue_midjob \
 	top:axi_err_read top:abort_midjob top:err_overflow top:reset_midjob top:fatal_burst_drain \
@@ -113,13 +114,24 @@ MUTANT_TESTS := unit-spm-large unit-dma-large unit-opf-large unit-mac-large \
 	top:addr_fault_pix top:addr_fault_wb top:eltwise top:gemm_fp_random \
 	top:desc_req_job_open_upset top:cmdq_c_base_fault top:eltwise_lane_bus_fault top:stage_valid_fault \
 	top:skew_bsel_fault top:addr_fault_acc_wr_en top:ppu_row_addr_fault top:axi_w_early
-mutants:
-	TAD_SIM="$(SIM)" $(PYTHON) dv/mutants/run.py --units "$(MUTANT_TESTS)" --out $(OUT)/mutants
+MUTANT_JOBS ?=
 
-# Mutant rows proved equivalent, outside CI (about ten minutes)
+# Rows proved equivalent, as id:top (a harness of formal/mutants where the module alone is not enough)
 EQUIV_ROWS := m02:tad_cmd_store_env m35:tad_mac_fp_env m36:tad_mac_fp_env m50:tad_res_fp_env m51:tad_res_fp_env m70:tad_safe_lock_issue m89:tad_safe_array_valid m93:tad_safe_skew \
 	m92:tad_opf_skew_env m94:tad_opf_skew_env m95:tad_res_bhalf_env m96:tad_res_bhalf_env \
-	m99:tad_safe_acc_env m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env
+	m99:tad_safe_acc_env m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env \
+	m17:tad_acc_env
+
+# The run and the proofs go on past a failure, and the summary then fails the target
+mutants:
+	@rm -f $(OUT)/mutants/results.tsv $(OUT)/mutants-equiv/results.tsv
+	@mkdir -p $(OUT)/mutants
+	-TAD_SIM="$(SIM)" $(PYTHON) dv/mutants/run.py --units "$(MUTANT_TESTS)" --out $(OUT)/mutants \
+		--results $(OUT)/mutants/results.tsv $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	-$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv --results $(OUT)/mutants-equiv/results.tsv
+	$(PYTHON) dv/mutants/summary.py --runs $(OUT)/mutants/results.tsv --proofs $(OUT)/mutants-equiv/results.tsv
+
+# The proofs alone
 mutants-equiv:
 	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv
 

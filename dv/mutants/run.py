@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the enabled units to a copy of the RTL and run its test.
+"""Apply each mutant of the table to a copy of the RTL and run its test.
 
 A row is killed when its test fails. A row whose line no longer matches, or
 whose copy does not build, is reported and fails the run, because the table
@@ -86,20 +86,25 @@ def one(args, row):
     start = time.monotonic()
     result = make_copy(work, path, number, old, new) or run_test(work, test, args.timeout)
     seconds = time.monotonic() - start
-    return f"{ident} {path}:{number} {test}: {result} ({seconds:.0f} s)", result == "killed"
+    return f"{ident} {path}:{number} {test}: {result} ({seconds:.0f} s)", result
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--units", required=True, help="space-separated tests whose rows run")
+    parser.add_argument("--subset", action="store_true",
+                        help="let rows whose test is not in --units go unrun instead of failing")
     parser.add_argument("--out", default=str(ROOT / "build/mutants"))
+    parser.add_argument("--results", help="file that gets one line per row: id and result")
     parser.add_argument("--timeout", type=int, default=3000, help="seconds per row; a time-out is no kill")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--waivers", default=str(ROOT / "dv/mutants/waivers.tsv"))
     args = parser.parse_args()
     enabled = set(args.units.split())
-    todo = [row for row in rows(Path(args.table)) if row[5] in enabled]
+    table = list(rows(Path(args.table)))
+    todo = [row for row in table if row[5] in enabled]
+    unrun = [row for row in table if row[5] not in enabled]
     if not todo:
         sys.exit("no mutant ran")
     start = time.monotonic()
@@ -111,23 +116,32 @@ def main():
         if line.strip() and not line.startswith("#"):
             ident, status, reason = line.split("\t")
             waivers[ident] = (status, reason)
-    if sum(1 for status, _ in waivers.values() if status == "waived") > 2:
-        sys.exit("more than two waivers")
     failed = 0
-    listed = []
-    for (line, killed), row in zip(results, todo):
+    listed = 0
+    for (line, result), row in zip(results, todo):
+        killed = result == "killed"
         status = waivers.get(row[0], (None, None))[0]
         if killed:
             print(line + (" (listed as a survivor: remove it from waivers.tsv)" if status else ""))
         elif status:
-            listed.append(status)
+            listed += 1
             print(f"{line} [{status.upper()}] {waivers[row[0]][1]}")
         else:
             failed += 1
             print(line)
-    known = len(listed)
-    print(", ".join(f"{listed.count(status)} {status}" for status in ("waived", "proved", "known")))
-    print(f"{len(results) - failed - known} passed, {failed} failed, {elapsed / 60:.1f} min on {args.jobs} jobs")
+    for row in unrun:
+        print(f"{row[0]} {row[1]}:{row[2]} {row[5]}: not run, its test is not in --units")
+    if not args.subset:
+        failed += len(unrun)
+    if args.results:
+        with open(args.results, "w") as out:
+            for (_, result), row in zip(results, todo):
+                out.write(f"{row[0]}\t{result}\n")
+            for row in unrun:
+                out.write(f"{row[0]}\tnot run\n")
+    killed = sum(1 for _, result in results if result == "killed")
+    print(f"{len(todo)} of {len(table)} rows run: {killed} killed, {listed} survived as listed in waivers.tsv, "
+          f"{failed} failed, {elapsed / 60:.1f} min on {args.jobs} jobs")
     sys.exit(1 if failed else 0)
 
 

@@ -108,8 +108,12 @@ def main():
     if not todo:
         sys.exit("no mutant ran")
     start = time.monotonic()
+    # Each row is reported as it ends too, so a run stopped early still shows its rows
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: one(args, row), todo))
+        futures = [pool.submit(one, args, row) for row in todo]
+        for done in concurrent.futures.as_completed(futures):
+            print(f"done: {done.result()[0]}", file=sys.stderr, flush=True)
+        results = [future.result() for future in futures]
     elapsed = time.monotonic() - start
     waivers = {}
     for line in Path(args.waivers).read_text().splitlines():

@@ -133,7 +133,7 @@ mutants:
 
 # The proofs alone
 mutants-equiv:
-	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv
+	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv --results $(OUT)/mutants-equiv/results.tsv
 
 # Multiplier, stage and alarm proofs, outside CI
 # The multiplier sweep is an exhaustive simulation of every operand pair

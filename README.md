@@ -135,11 +135,49 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
-Twenty-nine rows (m80 to m108) were drawn in this release with `draw.py
---units`, three from each new safety module and two from the lane check bit
-generator, which has only two lines the operators apply to. Rows whose lines
-moved follow them (`draw.py --follow`), and m29 followed its line into
-`tad_res_requant`.
+Every row of the table is run, and a row whose test is not in
+`MUTANT_TESTS` fails the target. The rows that `dv/mutants/waivers.tsv`
+marks proved are then proved equivalent again in the same run, each on the
+module or harness that `EQUIV_ROWS` in the Makefile names, and such a row
+counts as proved only if its proof passed in that run. The target ends with
+one line that counts the rows killed, proved, waived, known and failed, and
+it fails when any row is failed. A row that does not build, whose line has
+gone or whose test ran out of wall-clock time is failed, while the
+testbench's cycle watchdog is a kill.
+
+Twenty-nine rows (m80 to m108) were drawn in this release with
+`draw.py --units`, three from each new safety module and two from the lane
+check bit generator, which has only two lines the operators apply to. Rows
+whose lines moved follow them (`draw.py --follow`). In earlier releases
+m01, m08, m21, m28, m29, m31, m46, m48 and m64 to m66 followed their lines,
+m28 into `tad_ppu_pix` and m29 into `tad_res_requant`. m08 kept its text on
+line 162, but since the run length became a registered product that adder
+only takes each burst off the run that is left. m47 left the table with its
+rewritten line, and m79 was drawn in its place.
+
+Four rows had left the table in earlier releases while their faults were
+neither killed nor proved. They are back under their own ids with their
+old faults:
+
+| row | fault when it left | fault now | result |
+|---|---|---|---|
+| m03 | `fmt_float <= 1'b0` to `1'b1` in `tad_cmd_check`, the default of the float flag of the format check, which went away when the float formats became legal | `fmt_bad <= 1'b1` to `1'b0` on line 606, the default of the format decision | survived gemm_dram_bp, killed by desc_checks |
+| m04 | `<` to `<=` in the pass-through bound of the carry-save tree of `tad_dma_agen` that reduced lines x length to the run length, gone with the tree | the low partial product of the run length on line 218 takes `tad_dma_agen_lines[8:0]` instead of `[7:0]` | killed by unit-dma-large |
+| m17 | `&&` to `\|\|` before `tad_array_valid` in the capture valid of `tad_acc`, waived then | the same operator on line 381, where that expression now ends | survived gemm_groups, proved equivalent on `tad_acc_env` |
+| m47 | `>` to `>=` in the seed compare of `tad_ppu_elem`, on `tad_ppu_elem_seed_s3` | the same compare on line 282, now on `tad_ppu_elem_seed_s4` | killed by eltwise |
+
+m17 and m47 keep their faults on the lines that hold the same expressions
+today. The jobs of the old m03 and m04 lines are done by other code now, so
+we put the nearest fault of the same kind on the line that does each job. For
+m03 that is the default of `fmt_bad`, which every legal pairing overrides,
+so flipping it lets a descriptor with unlike A and B formats through. For
+m04 the run length is now formed from two registered partial products, of
+the low and the high byte of the line count (lines 218 and 219), added on
+line 157. The old fault let the tree pass one row more, and the new one lets
+the low product take one line count bit more, which counts bit 8 twice.
+m03 names desc_checks, whose INT8 by INT4 descriptor it lets run, because
+gemm_dram_bp holds no illegal format pairing. The new rows were first run
+alone from a table of only them (`dv/mutants/run.py --table`).
 
 A row that no test can reach is proved equivalent on a harness in
 `formal/mutants/` where the module alone is not enough. The harness gives a
@@ -147,10 +185,14 @@ module without a clock its clock pin (`tad_res_bhalf_env`), or builds the
 valids that gate a compare the way the engine builds them, so a reset value
 that never meets a compare drops out: the stage valids of `tad_opf_skew`
 for the B half select copy, a reset delay line of the issue valid for
-`tad_safe_acc`, and the lane valid pipe of `tad_ppu` for
-`tad_safe_row_parity`. Each row in `dv/mutants/waivers.tsv` names the
-assumption its proof rests on. We checked that the same rows are not
-equivalent on the bare modules, so the harnesses carry the proofs. m56
+`tad_safe_acc`, the lane valid pipe of `tad_ppu` for
+`tad_safe_row_parity`, and for the array valid of `tad_acc` (m17) a reset
+delay line of the issue valid of rows that are not lane rows. Each row in
+`dv/mutants/waivers.tsv` names the assumption its proof rests on. We checked
+that the rows before m17 are not equivalent on the bare modules, so the
+harnesses carry their proofs. For m17 that check was not run, but a free
+array valid on the bare `tad_acc` is exactly what the mutant's OR lets
+through to the capture. m56
 changes the beat count that the burst tracker keeps when W beats have run
 ahead of their AW, which the memory model allowed only after it gained a
 mode that takes W before AW (`axi_w_early`).

@@ -43,14 +43,17 @@ with a SystemVerilog testbench and a Python reference model.
 `make lint elab test mutants` is the test command; `.ci/run` installs what it
 needs (Python packages numpy, ml-dtypes and softfloatpy in a venv), runs it
 and then runs the control proofs with `make formal-ctrl-ci` (SymbiYosys and
-its solvers must be on the PATH).
+its solvers must be on the PATH). `make mutants` also runs the equivalence
+proofs of the mutant rows marked proved, so CI needs the synthesis and
+equivalence tools as well as the simulator. `MUTANT_JOBS` sets how many
+mutant simulations run at once (one per core unless set).
 Outside CI: `make model` runs the Murphi models (needs `rumur`), `make formal`
 the stage proofs, `make formal-ctrl` the control proofs with their cover task,
 `make formal-ref` checks the proofs' reference against the Python model,
 `make coverage` the Verilator coverage run, `make faultgrade` the stuck-at
 fault grade (Yosys and kyupy, with `FAULTGRADE_PYTHON` naming a Python 3.12
 environment that has kyupy), `make mutants-equiv` the equivalence proofs of
-mutant rows, `make upsets` the single-upset campaign (Yosys, see below),
+mutant rows alone, `make upsets` the single-upset campaign (Yosys, see below),
 `make synth` the synthesis of both builds, and `make pnr`, `make eqcheck`
 and `make gls` the layout of the units of both builds, their equivalence to
 the RTL and the gate-level tests. The commands of the simulation, synthesis,
@@ -131,7 +134,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
-| mutants | 104 rows: 87 killed by their tests (m56 by `axi_w_early`), m23 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (30.5 min on 8 jobs, in `.ci/run`). The 16 proofs come from one whole `make mutants-equiv` run on this release's RTL (m50 and m51 on the changed `tad_res_fp`), in which every row was proved equivalent, in about 90 s | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants | 108 rows: 90 killed by their tests (m56 by `axi_w_early`, m03 by `desc_checks`), m23 and m17 waived, 16 proved equivalent, none left. The four rows that came back were run alone from a table of only them (m03 also against gemm_dram_bp, which it survived). The 16 proofs passed in one whole `make mutants-equiv` run on this release's RTL in 52 s, which is what they add to `make mutants`. The other 88 rows come from the last whole `make mutants` run on this release's RTL, made before the four rows came back (104 rows, 30.5 min on 8 jobs, in `.ci/run`). A whole `make mutants` run of the 108 rows was not finished (Known issues) | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv`, `dv/mutants/run.py --table` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
@@ -163,7 +166,7 @@ old faults:
 |---|---|---|---|
 | m03 | `fmt_float <= 1'b0` to `1'b1` in `tad_cmd_check`, the default of the float flag of the format check, which went away when the float formats became legal | `fmt_bad <= 1'b1` to `1'b0` on line 606, the default of the format decision | survived gemm_dram_bp, killed by desc_checks |
 | m04 | `<` to `<=` in the pass-through bound of the carry-save tree of `tad_dma_agen` that reduced lines x length to the run length, gone with the tree | the low partial product of the run length on line 218 takes `tad_dma_agen_lines[8:0]` instead of `[7:0]` | killed by unit-dma-large |
-| m17 | `&&` to `\|\|` before `tad_array_valid` in the capture valid of `tad_acc`, waived then | the same operator on line 381, where that expression now ends | survived gemm_groups, proved equivalent on `tad_acc_env` |
+| m17 | `&&` to `\|\|` before `tad_array_valid` in the capture valid of `tad_acc`, waived then | the same operator on line 381, where that expression now ends | survived gemm_groups, waived |
 | m47 | `>` to `>=` in the seed compare of `tad_ppu_elem`, on `tad_ppu_elem_seed_s3` | the same compare on line 282, now on `tad_ppu_elem_seed_s4` | killed by eltwise |
 
 m17 and m47 keep their faults on the lines that hold the same expressions
@@ -179,20 +182,27 @@ m03 names desc_checks, whose INT8 by INT4 descriptor it lets run, because
 gemm_dram_bp holds no illegal format pairing. The new rows were first run
 alone from a table of only them (`dv/mutants/run.py --table`).
 
+m17 survived gemm_groups, and we see no test that could kill it. Lane rows
+pass down the skew lines with their stage valids low, so without a fault
+the array valid is set exactly when the sideband entry at the capture holds
+a valid row that is not a lane row, and the OR gives the same capture valid
+as the AND. A fault that raises the array valid with no row is caught by the
+stage valid check, so the job ends with TRANSPORT in both copies, and the
+mutant then also captures the stale row. We know of no test that tells the
+two apart after the recovery, but that was not proved. A proof on a harness
+of `tad_acc` that built the array valid from a delay line of the issue valid
+did not finish, so m17 is waived again, as it was before it left.
+
 A row that no test can reach is proved equivalent on a harness in
 `formal/mutants/` where the module alone is not enough. The harness gives a
 module without a clock its clock pin (`tad_res_bhalf_env`), or builds the
 valids that gate a compare the way the engine builds them, so a reset value
 that never meets a compare drops out: the stage valids of `tad_opf_skew`
 for the B half select copy, a reset delay line of the issue valid for
-`tad_safe_acc`, the lane valid pipe of `tad_ppu` for
-`tad_safe_row_parity`, and for the array valid of `tad_acc` (m17) a reset
-delay line of the issue valid of rows that are not lane rows. Each row in
-`dv/mutants/waivers.tsv` names the assumption its proof rests on. We checked
-that the rows before m17 are not equivalent on the bare modules, so the
-harnesses carry their proofs. For m17 that check was not run, but a free
-array valid on the bare `tad_acc` is exactly what the mutant's OR lets
-through to the capture. m56
+`tad_safe_acc`, and the lane valid pipe of `tad_ppu` for
+`tad_safe_row_parity`. Each row in `dv/mutants/waivers.tsv` names the
+assumption its proof rests on. We checked that the same rows are not
+equivalent on the bare modules, so the harnesses carry the proofs. m56
 changes the beat count that the burst tracker keeps when W beats have run
 ahead of their AW, which the memory model allowed only after it gained a
 mode that takes W before AW (`axi_w_early`).
@@ -437,10 +447,17 @@ parameter, so the eight-cycle stage did not change it.
   large model was not built, so `make coverage` has not passed. It cannot
   join CI under 60 minutes, because its build alone and the rest of CI
   exceed that (`dv/coverage/README.rst`).
-- Mutants: no row survives (the last whole `make mutants-equiv` run proved
-  all 16 of its rows), but the proofs of m99, m104 and m105 rest on
+- Mutants: m23 and m17 are waived, the two waivers the table allows. m17
+  is equivalent in an engine without a fault, by the reasoning in
+  `dv/mutants/waivers.tsv`, but its proof on a harness of `tad_acc` did not
+  finish (`tools/README.rst`). The proofs of m99, m104 and m105 rest on
   harnesses that copy a valid line from `tad_acc` and `tad_ppu`. That the
-  copies match the RTL was read, not proved.
+  copies match the RTL was read, not proved. m03 and m04 carry the nearest
+  faults of the same kind on the lines that now do their old lines' jobs,
+  not their old faults, whose lines are gone. A whole `make mutants` run of
+  the 108 rows with its proofs and summary line was started on 3 jobs on a
+  heavily loaded machine and not finished, so its summary line has not been
+  seen.
 - Self-test end with a blinded DMA check: `selftest_dma_limit` fails on
   both builds and is listed known. The self-test ends 2,073 cycles after
   the `CTRL.SELFTEST` write on both builds, where the third design review

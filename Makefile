@@ -114,6 +114,7 @@ MUTANT_TESTS := unit-spm-large unit-dma-large unit-opf-large unit-mac-large \
 	top:addr_fault_pix top:addr_fault_wb top:eltwise top:gemm_fp_random \
 	top:desc_req_job_open_upset top:cmdq_c_base_fault top:eltwise_lane_bus_fault top:stage_valid_fault \
 	top:skew_bsel_fault top:addr_fault_acc_wr_en top:ppu_row_addr_fault top:axi_w_early
+# Simulations at once, one per core when empty
 MUTANT_JOBS ?=
 
 # Rows proved equivalent, as id:top (a harness of formal/mutants where the module alone is not enough)

@@ -134,7 +134,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
-| mutants | 108 rows: 90 killed by their tests (m56 by `axi_w_early`, m03 by `desc_checks`), m23 and m17 waived, 16 proved equivalent, none left. The four rows that came back were run alone from a table of only them (m03 also against gemm_dram_bp, which it survived). The 16 proofs passed in one whole `make mutants-equiv` run on this release's RTL in 52 s, which is what they add to `make mutants`. The other 88 rows come from the last whole `make mutants` run on this release's RTL, made before the four rows came back (104 rows, 30.5 min on 8 jobs, in `.ci/run`). A whole `make mutants` run of the 108 rows was not finished (Known issues) | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv`, `dv/mutants/run.py --table` |
+| mutants | 108 rows: 90 killed by their tests (m56 by `axi_w_early`, m03 by `desc_checks`), m23 and m17 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (simulations 73.1 min on 3 jobs of a heavily loaded machine, then the 16 proofs in 54 s). A whole `make mutants-equiv` run took 52 s, which is about what the proofs add to `make mutants`. The four rows that came back were first run alone from a table of only them (m03 also against gemm_dram_bp, which it survived) | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv`, `dv/mutants/run.py --table` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
@@ -454,10 +454,7 @@ parameter, so the eight-cycle stage did not change it.
   harnesses that copy a valid line from `tad_acc` and `tad_ppu`. That the
   copies match the RTL was read, not proved. m03 and m04 carry the nearest
   faults of the same kind on the lines that now do their old lines' jobs,
-  not their old faults, whose lines are gone. A whole `make mutants` run of
-  the 108 rows with its proofs and summary line was started on 3 jobs on a
-  heavily loaded machine and not finished, so its summary line has not been
-  seen.
+  not their old faults, whose lines are gone.
 - Self-test end with a blinded DMA check: `selftest_dma_limit` fails on
   both builds and is listed known. The self-test ends 2,073 cycles after
   the `CTRL.SELFTEST` write on both builds, where the third design review

@@ -43,14 +43,17 @@ with a SystemVerilog testbench and a Python reference model.
 `make lint elab test mutants` is the test command; `.ci/run` installs what it
 needs (Python packages numpy, ml-dtypes and softfloatpy in a venv), runs it
 and then runs the control proofs with `make formal-ctrl-ci` (SymbiYosys and
-its solvers must be on the PATH).
+its solvers must be on the PATH). `make mutants` also runs the equivalence
+proofs of the mutant rows marked proved, so CI needs the synthesis and
+equivalence tools as well as the simulator. `MUTANT_JOBS` sets how many
+mutant simulations run at once (one per core unless set).
 Outside CI: `make model` runs the Murphi models (needs `rumur`), `make formal`
 the stage proofs, `make formal-ctrl` the control proofs with their cover task,
 `make formal-ref` checks the proofs' reference against the Python model,
 `make coverage` the Verilator coverage run, `make faultgrade` the stuck-at
 fault grade (Yosys and kyupy, with `FAULTGRADE_PYTHON` naming a Python 3.12
 environment that has kyupy), `make mutants-equiv` the equivalence proofs of
-mutant rows, `make upsets` the single-upset campaign (Yosys, see below),
+mutant rows alone, `make upsets` the single-upset campaign (Yosys, see below),
 `make synth` the synthesis of both builds, and `make pnr`, `make eqcheck`
 and `make gls` the layout of the units of both builds, their equivalence to
 the RTL and the gate-level tests. The commands of the simulation, synthesis,
@@ -131,15 +134,64 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
-| mutants | 104 rows: 87 killed by their tests (m56 by `axi_w_early`), m23 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (30.5 min on 8 jobs, in `.ci/run`). The 16 proofs come from one whole `make mutants-equiv` run on this release's RTL (m50 and m51 on the changed `tad_res_fp`), in which every row was proved equivalent, in about 90 s | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants | 108 rows: 90 killed by their tests (m56 by `axi_w_early`, m03 by `desc_checks`), m23 and m17 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (simulations 73.1 min on 3 jobs of a heavily loaded machine, then the 16 proofs in 54 s). A whole `make mutants-equiv` run took 52 s, which is about what the proofs add to `make mutants`. The four rows that came back were first run alone from a table of only them (m03 also against gemm_dram_bp, which it survived) | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv`, `dv/mutants/run.py --table` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
-Twenty-nine rows (m80 to m108) were drawn in this release with `draw.py
---units`, three from each new safety module and two from the lane check bit
-generator, which has only two lines the operators apply to. Rows whose lines
-moved follow them (`draw.py --follow`), and m29 followed its line into
-`tad_res_requant`.
+Every row of the table is run, and a row whose test is not in
+`MUTANT_TESTS` fails the target. The rows that `dv/mutants/waivers.tsv`
+marks proved are then proved equivalent again in the same run, each on the
+module or harness that `EQUIV_ROWS` in the Makefile names, and such a row
+counts as proved only if its proof passed in that run. The target ends with
+one line that counts the rows killed, proved, waived, known and failed, and
+it fails when any row is failed. A row that does not build, whose line has
+gone or whose test ran out of wall-clock time is failed, while the
+testbench's cycle watchdog is a kill.
+
+Twenty-nine rows (m80 to m108) were drawn in this release with
+`draw.py --units`, three from each new safety module and two from the lane
+check bit generator, which has only two lines the operators apply to. Rows
+whose lines moved follow them (`draw.py --follow`). In earlier releases
+m01, m08, m21, m28, m29, m31, m46, m48 and m64 to m66 followed their lines,
+m28 into `tad_ppu_pix` and m29 into `tad_res_requant`. m08 kept its text on
+line 162, but since the run length became a registered product that adder
+only takes each burst off the run that is left. m47 left the table with its
+rewritten line, and m79 was drawn in its place.
+
+Four rows had left the table in earlier releases while their faults were
+neither killed nor proved. They are back under their own ids with their
+old faults:
+
+| row | fault when it left | fault now | result |
+|---|---|---|---|
+| m03 | `fmt_float <= 1'b0` to `1'b1` in `tad_cmd_check`, the default of the float flag of the format check, which went away when the float formats became legal | `fmt_bad <= 1'b1` to `1'b0` on line 606, the default of the format decision | survived gemm_dram_bp, killed by desc_checks |
+| m04 | `<` to `<=` in the pass-through bound of the carry-save tree of `tad_dma_agen` that reduced lines x length to the run length, gone with the tree | the low partial product of the run length on line 218 takes `tad_dma_agen_lines[8:0]` instead of `[7:0]` | killed by unit-dma-large |
+| m17 | `&&` to `\|\|` before `tad_array_valid` in the capture valid of `tad_acc`, waived then | the same operator on line 381, where that expression now ends | survived gemm_groups, waived |
+| m47 | `>` to `>=` in the seed compare of `tad_ppu_elem`, on `tad_ppu_elem_seed_s3` | the same compare on line 282, now on `tad_ppu_elem_seed_s4` | killed by eltwise |
+
+m17 and m47 keep their faults on the lines that hold the same expressions
+today. The jobs of the old m03 and m04 lines are done by other code now, so
+we put the nearest fault of the same kind on the line that does each job. For
+m03 that is the default of `fmt_bad`, which every legal pairing overrides,
+so flipping it lets a descriptor with unlike A and B formats through. For
+m04 the run length is now formed from two registered partial products, of
+the low and the high byte of the line count (lines 218 and 219), added on
+line 157. The old fault let the tree pass one row more, and the new one lets
+the low product take one line count bit more, which counts bit 8 twice.
+m03 names desc_checks, whose INT8 by INT4 descriptor it lets run, because
+gemm_dram_bp holds no illegal format pairing. The new rows were first run
+alone from a table of only them (`dv/mutants/run.py --table`).
+
+m17 survived gemm_groups, and we see no test that could kill it. Lane rows
+pass down the skew lines with their stage valids low, so without a fault
+the array valid is set exactly when the sideband entry at the capture holds
+a valid row that is not a lane row, and the OR gives the same capture valid
+as the AND. A fault that raises the array valid with no row is caught by the
+stage valid check, so the job ends with TRANSPORT in both copies, and the
+mutant then also captures the stale row. We know of no test that tells the
+two apart after the recovery, but that was not proved. A proof on a harness
+of `tad_acc` that built the array valid from a delay line of the issue valid
+did not finish, so m17 is waived again, as it was before it left.
 
 A row that no test can reach is proved equivalent on a harness in
 `formal/mutants/` where the module alone is not enough. The harness gives a
@@ -399,10 +451,14 @@ parameter, so the eight-cycle stage did not change it.
   them yet. The large model was not built, so `make coverage` has not passed. It cannot
   join CI under 60 minutes, because its build alone and the rest of CI
   exceed that (`dv/coverage/README.rst`).
-- Mutants: no row survives (the last whole `make mutants-equiv` run proved
-  all 16 of its rows), but the proofs of m99, m104 and m105 rest on
+- Mutants: m23 and m17 are waived, the two waivers the table allows. m17
+  is equivalent in an engine without a fault, by the reasoning in
+  `dv/mutants/waivers.tsv`, but its proof on a harness of `tad_acc` did not
+  finish (`tools/README.rst`). The proofs of m99, m104 and m105 rest on
   harnesses that copy a valid line from `tad_acc` and `tad_ppu`. That the
-  copies match the RTL was read, not proved.
+  copies match the RTL was read, not proved. m03 and m04 carry the nearest
+  faults of the same kind on the lines that now do their old lines' jobs,
+  not their old faults, whose lines are gone.
 - Self-test end with a blinded DMA check: `selftest_dma_limit` fails on
   both builds and is listed known. The self-test ends 2,073 cycles after
   the `CTRL.SELFTEST` write on both builds, where the third design review

@@ -18,6 +18,9 @@ LIBS = [
     "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz", "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
     "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
 ]
+# The RAM macros stay black boxes and are compared at their pins. Their
+# libraries are in ns, so they come after the cells, whose first file sets ps.
+LIBS += [f"{macro}.lib" for macro in ("fakeram7_2048x39", "fakeram7_256x32", "fakeregfile_128x64")]
 
 # Registers without a reset power up alike in both copies (coupled), and the
 # outputs are compared from the first cycle after reset for every input

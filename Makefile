@@ -116,10 +116,10 @@ MUTANT_TESTS := unit-spm-large unit-dma-large unit-opf-large unit-mac-large \
 mutants:
 	TAD_SIM="$(SIM)" $(PYTHON) dv/mutants/run.py --units "$(MUTANT_TESTS)" --out $(OUT)/mutants
 
-# Mutant rows proved equivalent, outside CI (about ten minutes)
+# Mutant rows proved equivalent, outside CI (about 15 minutes)
 EQUIV_ROWS := m02:tad_cmd_store_env m35:tad_mac_fp_env m36:tad_mac_fp_env m50:tad_res_fp_env m51:tad_res_fp_env m70:tad_safe_lock_issue m89:tad_safe_array_valid m93:tad_safe_skew \
 	m92:tad_opf_skew_env m94:tad_opf_skew_env m95:tad_res_bhalf_env m96:tad_res_bhalf_env \
-	m99:tad_safe_acc_env m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env
+	m99:tad_acc m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env
 EQUIV_BUILD ?= large
 mutants-equiv:
 	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --build $(EQUIV_BUILD) --out $(OUT)/mutants-equiv

@@ -131,7 +131,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
-| mutants | 104 rows: 87 killed by their tests (m56 by `axi_w_early`), m23 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (30.5 min on 8 jobs, in `.ci/run`). The 16 proofs come from one whole `make mutants-equiv` run on this release's RTL (m50 and m51 on the changed `tad_res_fp`), in which every row was proved equivalent, in about 90 s | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants | 104 rows: 87 killed by their tests (m56 by `axi_w_early`), m23 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (30.5 min on 8 jobs, in `.ci/run`). The 16 proofs come from one whole `make mutants-equiv` run on this release's RTL (m50 and m51 on the changed `tad_res_fp`), in which every row was proved equivalent, in about 90 s, and from a later run of m99 alone on the large `tad_acc`, where its row now lies, which proved it in 717 s | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
@@ -141,17 +141,30 @@ generator, which has only two lines the operators apply to. Rows whose lines
 moved follow them (`draw.py --follow`), and m29 followed its line into
 `tad_res_requant`.
 
-A row that no test can reach is proved equivalent on a harness in
-`formal/mutants/` where the module alone is not enough. The harness gives a
-module without a clock its clock pin (`tad_res_bhalf_env`), or builds the
-valids that gate a compare the way the engine builds them, so a reset value
-that never meets a compare drops out: the stage valids of `tad_opf_skew`
-for the B half select copy, a reset delay line of the issue valid for
-`tad_safe_acc`, and the lane valid pipe of `tad_ppu` for
-`tad_safe_row_parity`. Each row in `dv/mutants/waivers.tsv` names the
-assumption its proof rests on. We checked that the same rows are not
-equivalent on the bare modules, so the harnesses carry the proofs. m56
-changes the beat count that the burst tracker keeps when W beats have run
+A row that no test can reach is proved equivalent on its module, or where
+the module alone is not enough, on the unit that instantiates it or on a
+harness in `formal/mutants/`. m99 is proved on the whole of `tad_acc`, so
+the accumulator's own sideband delay line gives the valids that gate the
+compares of `tad_safe_acc`. The harnesses give a module without a clock its
+clock pin (`tad_res_bhalf_env`), or build the valids that gate a compare the
+way the engine builds them, so a reset value that never meets a compare
+drops out: the stage valids of `tad_opf_skew` for the B half select copy,
+and the lane valid pipe of `tad_ppu` for `tad_safe_row_parity`. Each row in
+`dv/mutants/waivers.tsv` names the assumption its proof rests on. We
+checked that the same rows are not equivalent on the bare modules, so the
+unit and the harnesses carry the proofs.
+
+m104 and m105 were also tried on the whole of `tad_ppu` of the small build
+(125,047 cells), and both proofs ended with no answer when the search used up
+its share of the 1,800 s budget, after 1,484 s and 1,503 s (`make
+mutants-equiv EQUIV_BUILD=small EQUIV_ROWS="m104:tad_ppu m105:tad_ppu"`).
+They stay on their harness. m92 and m94 were not tried on a unit, because the
+select copy and the stage that registers the B residue meet only in
+`tad_top`, over a million cells, far beyond what one proof here takes. m100
+was also proved on the small `tad_acc` (72 s, same command) but stays on its
+bare module, whose proof leaves every input free.
+
+m56 changes the beat count that the burst tracker keeps when W beats have run
 ahead of their AW, which the memory model allowed only after it gained a
 mode that takes W before AW (`axi_w_early`).
 
@@ -395,10 +408,12 @@ parameter, so the eight-cycle stage did not change it.
   large model was not built, so `make coverage` has not passed. It cannot
   join CI under 60 minutes, because its build alone and the rest of CI
   exceed that (`dv/coverage/README.rst`).
-- Mutants: no row survives (the last whole `make mutants-equiv` run proved
-  all 16 of its rows), but the proofs of m99, m104 and m105 rest on
-  harnesses that copy a valid line from `tad_acc` and `tad_ppu`. That the
-  copies match the RTL was read, not proved.
+- Mutants: no row survives. The proofs of m104 and m105 rest on a harness
+  that copies the lane valid pipe of `tad_ppu`, and that the copy matches
+  the RTL was read, not proved. Their proofs on the whole small `tad_ppu`
+  ended with no answer within the budget. The proofs of m92 and m94 rest on
+  `tad_mac` taking the B residue only under its input valid, which was read
+  from the RTL too.
 - Self-test end with a blinded DMA check: `selftest_dma_limit` fails on
   both builds and is listed known. The self-test ends 2,073 cycles after
   the `CTRL.SELFTEST` write on both builds, where the third design review

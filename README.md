@@ -413,7 +413,14 @@ parameter, so the eight-cycle stage did not change it.
   the RTL was read, not proved. Their proofs on the whole small `tad_ppu`
   ended with no answer within the budget. The proofs of m92 and m94 rest on
   `tad_mac` taking the B residue only under its input valid, which was read
-  from the RTL too.
+  from the RTL too. A proof on a unit takes no injected fault. A made-up
+  mutant that inverts the valid of the s2 compare in `tad_safe_acc` also
+  came out equivalent on the small `tad_acc`, because in a unit without
+  faults the sideband and its parity always agree. So the unit proof of m99
+  holds for the fault-free unit, while the harness it replaced had left the
+  control bits free. Whether a fault injected in the first TAD_ARRAY_OUT
+  cycles after reset, while the mutated reset value is still in the line,
+  could tell m99 apart was not checked.
 - Self-test end with a blinded DMA check: `selftest_dma_limit` fails on
   both builds and is listed known. The self-test ends 2,073 cycles after
   the `CTRL.SELFTEST` write on both builds, where the third design review

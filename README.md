@@ -131,7 +131,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
-| mutants | 104 rows: 87 killed by their tests (m56 by `axi_w_early`), m23 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (30.5 min on 8 jobs, in `.ci/run`). The 16 proofs come from one whole `make mutants-equiv` run on this release's RTL (m50 and m51 on the changed `tad_res_fp`), in which every row was proved equivalent, in about 90 s, and from a later run of m99 alone on the large `tad_acc`, where its row now lies, which proved it in 717 s | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
+| mutants | 104 rows: 87 killed by their tests (m56 by `axi_w_early`), m23 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (30.5 min on 8 jobs, in `.ci/run`). The 16 proofs come from one whole `make mutants-equiv` run on this release's RTL (m50 and m51 on the changed `tad_res_fp`, m99 on the large `tad_acc`), in which every row was proved equivalent, in 13.6 min on 2 threads, 12.3 min of them for m99 | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).

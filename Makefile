@@ -121,6 +121,7 @@ MUTANT_JOBS ?=
 EQUIV_ROWS := m02:tad_cmd_store_env m35:tad_mac_fp_env m36:tad_mac_fp_env m50:tad_res_fp_env m51:tad_res_fp_env m70:tad_safe_lock_issue m89:tad_safe_array_valid m93:tad_safe_skew \
 	m92:tad_opf_skew_env m94:tad_opf_skew_env m95:tad_res_bhalf_env m96:tad_res_bhalf_env \
 	m99:tad_safe_acc_env m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env
+EQUIV_BUILD ?= large
 
 # The run and the proofs go on past a failure, and the summary then fails the target
 mutants:
@@ -128,12 +129,12 @@ mutants:
 	@mkdir -p $(OUT)/mutants
 	-TAD_SIM="$(SIM)" $(PYTHON) dv/mutants/run.py --units "$(MUTANT_TESTS)" --out $(OUT)/mutants \
 		--results $(OUT)/mutants/results.tsv $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
-	-$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv --results $(OUT)/mutants-equiv/results.tsv
+	-$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --build $(EQUIV_BUILD) --out $(OUT)/mutants-equiv --results $(OUT)/mutants-equiv/results.tsv
 	$(PYTHON) dv/mutants/summary.py --runs $(OUT)/mutants/results.tsv --proofs $(OUT)/mutants-equiv/results.tsv
 
 # The proofs alone
 mutants-equiv:
-	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --out $(OUT)/mutants-equiv --results $(OUT)/mutants-equiv/results.tsv
+	$(MUTANT_EQUIV) "$(EQUIV_ROWS)" --build $(EQUIV_BUILD) --out $(OUT)/mutants-equiv --results $(OUT)/mutants-equiv/results.tsv
 
 # Multiplier, stage and alarm proofs, outside CI
 # The multiplier sweep is an exhaustive simulation of every operand pair

@@ -21,6 +21,9 @@ LIBS = [
     # RAM macros last, since the first library sets the time unit
     "fakeram7_2048x39.lib", "fakeram7_256x32.lib", "fakeregfile_128x64.lib",
 ]
+# The RAM macros stay black boxes and are compared at their pins. Their
+# libraries are in ns, so they come after the cells, whose first file sets ps.
+LIBS += [f"{macro}.lib" for macro in ("fakeram7_2048x39", "fakeram7_256x32", "fakeregfile_128x64")]
 
 # Registers without a reset power up alike in both copies (coupled), and the
 # outputs are compared from the first cycle after reset for every input

@@ -134,7 +134,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
-| mutants | 108 rows: 90 killed by their tests (m56 by `axi_w_early`, m03 by `desc_checks`), m23 and m17 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (simulations 73.1 min on 3 jobs of a heavily loaded machine, then the 16 proofs in 54 s). A whole `make mutants-equiv` run took 52 s, which is about what the proofs add to `make mutants`. The four rows that came back were first run alone from a table of only them (m03 also against gemm_dram_bp, which it survived) | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv`, `dv/mutants/run.py --table` |
+| mutants | 108 rows: 90 killed by their tests (m56 by `axi_w_early`, m03 by `desc_checks`), m23 and m17 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (simulations 73.1 min on 3 jobs of a heavily loaded machine, then the 16 proofs in 54 s). A whole `make mutants-equiv` run took 52 s, which is about what the proofs add to `make mutants`. The four rows that came back were first run alone from a table of only them (m03 also against gemm_dram_bp, which it survived). m99 was also proved on the whole `tad_acc`, outside CI because of its time (`make mutants-equiv EQUIV_ROWS=m99:tad_acc`, 717 s large, and 457 s small with `EQUIV_BUILD=small`) | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv`, `dv/mutants/run.py --table` |
 
 Mutants: the rows of `dv/mutants/mutants.tsv` are deliberate test bugs,
 each applied to a copy of the RTL and run against its test (`make mutants`).
@@ -193,17 +193,33 @@ two apart after the recovery, but that was not proved. A proof on a harness
 of `tad_acc` that built the array valid from a delay line of the issue valid
 did not finish, so m17 is waived again, as it was before it left.
 
-A row that no test can reach is proved equivalent on a harness in
-`formal/mutants/` where the module alone is not enough. The harness gives a
-module without a clock its clock pin (`tad_res_bhalf_env`), or builds the
-valids that gate a compare the way the engine builds them, so a reset value
-that never meets a compare drops out: the stage valids of `tad_opf_skew`
-for the B half select copy, a reset delay line of the issue valid for
-`tad_safe_acc`, and the lane valid pipe of `tad_ppu` for
-`tad_safe_row_parity`. Each row in `dv/mutants/waivers.tsv` names the
-assumption its proof rests on. We checked that the same rows are not
-equivalent on the bare modules, so the harnesses carry the proofs. m56
-changes the beat count that the burst tracker keeps when W beats have run
+A row that no test can reach is proved equivalent on its module, or where
+the module alone is not enough, on the unit that instantiates it or on a
+harness in `formal/mutants/`. The harnesses give a module without a clock
+its clock pin (`tad_res_bhalf_env`), or build the valids that gate a compare
+the way the engine builds them, so a reset value that never meets a compare
+drops out: the stage valids of `tad_opf_skew` for the B half select copy, a
+reset delay line of the issue valid for `tad_safe_acc`, and the lane valid
+pipe of `tad_ppu` for `tad_safe_row_parity`. m99 was also proved on the
+whole of `tad_acc`, whose own sideband delay line gives the valids that gate
+the compares of `tad_safe_acc` (`make mutants-equiv EQUIV_ROWS=m99:tad_acc`,
+717 s on the large build). `make mutants` keeps it on its harness, which
+takes seconds. Each row in
+`dv/mutants/waivers.tsv` names the assumption its proof rests on. We
+checked that the same rows are not equivalent on the bare modules, so the
+unit and the harnesses carry the proofs.
+
+m104 and m105 were also tried on the whole of `tad_ppu` of the small build
+(125,047 cells), and both proofs ended with no answer when the search used up
+its share of the 1,800 s budget, after 1,484 s and 1,503 s (`make
+mutants-equiv EQUIV_BUILD=small EQUIV_ROWS="m104:tad_ppu m105:tad_ppu"`).
+They stay on their harness. m92 and m94 were not tried on a unit, because the
+select copy and the stage that registers the B residue meet only in
+`tad_top`, over a million cells, far beyond what one proof here takes. m100
+was also proved on the small `tad_acc` (72 s, same command) but stays on its
+bare module, whose proof leaves every input free.
+
+m56 changes the beat count that the burst tracker keeps when W beats have run
 ahead of their AW, which the memory model allowed only after it gained a
 mode that takes W before AW (`axi_w_early`).
 
@@ -454,11 +470,21 @@ parameter, so the eight-cycle stage did not change it.
 - Mutants: m23 and m17 are waived, the two waivers the table allows. m17
   is equivalent in an engine without a fault, by the reasoning in
   `dv/mutants/waivers.tsv`, but its proof on a harness of `tad_acc` did not
-  finish (`tools/README.rst`). The proofs of m99, m104 and m105 rest on
-  harnesses that copy a valid line from `tad_acc` and `tad_ppu`. That the
-  copies match the RTL was read, not proved. m03 and m04 carry the nearest
-  faults of the same kind on the lines that now do their old lines' jobs,
-  not their old faults, whose lines are gone.
+  finish (`tools/README.rst`). m03 and m04 carry the nearest faults of the
+  same kind on the lines that now do their old lines' jobs, not their old
+  faults, whose lines are gone. The proofs of m104 and m105 rest on a
+  harness that copies the lane valid pipe of `tad_ppu`, and that the copy
+  matches the RTL was read, not proved. Their proofs on the whole small
+  `tad_ppu` ended with no answer within the 1,800 s budget. The proofs of
+  m92 and m94 rest on `tad_mac` taking the B residue only under its input
+  valid, which was read from the RTL too, because the two modules meet only
+  in `tad_top`, too large for one proof here. m99 is proved in `make
+  mutants` on a harness that copies the sideband delay line of `tad_acc`,
+  with the control bits free, and was also proved on the whole `tad_acc`
+  outside CI. A proof on a unit takes no injected fault: a made-up mutant
+  that inverts the valid of the s2 compare in `tad_safe_acc` also came out
+  equivalent on the small `tad_acc`, because in a unit without faults the
+  sideband and its parity always agree.
 - Self-test end with a blinded DMA check: `selftest_dma_limit` fails on
   both builds and is listed known. The self-test ends 2,073 cycles after
   the `CTRL.SELFTEST` write on both builds, where the third design review

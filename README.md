@@ -125,8 +125,9 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | worst raw setup slack at the slow corner, 2.5 ns | +23.9 ps small and +39.5 ps large with no failing endpoint in either build, and the layout estimate meets by 6.3 ps small and 96.2 ps large | no negative slack | `make synth-small`, `make synth-large` |
 | safety logic share of standard-cell area (safety modules plus the safety registers of other units) | 13.58% small (13.20% in safety modules, 0.38% in other units' registers) and 11.83% large (11.51% and 0.32%) | under 15% | `make synth-small`, `make synth-large` |
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on this release's stage | at least 90% | `make faultgrade` |
-| line and branch coverage per unit, small build | every unit at least 98.1% line and 97.7% branch on 68 of the 130 small-build runs, the rest not run (`dv/coverage/README.rst`); the large model was not built | 90% each | `make coverage` |
-| cover point bins | 117 of 124 hit on those 68 runs; the seven others are sampled by three later tests in the simulator, not yet in a coverage run (Known issues) | every bin | `make coverage` |
+| line and branch coverage per unit, small build | every unit at least 98.1% line and 97.7% branch on 134 of the 137 runs of the small list of this release (the two known failures leave no data, and `spm_contention_ecc` did not end), 17 points not reached, 29 excluded with their reasons (`dv/coverage/exclusions.txt`) (`dv/coverage/README.rst`) | 90% each | `make coverage` (run as its model builds, `coverage.py` and `coverage.py --report-only`, `dv/coverage/README.rst`) |
+| line and branch coverage per unit, large build | not measured: the large model was converted (750 s) but its compile was stopped unfinished | 90% each | `make coverage` |
+| cover point bins | 123 of 124 hit on the small list; the no-grant bin of `cg_spm_contention` comes only from `spm_contention_ecc`, whose Verilator run was stopped before it ended, so no coverage run has counted that bin, while the test samples it in the simulator on both builds (Known issues) | every bin | `make coverage` |
 | stage proofs | 128 of 128 tasks proved in one whole run: multipliers, product facts with the residue fact by an exhaustive sweep, the integer lemma chain (s2, terms, compressor tree, s3, s4, output) for INT4 and INT8 with every signedness pair, the float lemma chain from s2 to the output for E4M3, E5M2, BF16 and FP16, float special rows, corner covers, the residue lemmas, and the INT4, INT8, FP8 and FP16 alarms. The integer alarm tasks took 62 to 79 s each. The run took 1,369 s on 2 jobs (`formal/README.rst`). The multiplier facts also run as concurrent assertions in every stage of the top-level tests | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` meets both with the second hold repair (+137.0 ps setup at WC, +19.3 ps hold at BC); of the large build `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), `tad_spm` only with a timing mode for each corner (+127.3 ps setup at WC, +8.8 ps hold at BC, Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
@@ -457,16 +458,19 @@ parameter, so the eight-cycle stage did not change it.
 - BF16 GEMM reaches 86.0% (no target is stated): a 16-bit output row needs
   two write-back grants, and most of the loss is waiting for output-buffer
   credit.
-- Coverage was measured on 68 of the 130 small-build runs only. The small
-  model took 1,659 s to build on a loaded machine, and the runs were stopped
-  after 6,470 s on two jobs. Seven cover point bins were not hit (software
-  aborts in two `tad_cmd` states and the scratchpad contention grants).
-  The tests `abort_end_sweep`, `spm_contention` and `spm_contention_ecc`
-  now sample all seven in the simulator on both builds (`make test`, with
-  the counts in `dv/coverage/README.rst`), but no coverage run has counted
-  them yet. The large model was not built, so `make coverage` has not passed. It cannot
-  join CI under 60 minutes, because its build alone and the rest of CI
-  exceed that (`dv/coverage/README.rst`).
+- Coverage: the whole small list ran on the small model of this release's
+  RTL, seven of its tests on a model built from the later testbench, and
+  every unit is above 90% line and branch (`dv/coverage/README.rst`).
+  123 of the 124 cover point bins were hit. The no-grant bin of the
+  scratchpad contention group comes only from `spm_contention_ecc`, whose
+  Verilator run was stopped by mistake before it ended and whose second run
+  had not ended when the session's runs were stopped, so the small build does
+  not pass `make coverage` either. The large model was converted in 750 s, but its C++ compile
+  ran beside the other runs of this release and was stopped unfinished, so
+  the large build has no coverage figure and `make coverage` has not passed
+  on both builds. Coverage cannot join CI under 60 minutes: the small list
+  alone needs about 6 CPU hours and its model about half an hour to build,
+  and the rest of CI takes about 52 minutes here.
 - Mutants: m23 and m17 are waived, the two waivers the table allows. m17
   is equivalent in an engine without a fault, by the reasoning in
   `dv/mutants/waivers.tsv`, but its proof on a harness of `tad_acc` did not

@@ -29,7 +29,7 @@ with a SystemVerilog testbench and a Python reference model.
 
 | folder | contents |
 |---|---|
-| `rtl/` | the design; `tad_large.f` and `tad_small.f` select the two builds (`tad_mini.f`, a reduced build of 4 channels, does not elaborate), `include/` holds the shared localparams, `macros/` the behavioural models of the RAM macros |
+| `rtl/` | the design; `tad_large.f` and `tad_small.f` select the two builds, `include/` holds the shared localparams, `macros/` the behavioural models of the RAM macros |
 | `dv/` | reference model (`model/tad_model.py`, with the float stage and conversions in `model/tad_fp.py`), top-level testbench and tests, unit testbenches of `tad_spm`, `tad_dma`, `tad_mac`, `tad_opf` and the element lanes, assertion checkers, mutants, the Verilator coverage run (`coverage/`) and the stuck-at fault grade (`faultgrade/`) |
 | `doc/` | `interface.rst` (ports, registers, descriptors: what software and the SoC see), `architecture.rst` (the units), `design_review.rst` |
 | `sw/` | `tad_regs.h`, the register and descriptor header, and its check against the RTL |
@@ -132,7 +132,7 @@ layout and equivalence tools are in `tools/` (`tools/README.rst`).
 | control proofs | 7 tasks proved unbounded: slot counts within 0 to 2 for jobs that start with no read owed (Known issues), slot return after an abort, abort bound, job-end hold, `m_axi` stability and outstanding limits, burst tracker in the fatal state; each in 75 s or less, 71 s for the CI run on 2 jobs; the cover task reached a job whose LOAD takes A and B slots and an abort after an A slot was taken in 829 s, outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | routed setup and hold slack at WC and BC, by unit | `tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_ppu`, `tad_safe` and one `tad_array` stage (`tad_mac`) of the small build meet both at both corners, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); the small `tad_acc` meets both with the second hold repair (+137.0 ps setup at WC, +19.3 ps hold at BC); of the large build `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`), `tad_spm` only with a timing mode for each corner (+127.3 ps setup at WC, +8.8 ps hold at BC, Known issues); every unit routes with no router violation; each unit in `syn/pnr/README.rst` | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
 | routed netlist against RTL | proved for the nine units of the small build (`tad_acc` at both densities) and for `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` of the large build | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
-| routed slack between units (whole block) | not measured: the reduced build of 4 channels fails lint and elaboration, and the RTL needs at least 16 channels | no negative slack | `make lint-mini`, `make elab-mini` |
+| routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist of this release's RTL, with every control output known after reset in each of the 35,357, 25,995 and 11,424 cycles the checker took | pass | `make gls` (netlist built by it, the three tests then run at once with the same script) |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 on this release's tree, with no alarm with a success, no error without an alarm, no wrong next job and no checker assertion | no silent and no hung run | `make upsets` |
 | mutants | 108 rows: 90 killed by their tests (m56 by `axi_w_early`, m03 by `desc_checks`), m23 and m17 waived, 16 proved equivalent, none left, in one whole `make mutants` run on this release's RTL (simulations 73.1 min on 3 jobs of a heavily loaded machine, then the 16 proofs in 54 s). A whole `make mutants-equiv` run took 52 s, which is about what the proofs add to `make mutants`. The four rows that came back were first run alone from a table of only them (m03 also against gemm_dram_bp, which it survived). m99 was also proved on the whole `tad_acc`, outside CI because of its time (`make mutants-equiv EQUIV_ROWS=m99:tad_acc`, 717 s large, and 457 s small with `EQUIV_BUILD=small`) | every row killed or proved, at most two waived | `make mutants`, `make mutants-equiv`, `dv/mutants/run.py --table` |
@@ -350,13 +350,12 @@ parameter, so the eight-cycle stage did not change it.
   campaign and its reproducer tests run on the small build only.
 - Layout: the whole small build (about 1.5 million cells) was not laid out,
   because the run ran out of memory here, so paths between units are timed
-  only in synthesis. `make pnr` lays out units alone. The reduced build
-  `rtl/tad_mini.f` (4 channels, a 64 KB scratchpad) fails `make lint-mini`
-  and `make elab-mini`, because the PPU row packing needs at least 8 channels
-  and the output buffer banks of `tad_ppu_wb` and its lockstep copy need at
-  least 16. A 32 KB scratchpad also fails lint in `tad_ram_sp`. With 16
-  channels the build keeps the whole array of the small build and was not
-  laid out (`syn/pnr/README.rst`). The large `tad_spm` meets hold only with a
+  only in synthesis. `make pnr` lays out units alone, which the
+  requirements allow past 40,000 cells, and no reduced build of the whole
+  block is kept, because the RTL takes no fewer than 16 channels
+  (`syn/pnr/README.rst`). The lockstep copies, the residue alarm collector,
+  the self-test and the reset synchronizer sit in `tad_top` outside every
+  unit, so no layout places them. The large `tad_spm` meets hold only with a
   timing mode for each corner, by 8.8 ps at BC and 38.5 ps at WC (`make
   pnr-large-tad_spm`). With both corners in one mode the port clock had one
   latency for both, from the BC tree's earliest arrival to the WC tree's

@@ -82,16 +82,18 @@ COV_GROUPS := $(shell echo $$(( $(COV_BUILD_JOBS) * 4 )))
 COV_FLAGS  := --main --exe --timing --assert --coverage-line --coverage-user \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-TICKCOUNT \
 	--output-split 20000 --output-split-cfuncs 2000 --output-groups $(COV_GROUPS) -j $(COV_BUILD_JOBS) \
-	dv/coverage/tb_faults.vlt
+	dv/coverage/tb_faults.vlt dv/coverage/model.vlt
 COV_SOURCES := $(wildcard rtl/*.v rtl/macros/*.v rtl/include/*.vh rtl/include/*/*.vh \
-	dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv dv/coverage/tb_faults.vlt)
+	dv/tb/*.sv dv/tb/*.svh dv/tb/tb.f dv/checkers/*.sv dv/coverage/tb_faults.vlt dv/coverage/model.vlt)
 
 coverage: $(foreach b,$(COV_BUILDS),$(OUT)/coverage/$(b)/obj/Vtb_top)
 	$(PYTHON) dv/coverage/coverage.py --out $(OUT)/coverage --builds $(COV_BUILDS) --jobs $(COV_JOBS) \
 		$(if $(filter all,$(COV_LARGE)),--large-all)
 
 # Verilator exits before the C++ compile starts, so its own memory is free for the
-# compile jobs. The code run every cycle is compiled with -O1, the rest with -O0.
+# compile jobs. COV_OPT_FAST is the optimization of the code run every cycle, and
+# the rest is compiled with -O0.
+COV_OPT_FAST ?= -O1
 $(OUT)/coverage/%/obj/Vtb_top: $(COV_SOURCES) rtl/tad_%.f
 	@mkdir -p $(OUT)/coverage/$*
 	@echo "verilator: $* model, log $(OUT)/coverage/$*/build.log"
@@ -101,7 +103,7 @@ $(OUT)/coverage/%/obj/Vtb_top: $(COV_SOURCES) rtl/tad_%.f
 		|| (grep -A3 '%Error' $(OUT)/coverage/$*/build.log | head -40; exit 1)
 	@/usr/bin/time -a -f "$* model compiled in %e s with $(COV_BUILD_JOBS) jobs" -o $(OUT)/coverage/$*/build.time \
 		$(MAKE) --no-print-directory -C $(OUT)/coverage/$*/obj -f Vtb_top.mk -j $(COV_BUILD_JOBS) \
-		OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> $(OUT)/coverage/$*/build.log 2>&1 \
+		OPT_FAST=$(COV_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> $(OUT)/coverage/$*/build.log 2>&1 \
 		|| (grep -B2 -A3 'rror' $(OUT)/coverage/$*/build.log | head -40; exit 1)
 	@cat $(OUT)/coverage/$*/build.time
 

@@ -6,17 +6,60 @@ writes descriptors, then writes the new ring tail to the doorbell register;
 the engine fetches each descriptor in order, runs the job it describes
 through its own DMA, scratchpad and array, and reports completion through the
 ring head, a status register and an interrupt. This document covers what is
-visible at the ports and in the registers. The unit structure is in
-``architecture.rst``.
+visible at the ports and in the registers. The units behind them are
+described in the Tadcaster-NPU microarchitecture document, called the
+microarchitecture document below.
+
+Integration
+-----------
+
+The engine is the module ``tad_top``. Both builds come from the same sources
+and differ only in the include folder that supplies ``tad_build.vh``:
+``rtl/include/large`` for 32 channels and a 512 KiB scratchpad, and
+``rtl/include/small`` for 16 channels and 128 KiB. The file lists
+``rtl/tad_large.f`` and ``rtl/tad_small.f`` name the sources and the folder
+of each build.
+
+The RAMs sit behind two wrappers that tile them onto three macros of the
+ASAP7 library. Their behavioural models are in ``rtl/macros`` for
+simulation, and synthesis takes them as black boxes. An SoC on another
+library supplies macros with the same ports, or retargets the wrappers.
+
+==================================  =====================================  =====  =====
+macro                               holds                                  large  small
+==================================  =====================================  =====  =====
+``fakeram7_2048x39``, single port   scratchpad                             64     0
+``fakeram7_256x32``, single port    scratchpad                             0      192
+``fakeregfile_128x64``, 1R1W        accumulator (40 large, 20 small),      63     33
+                                    output buffer (20, 10), DMA write
+                                    buffer (3)
+==================================  =====================================  =====  =====
+
+Everything runs on ``clk``, with a target of 400 MHz. There is no minimum
+frequency, because every time limit of the engine counts cycles. No test of
+this release stops the clock. An SoC that gates it does so only with
+STATUS.IDLE set, no self-test running and no access in flight on either
+port.
+
+Synthesis leaves 30% of the clock period (750 ps at 400 MHz) at every port
+for the SoC, on the assumption that the SoC registers both AXI ports on its
+own side: an input may arrive that late after the clock edge, and an output
+must reach the SoC's register that much before the next edge. No output
+depends combinationally on an input: every output comes from flops through
+a few gates at most (``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE). Inputs
+are not registered on entry, and the 70% left to the engine covers the
+logic from each input to its first flop.
 
 Top-level ports
 ---------------
 
-==================  =====  =====  =======================================================
+Every port is synchronous to the rising edge of ``clk``.
+
+==================  =====  =====  ==========================================================
 port                dir    width  description
-==================  =====  =====  =======================================================
+==================  =====  =====  ==========================================================
 ``clk``             in     1      clock, 400 MHz target
-``rst_n``           in     1      asynchronous reset, active low
+``rst_n``           in     1      asynchronous reset, active low (see Reset and start-up)
 ``s_axil_awaddr``   in     12     CSR write address, a byte offset
 ``s_axil_awprot``   in     3      ignored
 ``s_axil_awvalid``  in     1
@@ -43,7 +86,7 @@ port                dir    width  description
 ``m_axi_awburst``   out    2      always INCR
 ``m_axi_awlock``    out    1      always 0
 ``m_axi_awcache``   out    4      always 0011 (normal, non-cacheable, bufferable)
-``m_axi_awprot``    out    3      always 000
+``m_axi_awprot``    out    3      always 000 (unprivileged, secure, data)
 ``m_axi_awqos``     out    4      always 0
 ``m_axi_awvalid``   out    1
 ``m_axi_awready``   in     1
@@ -52,10 +95,10 @@ port                dir    width  description
 ``m_axi_wlast``     out    1      on the beat that AWLEN gives
 ``m_axi_wvalid``    out    1
 ``m_axi_wready``    in     1
-``m_axi_bid``       in     4
+``m_axi_bid``       in     4      not used
 ``m_axi_bresp``     in     2      SLVERR and DECERR fail the job
 ``m_axi_bvalid``    in     1
-``m_axi_bready``    out    1
+``m_axi_bready``    out    1      always high
 ``m_axi_arid``      out    4      0 for data reads, 1 for descriptor fetches
 ``m_axi_araddr``    out    40     byte address, a multiple of 16
 ``m_axi_arlen``     out    8      beats less one, at most 31
@@ -67,62 +110,125 @@ port                dir    width  description
 ``m_axi_arqos``     out    4      always 0
 ``m_axi_arvalid``   out    1
 ``m_axi_arready``   in     1
-``m_axi_rid``       in     4
+``m_axi_rid``       in     4      1 sends the beat to the descriptor, any other value to data
 ``m_axi_rdata``     in     128
 ``m_axi_rresp``     in     2      SLVERR and DECERR fail the job
 ``m_axi_rlast``     in     1
 ``m_axi_rvalid``    in     1
-``m_axi_rready``    out    1
+``m_axi_rready``    out    1      low while the engine's read buffer of 8 beats is full
 ``irq``             out    1      level interrupt, high while a pending cause is enabled
 ``alarm_ce``        out    1      correctable safety alarm, held until cleared in ALARM
 ``alarm_ue``        out    1      uncorrectable safety alarm, held until cleared in ALARM
-==================  =====  =====  =======================================================
+==================  =====  =====  ==========================================================
 
-The master issues INCR bursts that never cross a 4 KiB boundary. A
-descriptor fetch is one burst of eight beats from a 128-byte aligned
-address. Up to 16 read bursts, descriptor fetches included, and 8 write
-bursts are outstanding. A write beat is presented only once the AW of its
-burst has been accepted or is being presented, so W never runs ahead of AW
-at the port.
+The master issues INCR bursts of 16-byte beats with every byte strobe set,
+1 to 32 beats long, that never cross a 4 KiB boundary. A descriptor fetch is
+one burst of eight beats from a 128-byte aligned address. Up to 16 read
+bursts, descriptor fetches included, and 8 write bursts are outstanding. The
+AW of a write burst is issued once all its beats have been read from the
+scratchpad, and a write beat is presented only once the AW of its burst has
+been accepted or is being presented, so W never runs ahead of AW at the
+port. The engine makes no exclusive or locked access and has no AxREGION or
+AxUSER signals, so the interconnect ties its own.
 
-The CSR slave ignores address bits 1:0 and writes to read-only or unmapped
-offsets, and it reads unmapped offsets as zero. Byte strobes apply to RW
-fields; W1C and W1P bits act on the whole data word. A write and a read can be
-in flight at once, and each side handles one access at a time. The write
-response comes two cycles after both AW and W have been taken, and read data
-three cycles after AR.
+Data reads all use ARID 0, so they complete in order. Descriptor fetches use
+ARID 1. A descriptor fetch and a data read are never outstanding together,
+because the next descriptor is fetched only after the previous job has
+ended and the first data read of a job waits for its descriptor check, so an
+interconnect that reorders or interleaves read data by ID is compatible.
+BID is not looked at, and EXOKAY counts as OKAY. A response that answers no
+outstanding burst breaks the AXI protocol and its effect is not defined,
+except that STATUS.DRAINED never rises after it.
 
-Reset
------
+The accesses are non-cacheable (AxCACHE 0011) and the engine has no snoop
+port, so it is not coherent with the processor's caches. The driver cleans
+descriptors and input tensors out of the caches before it rings the
+doorbell, and invalidates an output region before it reads it, unless the
+interconnect makes the port I/O coherent. The writes are also bufferable,
+so the last write response of a job, and with it DONE, can come from a
+buffer before the data has reached memory. Where the SoC does not order a
+processor read behind such a write, the driver issues the SoC's barrier
+before it reads the output.
 
-The engine has one clock and one reset domain. ``rst_n`` is asserted
-asynchronously and its release is synchronized inside the engine by two
-flops. While the synchronized reset is asserted, every ready of ``s_axil``
-and every valid of ``m_axi`` is low.
+The CSR slave takes AW and W independently and performs the write once it
+holds both. Its response comes two cycles after both have been taken, and
+the write takes effect in the cycle in which BVALID rises, so a read issued
+after the response sees it. Read data comes three cycles after AR. A write
+and a read can be in flight at once, and each side handles one access at a
+time: AWREADY and WREADY stay low from their handshakes until the B
+handshake, and ARREADY from its handshake until the R handshake.
+
+The slave ignores address bits 1:0 and AxPROT, and every response is OKAY.
+Unmapped offsets (0x04C, 0x058 to 0x0FC and 0x180 to 0xFFC) and the bits
+that no table below defines read as zero and ignore writes, as do writes to
+read-only registers. Byte strobes apply to RW fields, so a write with a
+strobe low leaves that byte of an RW field as it was. W1C and W1P bits act
+on the whole data word whatever the strobes, so a write with every strobe
+low still clears or pulses the bits set in WDATA. A RING_TAIL write with
+some strobes low rings the doorbell with the merged value.
+
+Reset and start-up
+------------------
+
+The engine has one clock and one reset, and both AXI interfaces belong to
+them, so no part of the engine can be reset on its own: ``rst_n`` resets all
+of it. ``rst_n`` is asserted asynchronously, with or without a running
+clock, and its release is synchronized inside the engine by two flops. While
+the synchronized reset is asserted the outputs hold these values:
+
+=========  ==================================================================
+in reset   outputs
+=========  ==================================================================
+low        ``s_axil_awready``, ``wready``, ``arready``, ``bvalid``, ``rvalid``
+zero       ``s_axil_rdata``, ``bresp``, ``rresp``
+low        ``m_axi_awvalid``, ``wvalid``, ``arvalid``
+high       ``m_axi_bready``, ``rready``
+low        ``irq``, ``alarm_ce``, ``alarm_ue``
+=========  ==================================================================
+
+The other ``m_axi`` outputs carry no meaning while their valid is low. The
+CSR slave accepts a transfer from the first cycle in which the synchronized
+reset is released, two rising edges after ``rst_n`` rises, and a request
+presented earlier waits with its valid high. The master starts no burst
+before a job runs.
 
 ``rst_n`` is the reset of both AXI interfaces, as in AXI. It must be asserted
 together with the interconnect and memory behind ``m_axi`` and with the host
 behind ``s_axil``, because a burst cut short by reset can be completed by
 neither side (a write burst with 12 of 32 beats sent would otherwise be
-finished by the next job's data). A reset of the engine alone is allowed only
-when the engine is idle, which software ensures with an abort or by waiting
-for the ring to drain, or when it is fatal with ``STATUS.DRAINED`` set.
+finished by the next job's data). A reset of the engine alone is allowed
+only when no burst is outstanding on ``m_axi``, which STATUS shows in one of
+two ways: BUSY and FATAL both clear (with the ring idle or halted, during the
+zero-fill or during a self-test), or DRAINED set. Software gets there with an
+abort or by waiting for the ring to drain. The host must also have no access
+in flight on ``s_axil``, because the reset drops it and its response never
+comes.
 
 Reset clears every register to the value in the CSR tables below, empties
 every queue, clears the alarms and the fatal state, and disarms error
 injection. Neither RAM is cleared by reset itself: after reset the scratchpad
 writes zero with valid check bits into every word (2,048 cycles on the large
 build, 512 on the small), and jobs are held until that zero-fill has finished
-(``STATUS.FILLED``). The accumulator writes every row once in the same way
-(256 cycles, well inside the zero-fill), so a row that lost its write later
-reads as an uncorrectable error. The start-up self-test (see Self-test) then
-runs, and jobs are held until it has ended too (``STATUS.STDONE``). Within a
-job the accumulator buffer is never read before it is written.
+(``STATUS.FILLED``). Every resident tensor is therefore lost in a reset. The
+accumulator writes every row once in the same way (256 cycles, well inside
+the zero-fill), so a row that lost its write later reads as an uncorrectable
+error. The start-up self-test (see Self-test) then runs, and jobs are held
+until it has ended too (``STATUS.STDONE``). Within a job the accumulator
+buffer is never read before it is written.
 
-The CSR slave accepts a transfer from the first cycle in which the
-synchronized reset is released, two rising edges after ``rst_n`` rises; a
-request presented earlier waits with its valid high. The master starts no
-burst before a job runs.
+STATUS goes through these values after the release:
+
+==================================  ===========================================
+phase                               STATUS
+==================================  ===========================================
+zero-fill                           0x00000001
+start-up self-test                  0x00000010, and 0x00000011 between its steps
+self-test passed                    0x00000071
+self-test failed                    STDONE set and STPASS clear
+==================================  ===========================================
+
+A failed self-test does not hold jobs, so the driver checks STPASS before
+it starts the ring (see Using the engine).
 
 Descriptor ring and doorbell
 ----------------------------

@@ -238,49 +238,74 @@ The ring is ``RING_SIZE`` descriptors of 128 bytes at ``RING_BASE``
 descriptor the engine will run and ``RING_TAIL`` is one past the last
 descriptor software has written. Both wrap to zero at ``RING_SIZE``. The ring
 is empty when head equals tail, so software keeps at most ``RING_SIZE`` - 1
-descriptors pending. Writing ``RING_TAIL`` is the doorbell. Software changes
-``RING_BASE`` and ``RING_SIZE`` only while ``CTRL.ENABLE`` is clear and the
-engine is idle; setting ``ENABLE`` then resets the head to zero.
+descriptors pending, and a ring of fewer than two descriptors runs nothing.
+Writing ``RING_TAIL`` is the doorbell. A tail not below ``RING_SIZE`` is
+ignored and rings nothing. The engine runs descriptors from the head until
+the head meets the tail, whatever value the tail has, so software moves the
+tail only forward over descriptors it has written. A tail moved back behind
+the head would make the engine run round the whole ring.
+
+Software changes ``RING_BASE`` and ``RING_SIZE`` only while no job is open
+(``STATUS.BUSY`` clear) and either ``CTRL.ENABLE`` is clear or the ring is
+halted. The engine does not ignore a write at another time, but it reads
+``RING_BASE`` when a fetch starts and ``RING_SIZE`` whenever the head
+advances or a tail is written, so such a write can leave the ring
+inconsistent. A rising ``ENABLE`` puts the head at zero and leaves the tail
+alone, so software writes ``RING_TAIL`` to zero before it sets ``ENABLE``
+again on a ring it has used.
 
 With ``CTRL.ENABLE`` set, the zero-fill done, no self-test running and the
 engine neither halted nor fatal, the engine fetches the descriptor at the
-head whenever head and tail differ. A job's descriptor is fetched only after the previous job has
-ended, so jobs never overlap. When a job ends successfully, the head advances
-by one, ``LAST_JOB`` and ``LAST_CAUSE`` are updated, and ``IRQ_STATUS.DONE``
-is set if the descriptor asked for an interrupt.
-Clearing ``ENABLE`` only stops the next fetch. A job that is running, or
-whose descriptor is being fetched or checked, runs to its end and reports as
-usual. To stop a running job, software writes ``CTRL.ABORT``.
+head whenever head and tail differ. A job's descriptor is fetched only after
+the previous job has ended, so jobs never overlap. A descriptor is read from
+memory each time it is run, and software does not change a descriptor
+between the head and the tail except while the ring is halted. When a job
+ends, ``LAST_JOB`` and ``LAST_CAUSE`` are updated. When it ends successfully,
+the head also advances by one and ``IRQ_STATUS.DONE`` is set if the
+descriptor asked for an interrupt. Clearing ``ENABLE`` only stops the next
+fetch. A job that is running, or whose descriptor is being fetched or
+checked, runs to its end and reports as usual. To stop a running job,
+software writes ``CTRL.ABORT``.
 
 When a job fails (a descriptor check, an AXI error response, an uncorrectable
 error, a residue, transport or lockstep mismatch, or a software abort), the
 job ends with error status: ``LAST_CAUSE`` holds the cause,
 ``IRQ_STATUS.ERROR`` is set, the first-error log records the event if it is
 empty, and the ring halts with the head left at the failed descriptor
-(``STATUS.HALTED``).
-Writing ``CTRL.RESUME`` runs the descriptor at the head again; writing
+(``STATUS.HALTED``). Writing ``CTRL.RESUME`` fetches the descriptor at the
+head again and runs it, so a driver may rewrite the descriptor first. Writing
 ``CTRL.SKIP`` advances the head by one, past the failed descriptor, and
 leaves the ring halted until ``RESUME``. A failed descriptor is therefore
 never skipped silently, and a driver can always get past a descriptor with
-an illegal field.
+an illegal field. Both bits act only while the ring is halted and are
+ignored at any other time, including while the failed job still drains its
+abort. SKIP does not look at the tail: a second SKIP with the head already at
+the tail moves the head past it. In the fatal state RESUME clears HALTED,
+but no job runs until reset.
 
 When causes meet in one cycle, a safety abort wins over a read error, then a
 write error, a descriptor read error, a software abort and a check failure.
 An abort during a descriptor fetch waits for the last beat and ends the job
 with ABORT. A rising ``ENABLE`` resets the head even in the cycle a job ends,
-and does not clear HALTED. The fatal state only keeps new jobs from starting.
+and does not clear HALTED. The fatal state ends the running job at once (see
+Fatal state) and keeps new jobs from starting.
 
-The descriptor check starts in the cycle after the last descriptor beat and
-reports in a single cycle, 29 to 333 cycles after the beat depending on the
-descriptor fields (see the microarchitecture document, Command processor). An abort
-that reaches the engine in any cycle from the first descriptor beat up to
-and including the cycle of that report ends the job with ABORT and
-``ERR_ADDR`` zero, whatever the check would have found: in the cycle of the
-report it wins by the order above, and before it the abort drops the check.
-An abort after a failed check leaves the job with the check's cause, and an
-abort after a passed check ends the running job with ABORT. For example, a
-descriptor with an illegal opcode and ``CTRL.ABORT`` written one cycle after
-its last beat ends with ABORT, not OPCODE.
+The descriptor check reports in a single cycle, 30 to 334 cycles after the
+cycle in which the last descriptor beat is taken at ``m_axi``. It takes 30
+cycles plus the bit lengths of the 19 multipliers it forms from the
+descriptor's sizes, strides and counts (a multiplier of zero adds nothing),
+so a descriptor whose multiplied fields are all zero reports after exactly
+30 cycles. A CTRL write reaches the engine in the cycle in which its BVALID
+rises, two cycles after its AW and W have both been taken. An abort that
+reaches the engine in any cycle from the first descriptor beat up to and
+including the cycle of the report ends the job with ABORT and ``ERR_ADDR``
+zero, whatever the check would have found: in the cycle of the report it
+wins by the order above, and before it the abort drops the check. An abort
+after a failed check leaves the job with the check's cause, and an abort
+after a passed check ends the running job with ABORT. For example, a
+descriptor with an illegal opcode and every other field zero ends with ABORT
+when the handshakes of the ``CTRL.ABORT`` write are taken 28 cycles after
+its last beat, and with OPCODE when they are taken 29 cycles after it.
 
 Job end waits for the safety checks of the job. A job ends only after its
 last write response has returned (or, with resident output, its last
@@ -294,8 +319,7 @@ job that was running.
 Descriptor format
 -----------------
 
-A descriptor is 32 little-endian 32-bit words. Fields not used by a job type
-are ignored; words 29 to 31 are reserved and should be zero.
+A descriptor is 32 little-endian 32-bit words.
 
 =====  ===========  ==========================================================
 word   bits         field
@@ -310,7 +334,7 @@ word   bits         field
 1      13           B signed
 1      14           output signed
 1      15           saturate float conversion (else overflow gives infinity)
-1      17:16        activation: 0 none, 1 ReLU, 2 clamp
+1      17:16        activation: 0 none, 1 ReLU, 2 clamp (3 is reserved and acts as 0)
 1      22:20        element-wise operation: 0 add, 1 subtract, 2 multiply, 3 max, 4 min
 2-3    39:0         A address (word 3 bits 7:0 are address bits 39:32)
 3      8            A resident in the scratchpad (address is a scratchpad byte address)
@@ -319,7 +343,7 @@ word   bits         field
 8      15:0         input height (GEMM: M)
 8      31:16        input width (GEMM: ignored, taken as 1)
 9      15:0         input channels (GEMM: K)
-9      31:16        output channels N
+9      31:16        output channels N (ELTWISE: ignored, taken as C)
 10     15:0         output height (GEMM: ignored, taken as M)
 10     31:16        output width (GEMM: ignored, taken as 1)
 11     3:0/7:4      kernel height, kernel width
@@ -332,9 +356,9 @@ word   bits         field
 12     15:8         pad value (input zero point; float jobs ignore it and pad with +0)
 12     24:16        tile height in output rows (GEMM: pixels per tile)
 13     31:0         A pixel stride in bytes (GEMM: A row stride; COPY: source line stride)
-14     31:0         A line stride in bytes (COPY: source plane stride)
-15     31:0         C pixel stride in bytes (COPY: destination line stride)
-16     31:0         C line stride in bytes (COPY: destination plane stride)
+14     31:0         A line stride in bytes (GEMM: ignored; COPY: source plane stride)
+15     31:0         C pixel stride in bytes (GEMM: C row stride; COPY: destination line stride)
+16     31:0         C line stride in bytes (GEMM: ignored; COPY: destination plane stride)
 17     19:0         A staging region, scratchpad byte address of slot 0
 18     19:0         A slot size in bytes (slot 1 follows slot 0)
 19-20  19:0         B staging region and slot size
@@ -353,8 +377,38 @@ word   bits         field
 28     15:0         K passes per B run (0: a whole channel group per run)
 =====  ===========  ==========================================================
 
-The bit positions are given once more as localparams in
-``rtl/include/tad_desc.vh`` and as macros in ``sw/tad_regs.h``.
+A job type reads only the words and fields marked in the table below.
+Every other field is ignored whatever it holds, and so are the bits that no
+field names (word 0 bits 15:9 or word 12 bits 31:25, for example) and
+words 29 to 31, which are reserved. Software writes them as zero. The
+signed bits have no effect on float inputs and outputs, and the output
+signed bit none on INT32 output. A resident address is a scratchpad byte
+address, and a bit set at or above the scratchpad size fails RANGE.
+
+=======================================  ====  ====  ======  =======  ====
+words and fields                         GEMM  CONV  DWCONV  ELTWISE  COPY
+=======================================  ====  ====  ======  =======  ====
+0                                        yes   yes   yes     yes      yes
+1, but the element-wise operation        yes   yes   yes     yes      no
+1, element-wise operation                no    no    no      yes      no
+2 to 3 (A) and 6 to 7 (C)                yes   yes   yes     yes      yes
+4 to 5 (B)                               yes   yes   yes     yes      no
+8 input height, 9 input channels         yes   yes   yes     yes      no
+8 input width                            no    yes   yes     yes      no
+9 output channels                        yes   yes   yes     no       no
+10, 11, and 12 bits 15:0                 no    yes   yes     no       no
+12 tile height                           yes   yes   yes     yes      no
+13 and 15                                yes   yes   yes     yes      yes
+14 and 16                                no    yes   yes     yes      yes
+17 to 22, for each tensor in DRAM        yes   yes   yes     yes      no
+23                                       yes   yes   yes     yes      no
+24 to 25                                 no    no    no      yes      no
+26 to 27                                 no    no    no      no       yes
+28                                       yes   yes   no      no       no
+=======================================  ====  ====  ======  =======  ====
+
+The bit positions are given once more as macros in the register header
+``sw/tad_regs.h``.
 
 Data formats
 ------------
@@ -390,7 +444,10 @@ Activations are NHWC. A pixel holds its channels contiguously, padded to a
 multiple of 32 bytes (one A row), so a pixel of C channels takes
 ``32 x ceil(C x size / 32)`` bytes and each 32-byte piece is a channel chunk. The
 pixel stride and line stride are given by the descriptor and are at least the
-padded pixel size and ``width x pixel stride``.
+padded pixel size and ``width x pixel stride``. Neither minimum is checked.
+Each pixel is read from its own address, so input pixels closer than that
+share bytes, and output pixels closer than that overlap, which leaves the
+shared bytes in an undefined mix (see Concurrent requests).
 
 Weights are stored per channel group of ``TAD_CHANNELS`` output channels (32
 on the large build, 16 on the small). Group ``g`` holds, for each of its
@@ -421,7 +478,9 @@ stride is a multiple of 32 bytes and at least the padded pixel.
 
 Scratchpad addresses, strides and sizes are multiples of 32 bytes. DRAM
 addresses, strides and COPY line lengths are multiples of 16 bytes. A region
-lies wholly inside the scratchpad.
+lies wholly inside the scratchpad, and a DRAM region ends below 2^40, which
+is not checked. A COPY line of an odd multiple of 16 bytes into the
+scratchpad leaves the second half of its last 32-byte row as it was.
 
 Job types
 ---------
@@ -469,7 +528,7 @@ computed as
    x_a = sa * (a - za)
    x_b = sb * (b - zb)
    r   = x_a + x_b, x_a - x_b, x_a * x_b, max(x_a, x_b) or min(x_a, x_b)
-   y   = sat((r + 2^(h-1)) >> h + zp)        (h > 0, arithmetic shift)
+   y   = sat(((r + 2^(h-1)) >> h) + zp)      (h > 0, arithmetic shift)
    y   = sat(r + zp)                          (h = 0)
 
 where ``a`` and ``b`` are read with the signedness of their format and
@@ -486,7 +545,9 @@ may be written over input A, at the same address and with the same strides,
 when A is resident, or in DRAM with INT8 output (whose padded pixel is the
 same size as A's). A failed in-place job must not be resumed once it has
 written output, because the tiles it wrote no longer hold its input, so
-software restores A and runs the job again.
+software restores A and runs the job again. Nothing tells software whether
+output was written, so it restores A after every failure of an in-place job
+other than a descriptor check or DESC_RD, which end before any transfer.
 
 COPY moves ``planes x lines x bytes-per-line`` between DRAM and the
 scratchpad with the four strides of words 13 to 16. The source is the A
@@ -524,6 +585,11 @@ passes for each group, the first over the group's chunk of A and the second
 over the same chunk of B. B in DRAM moves through its staging region like
 A, one band per tile.
 
+A pass issues one row for every output pixel of its tile, ``T x out_w``
+rows where ``T`` is the tile's rows (GEMM: ``T`` rows), and the last tile of
+a layer can be shorter. The sizes that the checks require of the slots are
+given in Descriptor checks.
+
 Rows are issued at one per cycle when the operands are resident. A pass
 keeps that rate only when it has at least 105 rows on the large build or 89
 on the small, because a B half is reloaded only after the pass before the
@@ -538,12 +604,15 @@ Post-processing
 
 Integer jobs requantize each INT32 sum ``x`` with the channel's scale ``S``
 and shift ``h`` and the output zero point ``zp``:
-``y = sat((x x S + 2^(h-1)) >> h + zp)``, with an arithmetic shift and no
-rounding term when ``h`` is 0. ``sat`` saturates to the output format and
-signedness. ReLU then gives ``max(y, zp)`` and clamp gives
-``min(max(y, cmin), cmax)``, where ``zp``, ``cmin`` and ``cmax`` are read as
-signed for signed output. INT32 output passes ``x`` unchanged, ReLU gives
-``max(x, 0)`` and clamp does not apply.
+``y = sat(((x x S + 2^(h-1)) >> h) + zp)``, with an arithmetic shift and no
+rounding term when ``h`` is 0. The product, the rounding add and the shift
+are exact, so no intermediate value wraps. ``sat`` saturates to the output
+format and signedness. ReLU then gives ``max(y, zp)`` and clamp gives
+``min(max(y, cmin), cmax)``, where ``zp``, ``cmin`` and ``cmax`` are the
+8-bit fields of word 23, read as signed for signed output and as unsigned
+otherwise, for INT4 output as well. INT32 output passes ``x`` unchanged,
+ReLU gives ``max(x, 0)`` and clamp does not apply. The element-wise formula
+in Job types is computed the same way.
 
 Float jobs seed the first K pass with the channel's FP32 bias and ignore the
 scale, shift and zero points. The activation acts on the FP32 sum ``x``:
@@ -587,7 +656,7 @@ cause  name          condition
 2      FORMAT        A and B formats do not pair, or the output format does not match them
 3      ALIGN         a scratchpad address, stride or size is not a multiple of 32 bytes, or a DRAM address, stride or COPY line length is not a multiple of 16 bytes
 4      RANGE         a resident tensor or staging region reaches past the scratchpad
-5      SHAPE         a size is zero, a kernel, stride or dilation is zero, the tile is over 256 pixels or over the accumulator, the output does not fit the input and padding, a slot is too small, or a DRAM output pixel stride differs from the padded pixel size
+5      SHAPE         a size is zero, a kernel, stride or dilation is zero, the tile field is over 256, the tile has more than 256 output pixels (the accumulator's rows in both builds), the output does not fit the input and padding, a slot is too small, or a DRAM output pixel stride differs from the padded pixel size
 6      UNSUPPORTED   a COPY with both sides resident or both in DRAM
 =====  ============  =====================================================
 
@@ -606,8 +675,37 @@ field and the output height (GEMM: M); a tile field of zero or over 256
 fails SHAPE. A
 streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R
 passes; R of zero, or at least the pass count, is a whole group. More than
-65,535 passes or 4,095 channel chunks per pixel fail SHAPE. Whether B is
-loaded once is decided by the rule in Tiling and is never a check failure.
+65,535 passes or 4,095 channel chunks per pixel fail SHAPE, and so does an
+A band in DRAM of more than 65,535 pixels. Whether B is loaded once is
+decided by the rule in Tiling and is never a check failure. The engine does
+not say which condition of a cause failed. Every condition is given here, so
+a driver can evaluate them itself.
+
+RANGE and the slot sizes of SHAPE use the sizes below. ``P_A`` is the padded
+input pixel and ``P_C`` the padded output pixel (see Tensor layout and
+alignment), ``T`` the tile's rows (GEMM: pixels), ``G`` the number of
+channel groups ``ceil(N / TAD_CHANNELS)`` and ``Kb`` the weight bytes of one
+channel (32 for DWCONV). Strides are those of the descriptor, and GEMM takes
+``in_w`` and ``out_w`` as 1, its kernel as 1x1 and its line strides as its
+pixel strides.
+
+=====================================  ===========================================================
+region                                 bytes from its start
+=====================================  ===========================================================
+resident A                             ``(in_h - 1) x A line + (in_w - 1) x A pixel + P_A``
+resident B (GEMM, CONV, DWCONV)        ``G x TAD_CHANNELS x (Kb + 8)``
+resident B (ELTWISE)                   as resident A, from the B address
+resident C                             ``(out_h - 1) x C line + (out_w - 1) x C pixel + P_C``
+resident side of a COPY                ``(planes - 1) x plane stride + (lines - 1) x line stride + bytes per line``
+staging region                         ``2 x slot size``
+A slot, and B slot of ELTWISE          ``min((T - 1) x sh + (kh - 1) x dh + 1, in_h) x in_w x P_A``
+B slot (GEMM, CONV)                    ``TAD_CHANNELS x (32 R + 8)``, for a run of ``R`` passes
+B slot (DWCONV)                        ``TAD_CHANNELS x 40``
+C slot                                 ``T x out_w x P_C``
+=====================================  ===========================================================
+
+The band of an A slot counts the input rows that a full tile reaches,
+without padding rows, and every tile is checked as a full one.
 
 Errors during a job use the remaining causes:
 
@@ -626,6 +724,12 @@ cause  name          event
 16     DESC_RD       error response on a descriptor fetch
 17     WATCHDOG      abort pending past its watchdog (the engine is then fatal)
 =====  ============  =====================================================
+
+After the first error response of a job the DMA issues no new data burst,
+takes every beat and response of the bursts already issued, and the job
+ends with that error's cause. The cause is DECERR if any response from the
+first failing one to the end of its transfer was DECERR, and SLVERR
+otherwise.
 
 Control and status registers
 ----------------------------

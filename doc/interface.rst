@@ -740,10 +740,10 @@ All registers are 32 bits wide. Access types are RO (read only), RW, W1C
 =======  ==============  ======  ==========================================
 offset   name            access  reset value
 =======  ==============  ======  ==========================================
-0x000    ID              RO      0x54414430
-0x004    BUILD           RO      build dependent
+0x000    ID              RO      0x54414430 (``TAD0`` in ASCII)
+0x004    BUILD           RO      0x08020020 large, 0x08008010 small
 0x008    CTRL            RW/W1P  0
-0x00C    STATUS          RO      0x00000011 after zero-fill
+0x00C    STATUS          RO      0x00000001 (see Reset and start-up)
 0x010    RING_BASE_LO    RW      0
 0x014    RING_BASE_HI    RW      0
 0x018    RING_SIZE       RW      0
@@ -770,12 +770,23 @@ The bits of CTRL are:
 bit   name      access  function
 ====  ========  ======  ====================================================
 0     ENABLE    RW      run jobs from the ring; a rising write resets the head to zero
-1     ABORT     W1P     abort the running job (no effect when none runs)
-2     RESUME    W1P     leave the halted state and run the descriptor at the head
+1     ABORT     W1P     abort the open job (no effect when none is open)
+2     RESUME    W1P     while halted, leave the halted state and run the descriptor at the head
 3     SKIP      W1P     while halted, advance the head by one
-4     SELFTEST  W1P     start the self-test; ignored while STATUS.BUSY, STATUS.ABORTING, the zero-fill or a self-test is active
+4     SELFTEST  W1P     start the self-test; ignored while a job is open (STATUS.BUSY), during the zero-fill and during a self-test
 5     CNTCLR    W1P     clear every counter
 ====  ========  ======  ====================================================
+
+Every CTRL write sets ENABLE from its bit 0 (when strobe 0 is set), so a
+write of a pulse bit carries ENABLE as well to keep the ring running: abort
+with 0x3 and resume with 0x5, for example. A write of 0x4 alone would clear
+ENABLE, and the next write of ENABLE would then put the head at zero. CTRL
+reads back ENABLE alone. The bits of one write act in the same cycle, each
+in the state the engine is in at that time. A rising ENABLE puts the head at
+zero and overrides SKIP, RESUME and SKIP act only on a halted ring, ABORT
+acts only on an open job, and SELFTEST starts only with no job open and
+holds off a fetch that would start in that cycle. For example, 0x5 written
+to a halted ring whose ENABLE was clear restarts it at index zero.
 
 The fields of the other registers are below. ALARM and SELFTEST_FIRED
 have tables of their own (see Alarms and Self-test).
@@ -786,14 +797,14 @@ register      bits    field      meaning
 BUILD         7:0     CHANNELS   channels per group, 32 large or 16 small
 BUILD         23:8    SPM_KIB    scratchpad size in KiB, 512 large or 128 small
 BUILD         27:24   STAGE_LAT  stage latency in cycles, 8 in both builds
-STATUS        0       IDLE       no job and nothing outstanding
-STATUS        1       BUSY       a job is being fetched or run
+STATUS        0       IDLE       no job open, and the DMA, operand stager and post-processor idle (low while a self-test moves rows)
+STATUS        1       BUSY       a job is open, from the start of its fetch to its end report, with its end window and abort
 STATUS        2       HALTED     the ring is halted, from a failed job until RESUME
 STATUS        3       FATAL      the engine is fatal (see Fatal state)
 STATUS        4       FILLED     the zero-fill is done
 STATUS        5       STDONE     the last self-test has ended, low from reset until the start-up self-test ends and while a self-test runs
 STATUS        6       STPASS     the last self-test passed, valid while STDONE is set
-STATUS        7       ABORTING   an abort is being drained
+STATUS        7       ABORTING   an abort is being drained (not while it still waits for a descriptor beat)
 STATUS        8       DRAINED    fatal, and every burst accepted on ``m_axi`` has completed
 RING_BASE_LO  31:7    BASE       ring address bits 31:7 (bits 6:0 read as zero)
 RING_BASE_HI  7:0     BASE       ring address bits 39:32
@@ -811,8 +822,8 @@ LAST_JOB      15:0    INDEX      ring index of the last job that ended
 LAST_JOB      31:16   TAG        its tag
 LAST_CAUSE    4:0     CAUSE      cause of the last job that ended, zero for success
 ERR_INFO      4:0     CAUSE      cause of the logged error
-ERR_INFO      8       VALID      the log holds an error (W1C, which clears OVERFLOW too)
-ERR_INFO      9       OVERFLOW   a later error arrived while VALID was set
+ERR_INFO      8       VALID      the log holds an error (W1C, which clears OVERFLOW too and leaves the other fields as they were)
+ERR_INFO      9       OVERFLOW   a later error arrived while VALID was set (writing it alone does nothing)
 ERR_INFO      31:16   INDEX      ring index of the job that was running, or the ring head when no job was open
 ERR_ADDR_LO   31:0    ADDR       bits 31:0 of the logged address (see Error log)
 ERR_ADDR_HI   7:0     ADDR       bits 39:32 of the logged address
@@ -822,12 +833,35 @@ INJ_CTRL      1       TARGET     0 scratchpad, 1 accumulator
 INJ_CTRL      2       DOUBLE     flip BIT1 as well as BIT0
 INJ_CTRL      14:8    BIT0       first code bit to flip
 INJ_CTRL      22:16   BIT1       second code bit to flip
-INJ_ADDR              ADDR       target word (see ECC error injection)
+INJ_ADDR      31:0    ADDR       target word (see ECC error injection)
 ============  ======  =========  ========================================
 
-Once the start-up self-test has passed, STATUS reads 0x00000071.
+There is no revision field, and ID reads the same in both builds. STATUS
+reads as follows outside the start-up:
 
-``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+==========================================  ====  ====  ======  ========
+state                                       IDLE  BUSY  HALTED  ABORTING
+==========================================  ====  ====  ======  ========
+ring empty, or ENABLE clear                 1     0     0       0
+descriptor fetched or checked, job running  0     1     0       0
+end window of a job                         0     1     0       0
+abort waiting for a descriptor beat         0     1     0       0
+abort drain                                 0     1     0       1
+halted after a failed job                   1     0     1       0
+==========================================  ====  ====  ======  ========
+
+A self-test clears IDLE while it moves rows and leaves the other three
+bits as they were.
+
+Every register but RING_BASE_LO, RING_BASE_HI and RING_SIZE (see Descriptor
+ring and doorbell) can be written at any time. ``irq`` is high while any bit is set in
+both IRQ_STATUS and IRQ_ENABLE, and follows them in the same cycle, so a
+write that clears the last enabled bit has ``irq`` low when its BVALID
+rises, unless a bit is set again in that cycle. LAST_JOB and LAST_CAUSE
+change in the same cycle. A driver reads them as a pair when no further job
+can end (after the interrupt of a failed job, or with STATUS.BUSY clear),
+and otherwise relies on the first-error log for the cause.
+
 ALARM_CE and ALARM_UE are set when the alarm output rises, so they fire
 again after the alarm has been cleared and raised anew. The start-up
 self-test does not set STDONE, because software finds its result in STATUS.
@@ -845,7 +879,10 @@ checker inverted. It then flips one compared bit of every lockstep
 comparator, and it expects every one of these checkers to raise its alarm.
 Its steps are described in the microarchitecture document. It starts in the
 cycle after the zero-fill ends, and again when software writes
-``CTRL.SELFTEST`` while no job is being fetched, running or aborting.
+``CTRL.SELFTEST`` while no job is open, in the halted and the fatal state as
+well. An ignored write sets nothing, so a driver clears IRQ_STATUS.STDONE
+before the write and takes a STDONE that is still clear after the longest
+self-test time as an ignored request.
 
 From a ``CTRL.SELFTEST`` write to IRQ_STATUS.STDONE it takes 1,053 cycles on
 the large build and 991 on the small, and STATUS.STDONE is first set about
@@ -862,9 +899,11 @@ and its rows do not count in ROWS or MAC_ACTIVE. Its DMA beat makes no AXI
 transfer and counts in neither DMA byte counter. Its lockstep step covers
 the ten cycles just before STDONE is set, and every lockstep or burst tracker
 mismatch in it is dropped in the same way and cannot make the engine
-fatal. An ECC error found during the self-test is
-reported as usual, and so is a transport error outside the DMA step,
-except one of the element lanes. The lane transport checks are inverted
+fatal. An ECC error found during the self-test is reported as usual
+(ALARM.ECC_UE or ECC_CE with the summary bit and the output, the counter,
+and for ECC_UE an entry in the error log against the ring head) and ends no
+job, and so is a transport error outside the DMA step, except one of the
+element lanes. The lane transport checks are inverted
 during the lane steps, so they are held back for the whole self-test, as the
 DMA checks are during the DMA step, and a real error there is not reported.
 
@@ -911,11 +950,18 @@ one for all lanes, on at least one word):
 Bits not reached read as zero. A failure sets ALARM.SELFTEST and ALARM.UE,
 which raise ``alarm_ue`` (and IRQ_STATUS.ALARM_UE), and leaves
 SELFTEST_FIRED showing which checker stayed silent. No job is aborted and
-the error log is not written.
+the error log is not written. A failed self-test does not hold jobs either,
+but a self-test that ran out of time can leave rows of its own in the
+datapath. Software therefore resets the engine after a failure before it
+runs a job, and the reset runs the self-test again.
 
-A testbench that blinds one lane check for a ``selftest_fail`` variant
-forces its flop low (see the force table of the microarchitecture document,
-Start-up self-test) and expects ELEM alone to stay clear.
+Every check that the table does not name is left unexercised by the
+self-test. Among them are the SECDED decoders of the scratchpad and the
+accumulator with their address fold (ECC error injection reaches them), the
+stage A word parity, the float bypass flag check, the row sideband and row
+address parity checks, the command queue parity of the operand stager, the
+burst tracker, the job flag duplicates and the held check result parity of
+the command processor, and the abort watchdog.
 
 The self-test works in the top 4 KiB of the scratchpad. It reads the
 regions below and writes only its output row, and the values it reads do
@@ -936,18 +982,33 @@ The element-wise B operand is the second chunk of A, and the depthwise
 weight rows, one of 32 bytes per channel, lie inside B. After the start-up
 self-test the output row holds what the self-test wrote, and the rest of the
 scratchpad holds the zeros of the zero-fill. Software that starts a
-self-test must not keep data in the output row. The accumulator and the
-parameter and weight buffers hold no state between jobs, so the self-test
-changes nothing else that software can see.
+self-test must not keep data in the output row, and must not leave an ECC
+injection armed at a word of the output row or at accumulator row 0,
+because the self-test's own writes take it. An uncorrectable word in the
+regions it reads is reported as an ECC error, as above. The accumulator and
+the parameter and weight buffers hold no state between jobs, so the
+self-test changes nothing else that software can see.
 
 Error log
 ---------
 
 The log keeps the first error since it was last cleared, and OVERFLOW
-tells that a later one was lost. When two errors arrive in the same cycle,
-a safety event is logged ahead of a job error. A job that a safety abort
-ends also reports its end as a job error, so that end finds the log full
-and sets OVERFLOW, unless software has cleared the log in between.
+tells that a later one was lost. The errors are the failures of jobs and
+the uncorrectable safety events. A corrected ECC error is not logged, and
+shows only in ALARM.ECC_CE, the ECC_CE counter and IRQ_STATUS.ALARM_CE. A
+safety event is logged when it happens, with or without a job open. A job
+failure is logged when the job ends, and only its first failure counts, so
+a later AXI error of the same job, or one during its abort, is neither
+logged nor counted in OVERFLOW.
+
+When two errors arrive in the same cycle, a safety event is logged ahead of
+a job error. A job that a safety abort ends also reports its end as a job
+error, so that end finds the log full and sets OVERFLOW, unless software has
+cleared the log in between. OVERFLOW is therefore expected after such a job
+and cannot tell a second event of the same kind from it. A second safety
+event of another kind shows as a second ALARM source bit. A driver that
+sees ALARM.UE rise while STATUS.BUSY is set waits for the job to end (ERROR,
+or BUSY clear) before it reads and clears the log, so that it reads both.
 ERR_ADDR is the 40-bit value of ERR_ADDR_HI and ERR_ADDR_LO:
 
 ======================  =====================================  ============
@@ -1012,6 +1073,14 @@ bit   name        meaning
 14    WATCHDOG    abort watchdog expired (the engine is then fatal)
 ====  ==========  ============================================
 
+Clearing CE or UE clears the output and leaves the source bits 8 to 14 set
+until they are written as well. An event that lasts sets its bits again in
+every cycle of it, so the output rises again at once. No ALARM bit keeps a
+job from being fetched or resumed. ``alarm_ue`` also rises on entry to the
+fatal state, and falls like any alarm when software clears ALARM.UE. There
+is no port for the fatal state, so a safety manager that needs it reads
+STATUS.FATAL. During a passing self-test both outputs stay low.
+
 An uncorrectable accumulator word read as a seed sets ECC_UE and no other
 alarm bit, in a depthwise or element-wise job as in an array job. The
 element lanes skip their check of an element-wise product on such a seed,
@@ -1032,7 +1101,9 @@ is pending from the cycle after a job records its first failure until the job
 ends. This includes the wait of an abort during a descriptor fetch for the
 last beat as well as the drain (STATUS.ABORTING), so no abort keeps
 STATUS.BUSY set for longer than the watchdog. When the watchdog expires,
-ALARM.WATCHDOG and ALARM.UE are set and the error log records WATCHDOG if it is empty.
+ALARM.WATCHDOG and ALARM.UE are set and the error log records WATCHDOG if it
+is empty. A lockstep mismatch during the drain sets ALARM.LOCKSTEP and
+ALARM.UE instead, and is logged as LOCKSTEP. In both cases
 STATUS.FATAL and IRQ_STATUS.FATAL are set, the running job ends at once with
 the cause of its abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even
 when it still waits for a descriptor beat, and no job runs until reset. A job
@@ -1054,16 +1125,15 @@ and ALARM.UE, one cycle in the LOCKSTEP counter and an entry in the error
 log) and the abort request follows in the next cycle. A job still open then
 ends with LOCKSTEP, or with its own cause if it had already failed (an abort
 being drained keeps ABORT), and the ring halts at it. The engine does not
-become fatal, so once software has cleared the alarm, RESUME runs the job
-again in full. An upset in the last cycle of a job, or with no job open,
+become fatal, so RESUME runs the job again in full. An upset in the last cycle of a job, or with no job open,
 leaves the job reported as it would have been, and the alarm is logged
 against the ring head with no job ended.
 
 The results of the descriptor check that the running job reads (addresses,
 strides, shapes and the values derived from them) are held with parity. An
 upset of one of them raises the LOCKSTEP alarm as a flag upset does, and the
-job ends with LOCKSTEP. The engine does not become fatal, so the job can be
-run again once software has cleared the alarm.
+job ends with LOCKSTEP. The engine does not become fatal, so RESUME runs the
+job again.
 
 In the fatal state the engine completes every burst already accepted on
 ``m_axi`` by itself: no new address is issued (one already presented stays
@@ -1071,9 +1141,11 @@ valid until accepted), the missing write beats of each accepted burst are
 sent with all strobes low and ``wlast`` on the burst's last beat, and every
 read beat and write response is accepted. When nothing is in flight,
 ``STATUS.DRAINED`` is set and the engine can be reset alone, without the
-interconnect. If the engine's own count of the bus goes wrong (a response
-arrives with none owed), DRAINED stays clear and the interconnect must be
-reset with the engine.
+interconnect. DRAINED rises one cycle after the last response of those
+bursts, at most 16 reads and 8 writes of up to 32 beats, so a driver waits
+as long as its interconnect takes to complete that many. If the engine's
+own count of the bus goes wrong (a response arrives with none owed),
+DRAINED stays clear and the interconnect must be reset with the engine.
 
 ECC error injection
 -------------------
@@ -1086,13 +1158,27 @@ accumulator word that missed its last write (a lost or misdirected write)
 is reported the same way, with 0x38 in ERR_DETAIL when the row is right.
 
 While INJ_CTRL.ARM is set, the next write to the target word flips code bit
-BIT0, and BIT1 as well when DOUBLE is set, and ARM then clears itself. For
-the scratchpad INJ_ADDR is the byte address of the 64-bit word (bits 2:0
-ignored) and the code word is 72 bits wide, with the check bits in bits
-71:64. Only DMA and write-back writes are injected, never the zero-fill or
-a corrected write-back. For the accumulator INJ_ADDR bits 7:0 are the row,
-bits 15:8 the channel, and the code word is 39 bits wide. Its start-up fill
-is never injected.
+BIT0, and BIT1 as well when DOUBLE is set, and ARM then clears itself:
+
+===========  ==========================================  ==========================================
+item         scratchpad (TARGET 0)                       accumulator (TARGET 1)
+===========  ==========================================  ==========================================
+INJ_ADDR     byte address of the 64-bit word, bits 2:0   row in bits 7:0, channel in bits 15:8,
+             and the bits at and above the scratchpad    the other bits ignored
+             size ignored
+code word    72 bits: data 63:0, check bits 71:64        39 bits: data 31:0, check bits 37:32,
+                                                         overall parity 38
+writes       DMA and write-back writes, never the        every write but the start-up fill
+             zero-fill or a corrected write-back
+===========  ==========================================  ==========================================
+
+BIT0 and BIT1 are below the width of the code word, BIT1 differs from BIT0
+when DOUBLE is set, and an accumulator channel is below ``TAD_CHANNELS``.
+A write to the target word takes the injection and clears ARM even when
+these rules are broken, and then flips fewer bits than asked, or none. A write of
+INJ_CTRL always takes effect. ARM holds the written value, and an ARM of 1
+arms a new injection, even when the previous injection is taken in the
+cycle of the write or the cycle before it.
 
 Counters
 --------
@@ -1102,13 +1188,15 @@ Reading a low word copies the high word of the same counter into a shadow,
 and a read of the high word returns that shadow, so a read of the low word
 followed by the high word gives one consistent 64-bit value. There is one
 shadow for all counters, so the pair must not be split by a low read of
-another counter. ``CTRL.CNTCLR`` clears every counter (not the shadow) and
-wins over an event in the same cycle.
+another counter, and a high word read without its low word returns whatever
+the last low read left there (zero after reset). ``CTRL.CNTCLR`` clears
+every counter (not the shadow) and wins over an event in the same cycle. A
+counter shows an event two cycles after it happens, and wraps at 2^64.
 
 =====  ==============  ===============================================
 index  name            counts
 =====  ==============  ===============================================
-0      BUSY            cycles with a job fetched or running
+0      BUSY            cycles with STATUS.BUSY set
 1      ROWS            rows issued, into the array or to the lanes
 2      MAC_ACTIVE      cycles with a valid row in any stage
 3      STALL_A         issue cycles lost waiting for an A row
@@ -1116,9 +1204,9 @@ index  name            counts
 5      STALL_PARAM     lost waiting for parameters
 6      STALL_SPACING   lost to the pass-spacing interlock
 7      STALL_CREDIT    lost waiting for output-buffer credit
-8      DMA_RD_BYTES    bytes read by the DMA
-9      DMA_WR_BYTES    bytes written by the DMA
-10     JOBS            jobs ended
+8      DMA_RD_BYTES    16 for each R beat of a data read, beats with an error response and beats drained by an abort included, descriptor fetches not (not defined in the fatal state)
+9      DMA_WR_BYTES    16 for each W beat of the DMA, not the beats of the fatal drain
+10     JOBS            jobs ended, failed ones included
 11     ECC_CE          cycles with a corrected ECC error
 12     ECC_UE          cycles with an uncorrectable ECC error
 13     RESIDUE         cycles with a residue mismatch

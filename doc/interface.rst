@@ -1219,59 +1219,95 @@ Using the engine
 
 A driver brings the engine up as follows:
 
-1. Release ``rst_n`` together with the interconnect behind ``m_axi``.
-2. Poll STATUS until FILLED and STDONE are both set (2,048 cycles of
+1. Release ``rst_n`` together with the interconnect and memory behind
+   ``m_axi`` and the host behind ``s_axil``.
+2. Read ID and BUILD to learn the build.
+3. Poll STATUS until FILLED and STDONE are both set (2,048 cycles of
    zero-fill on the large build and 512 on the small, then about 1,000 cycles
-   of self-test), and read STPASS. A failed start-up self-test leaves
-   ALARM.SELFTEST set and ``alarm_ue`` high, and the engine should then be
-   treated as faulty.
-3. Write RING_BASE_LO, RING_BASE_HI and RING_SIZE, the interrupt causes
-   wanted in IRQ_ENABLE, and set CTRL.ENABLE, which puts the head at zero.
-4. Write descriptors at the tail, then write the new tail to RING_TAIL.
+   of self-test), and read STPASS. The zero-fill and the self-test's limit of
+   2,048 cycles bound the wait, so a driver that has seen no STDONE 5,000
+   cycles after the release on the large build, or 3,000 on the small, takes
+   the engine as faulty. A failed start-up self-test leaves ALARM.SELFTEST
+   set and ``alarm_ue`` high. The driver then resets the engine, which runs
+   the self-test again, and treats the engine as faulty if it fails again.
+4. Write RING_BASE_LO, RING_BASE_HI and RING_SIZE (at least two), RING_TAIL
+   as zero if the ring was used before, the interrupt causes wanted in
+   IRQ_ENABLE, and 0x1 to CTRL, which sets ENABLE and puts the head at zero.
+5. Load the tensors that jobs keep resident with COPY jobs, ahead of the
+   jobs that read them.
 
-For each descriptor with its interrupt bit set, DONE rises as the head moves
-past it. A job that fails raises ERROR instead and halts the ring at its
-descriptor. The driver reads LAST_CAUSE, ERR_INFO, ERR_ADDR and ERR_DETAIL,
-clears IRQ_STATUS, ALARM and ERR_INFO.VALID, and then acts on the cause. An
-alarm can also rise with no job ended, and then the ALARM bit tells what to
-do:
+A job is submitted as follows:
 
-============================  ====================================================
-event                         what software does
-============================  ====================================================
-OPCODE to UNSUPPORTED         rewrite the descriptor and write RESUME, or write
-                              SKIP and then RESUME to drop it
-RD_SLVERR to WR_DECERR        correct the address or the memory map, then RESUME,
-                              which runs the whole job again
-DESC_RD                       correct RING_BASE or the memory behind it, then
-                              RESUME
-ECC_UE                        rewrite every resident tensor that the job reads
-                              (ERR_ADDR names the first bad word), then RESUME. An
-                              accumulator error needs no rewrite.
-RESIDUE, TRANSPORT            RESUME. A transient fault is gone, and a fault that
-                              repeats on the same job points to a permanent
-                              defect.
-LOCKSTEP                      RESUME. If the alarm rises again or the engine
-                              becomes fatal, reset it, because a lockstep pair
-                              that an upset left out of step gets back in step
-                              only through reset.
-ABORT                         RESUME to run the job again, or SKIP to drop it
-WATCHDOG                      the engine is fatal. Wait for STATUS.DRAINED and
-                              reset the engine alone, or reset it with the
-                              interconnect if DRAINED stays clear.
-ALARM.CE alone                nothing more, because the word was corrected and the
-                              job went on
-ALARM.LOCKSTEP, no job ended  nothing to resume, because no job failed. If the
-                              alarm rises again, reset the engine.
-ALARM.SELFTEST                treat the engine as faulty. SELFTEST_FIRED shows
-                              which checker stayed silent.
-============================  ====================================================
+1. Check that the ring has room: the tail plus one, modulo RING_SIZE, must
+   differ from RING_HEAD.
+2. Write the descriptor at ``RING_BASE + 128 x tail``, with its interrupt
+   bit set if the driver wants DONE for it, and clean it and the job's DRAM
+   inputs out of the processor's caches.
+3. Write the new tail to RING_TAIL. One tail write can submit several
+   descriptors.
 
-A job that wrote part of its output before failing leaves that part in
-memory, and RESUME writes it again in full. The one exception is an
-in-place ELTWISE job, whose input must be restored first (see Job types).
-STATUS.FATAL, from any cause, is left only by reset, and the procedure is
-that of WATCHDOG above.
+DONE is one bit for all jobs. When it rises the driver clears it and reads
+RING_HEAD: every descriptor from the head it last saw up to, not including,
+RING_HEAD has ended successfully. The ring has drained when RING_HEAD equals
+RING_TAIL and STATUS.BUSY is clear.
+
+A job that fails raises ERROR instead and halts the ring at its descriptor.
+The driver reads LAST_CAUSE, ERR_INFO, ERR_ADDR, ERR_DETAIL and ALARM,
+clears ERR_INFO.VALID, ALARM and IRQ_STATUS, and then acts on the cause.
+Clearing them before RESUME keeps them for the resumed job, and no ALARM bit
+has to be clear for RESUME to run. An alarm can also rise with no job ended,
+and then the ALARM bit tells what to do:
+
+============================  ===============================  ====================================================
+event                         engine left                      what software does
+============================  ===============================  ====================================================
+OPCODE to UNSUPPORTED         halted, no transfer made         rewrite the descriptor and write RESUME, or write
+                                                               SKIP and then RESUME to drop it
+RD_SLVERR to WR_DECERR        halted, output partly written    correct the address or the memory map, then RESUME,
+                                                               which runs the whole job again
+DESC_RD                       halted, tag 0 in LAST_JOB        correct the memory behind the ring, or RING_BASE
+                                                               while halted, then RESUME
+ECC_UE                        halted, ``alarm_ue`` high,       restore every resident tensor that the job reads
+                              output partly written            (ERR_ADDR names the first bad word) as below, then
+                                                               RESUME. An accumulator error needs no restore.
+RESIDUE, TRANSPORT            halted, ``alarm_ue`` high,       RESUME. A transient fault is gone, and a fault that
+                              output partly written            repeats on the same job points to a permanent
+                                                               defect.
+LOCKSTEP                      halted, ``alarm_ue`` high,       RESUME. If the alarm rises again during the resumed
+                              output partly written            job or the engine becomes fatal, reset it, because
+                                                               a lockstep pair that an upset left out of step gets
+                                                               back in step only through reset. A resumed job that
+                                                               ends without ALARM.LOCKSTEP shows the engine has
+                                                               recovered.
+ABORT                         halted, output partly written    RESUME to run the job again, or SKIP to drop it
+WATCHDOG                      fatal and halted, ``alarm_ue``   wait for STATUS.DRAINED and reset the engine
+                              high, bursts being drained       alone, or reset it with the interconnect if
+                                                               DRAINED stays clear
+ALARM.CE alone                running, ``alarm_ce`` high       nothing more, because the word was corrected and the
+                                                               job went on
+ALARM.LOCKSTEP, no job ended  as before, ``alarm_ue`` high     nothing to resume, because no job failed. If the
+                                                               alarm rises again, reset the engine.
+ALARM.SELFTEST                no job affected, ``alarm_ue``    reset the engine, and treat it as faulty if the
+                              high                             self-test fails again. SELFTEST_FIRED shows which
+                                                               checker stayed silent.
+============================  ===============================  ====================================================
+
+A reset is always allowed in place of RESUME. A job that wrote part of its
+output before failing leaves that part in memory, and RESUME writes it again
+in full. The one exception is an in-place ELTWISE job, whose input must be
+restored first (see Job types). STATUS.FATAL, from any cause, is left only
+by reset, and the procedure is that of WATCHDOG above.
+
+A resident tensor is restored with COPY jobs, which need the ring. While it
+is halted nothing is fetched, so the driver rewrites the descriptors from
+the head on: first the COPY jobs, then the failed job and the jobs that were
+pending after it. It moves the tail to match and writes 0x5 to CTRL
+(ENABLE and RESUME).
+
+A reset clears the ring registers and zero-fills the scratchpad. After one,
+the driver brings the engine up again, loads the resident tensors again,
+and writes the descriptors that were still pending, the failed one first,
+from ring index zero.
 
 The limits of the fields and of the engine are collected here. A job that
 breaks a limit with a check fails its descriptor check with the cause given.
@@ -1281,6 +1317,7 @@ limit                                      value                               c
 =========================================  ==================================  =====
 channels per group                         32 large, 16 small                  none
 scratchpad size                            512 KiB large, 128 KiB small        RANGE
+tile field                                 1 to 256 rows (GEMM: pixels)        SHAPE
 tile (GEMM: pixels)                        at most 256 output pixels           SHAPE
 output width (CONV, DWCONV, ELTWISE)       at most 256, because a tile is      SHAPE
                                            whole output rows
@@ -1290,14 +1327,23 @@ paddings                                   0 to 15 each                        n
 DWCONV taps (kernel height x width)        at most 32                          SHAPE
 K passes of a group                        at most 65,535                      SHAPE
 channel chunks per pixel                   at most 4,095                       SHAPE
+A band in DRAM                             at most 65,535 pixels               SHAPE
+K passes per B run                         0 to 65,535, where 0 or at least    none
+                                           the group's passes is the group
 heights, widths and channel counts         1 to 65,535                         SHAPE
 requantization and element-wise shift      0 to 47, larger values act as 47    none
 scratchpad addresses, strides, sizes       multiples of 32 bytes               ALIGN
 DRAM addresses and strides                 multiples of 16 bytes               ALIGN
 COPY bytes per line                        a multiple of 16 bytes              ALIGN
+COPY bytes per line, resident side         at most the scratchpad size         RANGE
+COPY lines and planes                      1 to 65,535                         SHAPE
+resident addresses                         below the scratchpad size           RANGE
+pixel stride                               at least the padded pixel           none
+line stride                                at least width x pixel stride       none
+DRAM regions                               end below 2^40                      none
 DRAM output pixel stride                   the padded output pixel             SHAPE
 ring base                                  128-byte aligned                    none
-ring size                                  at most 65,535 descriptors,         none
+ring size                                  2 to 65,535 descriptors,            none
                                            RING_SIZE - 1 of them pending
 outstanding bursts on ``m_axi``            16 reads, 8 writes                  none
 full-rate pass of an array job or DWCONV   at least 105 rows large, 89 small,  none
@@ -1316,18 +1362,38 @@ Concurrent requests
 | clear of ERR_INFO.VALID and a new error  | the log empties first, and the new error |
 | in one cycle                             | becomes the first entry                  |
 +------------------------------------------+------------------------------------------+
-| INJ_CTRL write and the injection in one  | the write wins                           |
-| cycle                                    |                                          |
+| INJ_CTRL write and an injection taken in | the write wins: ARM holds the written    |
+| the cycle of the write or the cycle      | value, and an ARM of 1 arms a new        |
+| before                                   | injection                                |
 +------------------------------------------+------------------------------------------+
 | several safety events in one cycle       | one abort request and one log entry, of  |
 |                                          | the first event in the order given in    |
 |                                          | Error log                                |
 +------------------------------------------+------------------------------------------+
+| CSR write and read of one register in    | the order is free, and the read returns  |
+| flight together                          | the value from before or after the write |
++------------------------------------------+------------------------------------------+
+| several bits in one CTRL write           | they act in the same cycle, each in the  |
+|                                          | state the engine is in then (see Control |
+|                                          | and status registers)                    |
++------------------------------------------+------------------------------------------+
+| RESUME and SKIP in one write             | SKIP acts first, then RESUME             |
++------------------------------------------+------------------------------------------+
+| RESUME or SKIP while the failed job      | ignored, so software waits for           |
+| still drains its abort or waits out its  | STATUS.HALTED or IRQ_STATUS.ERROR        |
+| end                                      |                                          |
++------------------------------------------+------------------------------------------+
 | doorbell during a self-test              | the job waits until the self-test ends   |
 +------------------------------------------+------------------------------------------+
-| CTRL.SELFTEST while a job is fetched,    | ignored, and STATUS.STDONE, STPASS and   |
-| running or aborting, or during the       | SELFTEST_FIRED keep their values         |
-| zero-fill or a self-test                 |                                          |
+| CTRL.SELFTEST in the cycle in which a    | the self-test runs first, and the job    |
+| fetch would start                        | waits for it                             |
++------------------------------------------+------------------------------------------+
+| CTRL.SELFTEST while a job is open, or    | ignored, and STATUS.STDONE, STPASS and   |
+| during the zero-fill or a self-test      | SELFTEST_FIRED keep their values         |
++------------------------------------------+------------------------------------------+
+| ENABLE cleared in the cycle in which a   | the order is free: the descriptor is     |
+| fetch would start                        | either fetched and its job runs to its   |
+|                                          | end, or not fetched                      |
 +------------------------------------------+------------------------------------------+
 | doorbell during a descriptor fetch       | the fetch completes, and the new tail is |
 |                                          | compared with the head when the job      |
@@ -1341,10 +1407,13 @@ Concurrent requests
 | the cycle in which the check reports     | zero, whatever the check would have      |
 |                                          | found                                    |
 +------------------------------------------+------------------------------------------+
-| RESUME and SKIP in one write             | SKIP acts first, then RESUME             |
+| reads of LAST_JOB and LAST_CAUSE while   | a job can end between the two reads, so  |
+| jobs end                                 | they form a pair only when no job can    |
+|                                          | end                                      |
 +------------------------------------------+------------------------------------------+
-| two scratchpad ports on one bank pair    | the arbitration order of the scratchpad, |
-|                                          | with ageing (architecture, Scratchpad)   |
+| two scratchpad ports on one bank pair    | served one after the other in the        |
+|                                          | scratchpad's own order with ageing, and  |
+|                                          | the results do not depend on the order   |
 +------------------------------------------+------------------------------------------+
 | pending corrected write-back and a newer | the write-back is cancelled, and the     |
 | write to the same word                   | newer data stays                         |
@@ -1399,5 +1468,5 @@ fell below the window decides the result and the one-ulp bound does not hold.
 For example, with BF16 terms ``c = 1 + 2^-4 + 2^-10``, one product exactly
 ``-c``, the incoming value ``c`` and another product ``2^-100``, the exact sum
 is ``2^-100`` but the stage returns a result set by the sticky bit alone. This
-case misses the requirement that every normal result be within one ulp; it is
-kept as a test and listed as a known issue.
+case misses the requirement that every normal result be within one ulp. It
+is a known issue of this release, and the test ``mac_fp_cancel`` keeps it.

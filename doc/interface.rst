@@ -173,7 +173,8 @@ Reset and start-up
 The engine has one clock and one reset, and both AXI interfaces belong to
 them, so no part of the engine can be reset on its own: ``rst_n`` resets all
 of it. ``rst_n`` is asserted asynchronously, with or without a running
-clock, and its release is synchronized inside the engine by two flops. While
+clock, and clears the flops at once, so it needs no number of clock edges
+while low. Its release is synchronized inside the engine by two flops. While
 the synchronized reset is asserted the outputs hold these values:
 
 =========  ==================================================================
@@ -660,8 +661,9 @@ cause  name          condition
 6      UNSUPPORTED   a COPY with both sides resident or both in DRAM
 =====  ============  =====================================================
 
-The checks look only at the fields the job type uses, and COPY has no format
-check. DWCONV and ELTWISE fail FORMAT unless A and B are INT8 and the output
+The checks look only at the fields the job type uses. COPY has no format
+check, and its only SHAPE condition is a zero line length, line count or
+plane count. DWCONV and ELTWISE fail FORMAT unless A and B are INT8 and the output
 is INT4, INT8 or INT32; an element-wise operation above 4 fails OPCODE.
 DWCONV fails SHAPE when N differs from C or the kernel has more than 32 taps;
 its B slot needs ``TAD_CHANNELS x 40`` bytes. ELTWISE checks B as it checks
@@ -899,13 +901,17 @@ and its rows do not count in ROWS or MAC_ACTIVE. Its DMA beat makes no AXI
 transfer and counts in neither DMA byte counter. Its lockstep step covers
 the ten cycles just before STDONE is set, and every lockstep or burst tracker
 mismatch in it is dropped in the same way and cannot make the engine
-fatal. An ECC error found during the self-test is reported as usual
-(ALARM.ECC_UE or ECC_CE with the summary bit and the output, the counter,
-and for ECC_UE an entry in the error log against the ring head) and ends no
-job, and so is a transport error outside the DMA step, except one of the
-element lanes. The lane transport checks are inverted
-during the lane steps, so they are held back for the whole self-test, as the
-DMA checks are during the DMA step, and a real error there is not reported.
+fatal.
+
+An ECC error found during the self-test is reported as usual (ALARM.ECC_UE
+or ECC_CE with the summary bit and the output, the counter, and for ECC_UE
+an entry in the error log against the ring head) and ends no job. Whether
+an uncorrectable word read by the self-test also makes it fail depends on
+the word and is not specified. A transport error outside the DMA step is
+reported as usual too, except one of the element lanes. The lane transport
+checks are inverted during the lane steps, so they are held back for the
+whole self-test, as the DMA checks are during the DMA step, and a real error
+there is not reported.
 
 At the end, STATUS.STDONE is set and STPASS tells the result.
 SELFTEST_FIRED (RO) holds one bit per checker, set when that checker fired

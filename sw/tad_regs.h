@@ -41,6 +41,8 @@
 #define TAD_BUILD_SPM_KIB_MASK 0x00FFFF00u
 #define TAD_BUILD_STAGE_LAT_LSB 24
 #define TAD_BUILD_STAGE_LAT_MASK 0x0F000000u
+#define TAD_BUILD_LARGE 0x08020020u
+#define TAD_BUILD_SMALL 0x08008010u
 
 /* CTRL, bit positions and masks */
 #define TAD_CTRL_ENABLE   0
@@ -75,6 +77,8 @@
 #define TAD_STAT_STPASS_MASK   (1u << TAD_STAT_STPASS)
 #define TAD_STAT_ABORTING_MASK (1u << TAD_STAT_ABORTING)
 #define TAD_STAT_DRAINED_MASK  (1u << TAD_STAT_DRAINED)
+/* Zero-fill done and the start-up self-test passed */
+#define TAD_STAT_READY_MASK    0x00000070u
 
 /* Ring registers */
 #define TAD_RING_BASE_LO_MASK 0xFFFFFF80u
@@ -114,6 +118,15 @@
 #define TAD_ERRI_INDEX_MASK    0xFFFF0000u
 #define TAD_ERR_ADDR_HI_MASK   0x000000FFu
 #define TAD_ERR_DETAIL_MASK    0x000000FFu
+
+/* Word addresses in ERR_ADDR and INJ_ADDR */
+#define TAD_SPM_ADDR_WORD_LSB     3
+#define TAD_ACC_ADDR_ROW_LSB      0
+#define TAD_ACC_ADDR_ROW_MASK     0x000000FFu
+#define TAD_ACC_ADDR_CHANNEL_LSB  8
+#define TAD_ACC_ADDR_CHANNEL_MASK 0x0000FF00u
+/* ERR_DETAIL of an accumulator word that missed its last write */
+#define TAD_ERR_DETAIL_ACC_STALE  0x38u
 
 /* ALARM, write one to clear */
 #define TAD_ALM_CE        0
@@ -191,6 +204,12 @@
 #define TAD_FMT_INT32 6u
 #define TAD_FMT_FP32  7u
 
+/* Parameters of one output channel, in its group's parameter block */
+#define TAD_PARAM_BYTES        8
+#define TAD_PARAM_BIAS_OFFSET  0
+#define TAD_PARAM_SCALE_OFFSET 4
+#define TAD_PARAM_SHIFT_OFFSET 6
+
 /* Job types */
 #define TAD_OP_GEMM    0x01u
 #define TAD_OP_CONV    0x02u
@@ -234,7 +253,8 @@
  * Descriptor. 32 little-endian words. Each field has its bit position in
  * the whole descriptor (_LSB or _BIT, 32 * word + bit), its word, its shift
  * within the word and its mask in place. A 40-bit address has its low 32
- * bits in one word and bits 39:32 in bits 7:0 of the next (_HI_).
+ * bits in one word and bits 39:32 in bits 7:0 of the next, which has a word,
+ * shift and mask (_HI_) but no position of its own.
  */
 #define TAD_DESC_BYTES 128
 #define TAD_DESC_BITS  1024

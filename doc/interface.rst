@@ -46,14 +46,14 @@ for the SoC, on the assumption that the SoC registers both AXI ports on its
 own side: an input may arrive that late after the clock edge, and an output
 must reach the SoC's register that much before the next edge. No output
 depends combinationally on an input: every output comes from flops through
-a few gates at most (``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE). Inputs
+a few gates at most (``irq`` is an AND-OR of IRQ_STATUS and IRQ_ENABLE). Inputs
 are not registered on entry, and the 70% left to the engine covers the
 logic from each input to its first flop.
 
 Top-level ports
 ---------------
 
-Every port is synchronous to the rising edge of ``clk``.
+Every port but ``rst_n`` is synchronous to the rising edge of ``clk``.
 
 ==================  =====  =====  ==========================================================
 port                dir    width  description
@@ -445,8 +445,9 @@ Activations are NHWC. A pixel holds its channels contiguously, padded to a
 multiple of 32 bytes (one A row), so a pixel of C channels takes
 ``32 x ceil(C x size / 32)`` bytes and each 32-byte piece is a channel chunk. The
 pixel stride and line stride are given by the descriptor and are at least the
-padded pixel size and ``width x pixel stride``. Neither minimum is checked.
-Each pixel is read from its own address, so input pixels closer than that
+padded pixel size and ``width x pixel stride``. Neither minimum is checked,
+apart from the DRAM output pixel stride, which must equal the padded output
+pixel (see Tiling). Each pixel is read from its own address, so input pixels closer than that
 share bytes, and output pixels closer than that overlap, which leaves the
 shared bytes in an undefined mix (see Concurrent requests).
 
@@ -1147,7 +1148,7 @@ valid until accepted), the missing write beats of each accepted burst are
 sent with all strobes low and ``wlast`` on the burst's last beat, and every
 read beat and write response is accepted. When nothing is in flight,
 ``STATUS.DRAINED`` is set and the engine can be reset alone, without the
-interconnect. DRAINED rises one cycle after the last response of those
+interconnect. DRAINED rises two cycles after the last response of those
 bursts, at most 16 reads and 8 writes of up to 32 beats, so a driver waits
 as long as its interconnect takes to complete that many. If the engine's
 own count of the bus goes wrong (a response arrives with none owed),
@@ -1197,7 +1198,7 @@ shadow for all counters, so the pair must not be split by a low read of
 another counter, and a high word read without its low word returns whatever
 the last low read left there (zero after reset). ``CTRL.CNTCLR`` clears
 every counter (not the shadow) and wins over an event in the same cycle. A
-counter shows an event two cycles after it happens, and wraps at 2^64.
+counter shows an event a few cycles after it happens, and wraps at 2^64.
 
 =====  ==============  ===============================================
 index  name            counts
@@ -1260,8 +1261,8 @@ RING_TAIL and STATUS.BUSY is clear.
 A job that fails raises ERROR instead and halts the ring at its descriptor.
 The driver reads LAST_CAUSE, ERR_INFO, ERR_ADDR, ERR_DETAIL and ALARM,
 clears ERR_INFO.VALID, ALARM and IRQ_STATUS, and then acts on the cause.
-Clearing them before RESUME keeps them for the resumed job, and no ALARM bit
-has to be clear for RESUME to run. An alarm can also rise with no job ended,
+It clears them before RESUME, so that afterwards they report the resumed
+job alone, although no ALARM bit has to be clear for RESUME to run. An alarm can also rise with no job ended,
 and then the ALARM bit tells what to do:
 
 ============================  ===============================  ====================================================
@@ -1304,11 +1305,11 @@ in full. The one exception is an in-place ELTWISE job, whose input must be
 restored first (see Job types). STATUS.FATAL, from any cause, is left only
 by reset, and the procedure is that of WATCHDOG above.
 
-A resident tensor is restored with COPY jobs, which need the ring. While it
-is halted nothing is fetched, so the driver rewrites the descriptors from
-the head on: first the COPY jobs, then the failed job and the jobs that were
-pending after it. It moves the tail to match and writes 0x5 to CTRL
-(ENABLE and RESUME).
+A resident tensor is restored with COPY jobs, which need the ring. While
+the ring is halted nothing is fetched, so the driver rewrites the
+descriptors from the head on: first the COPY jobs, then the failed job and
+the jobs that were pending after it. It moves the tail to match and writes
+0x5 to CTRL (ENABLE and RESUME).
 
 A reset clears the ring registers and zero-fills the scratchpad. After one,
 the driver brings the engine up again, loads the resident tensors again,
@@ -1344,7 +1345,7 @@ COPY bytes per line                        a multiple of 16 bytes              A
 COPY bytes per line, resident side         at most the scratchpad size         RANGE
 COPY lines and planes                      1 to 65,535                         SHAPE
 resident addresses                         below the scratchpad size           RANGE
-pixel stride                               at least the padded pixel           none
+other pixel strides                        at least the padded pixel           none
 line stride                                at least width x pixel stride       none
 DRAM regions                               end below 2^40                      none
 DRAM output pixel stride                   the padded output pixel             SHAPE

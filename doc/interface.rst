@@ -6,17 +6,60 @@ writes descriptors, then writes the new ring tail to the doorbell register;
 the engine fetches each descriptor in order, runs the job it describes
 through its own DMA, scratchpad and array, and reports completion through the
 ring head, a status register and an interrupt. This document covers what is
-visible at the ports and in the registers. The unit structure is in
-``architecture.rst``.
+visible at the ports and in the registers. The units behind them are
+described in the Tadcaster-NPU microarchitecture document, called the
+microarchitecture document below.
+
+Integration
+-----------
+
+The engine is the module ``tad_top``. Both builds come from the same sources
+and differ only in the include folder that supplies ``tad_build.vh``:
+``rtl/include/large`` for 32 channels and a 512 KiB scratchpad, and
+``rtl/include/small`` for 16 channels and 128 KiB. The file lists
+``rtl/tad_large.f`` and ``rtl/tad_small.f`` name the sources and the folder
+of each build.
+
+The RAMs sit behind two wrappers that tile them onto three macros of the
+ASAP7 library. Their behavioural models are in ``rtl/macros`` for
+simulation, and synthesis takes them as black boxes. An SoC on another
+library supplies macros with the same ports, or retargets the wrappers.
+
+==================================  =====================================  =====  =====
+macro                               holds                                  large  small
+==================================  =====================================  =====  =====
+``fakeram7_2048x39``, single port   scratchpad                             64     0
+``fakeram7_256x32``, single port    scratchpad                             0      192
+``fakeregfile_128x64``, 1R1W        accumulator (40 large, 20 small),      63     33
+                                    output buffer (20, 10), DMA write
+                                    buffer (3)
+==================================  =====================================  =====  =====
+
+Everything runs on ``clk``, with a target of 400 MHz. There is no minimum
+frequency, because every time limit of the engine counts cycles. No test of
+this release stops the clock. An SoC that gates it does so only with
+STATUS.IDLE set, no self-test running and no access in flight on either
+port.
+
+Synthesis leaves 30% of the clock period (750 ps at 400 MHz) at every port
+for the SoC, on the assumption that the SoC registers both AXI ports on its
+own side: an input may arrive that late after the clock edge, and an output
+must reach the SoC's register that much before the next edge. No output
+depends combinationally on an input: every output comes from flops through
+a few gates at most (``irq`` is an AND-OR of IRQ_STATUS and IRQ_ENABLE). Inputs
+are not registered on entry, and the 70% left to the engine covers the
+logic from each input to its first flop.
 
 Top-level ports
 ---------------
 
-==================  =====  =====  =======================================================
+Every port but ``rst_n`` is synchronous to the rising edge of ``clk``.
+
+==================  =====  =====  ==========================================================
 port                dir    width  description
-==================  =====  =====  =======================================================
+==================  =====  =====  ==========================================================
 ``clk``             in     1      clock, 400 MHz target
-``rst_n``           in     1      asynchronous reset, active low
+``rst_n``           in     1      asynchronous reset, active low (see Reset and start-up)
 ``s_axil_awaddr``   in     12     CSR write address, a byte offset
 ``s_axil_awprot``   in     3      ignored
 ``s_axil_awvalid``  in     1
@@ -43,7 +86,7 @@ port                dir    width  description
 ``m_axi_awburst``   out    2      always INCR
 ``m_axi_awlock``    out    1      always 0
 ``m_axi_awcache``   out    4      always 0011 (normal, non-cacheable, bufferable)
-``m_axi_awprot``    out    3      always 000
+``m_axi_awprot``    out    3      always 000 (unprivileged, secure, data)
 ``m_axi_awqos``     out    4      always 0
 ``m_axi_awvalid``   out    1
 ``m_axi_awready``   in     1
@@ -52,10 +95,10 @@ port                dir    width  description
 ``m_axi_wlast``     out    1      on the beat that AWLEN gives
 ``m_axi_wvalid``    out    1
 ``m_axi_wready``    in     1
-``m_axi_bid``       in     4
+``m_axi_bid``       in     4      not used
 ``m_axi_bresp``     in     2      SLVERR and DECERR fail the job
 ``m_axi_bvalid``    in     1
-``m_axi_bready``    out    1
+``m_axi_bready``    out    1      always high
 ``m_axi_arid``      out    4      0 for data reads, 1 for descriptor fetches
 ``m_axi_araddr``    out    40     byte address, a multiple of 16
 ``m_axi_arlen``     out    8      beats less one, at most 31
@@ -67,62 +110,126 @@ port                dir    width  description
 ``m_axi_arqos``     out    4      always 0
 ``m_axi_arvalid``   out    1
 ``m_axi_arready``   in     1
-``m_axi_rid``       in     4
+``m_axi_rid``       in     4      1 sends the beat to the descriptor, any other value to data
 ``m_axi_rdata``     in     128
 ``m_axi_rresp``     in     2      SLVERR and DECERR fail the job
 ``m_axi_rlast``     in     1
 ``m_axi_rvalid``    in     1
-``m_axi_rready``    out    1
+``m_axi_rready``    out    1      low while the engine's read buffer of 8 beats is full
 ``irq``             out    1      level interrupt, high while a pending cause is enabled
 ``alarm_ce``        out    1      correctable safety alarm, held until cleared in ALARM
 ``alarm_ue``        out    1      uncorrectable safety alarm, held until cleared in ALARM
-==================  =====  =====  =======================================================
+==================  =====  =====  ==========================================================
 
-The master issues INCR bursts that never cross a 4 KiB boundary. A
-descriptor fetch is one burst of eight beats from a 128-byte aligned
-address. Up to 16 read bursts, descriptor fetches included, and 8 write
-bursts are outstanding. A write beat is presented only once the AW of its
-burst has been accepted or is being presented, so W never runs ahead of AW
-at the port.
+The master issues INCR bursts of 16-byte beats with every byte strobe set,
+1 to 32 beats long, that never cross a 4 KiB boundary. A descriptor fetch is
+one burst of eight beats from a 128-byte aligned address. Up to 16 read
+bursts, descriptor fetches included, and 8 write bursts are outstanding. The
+AW of a write burst is issued once all its beats have been read from the
+scratchpad, and a write beat is presented only once the AW of its burst has
+been accepted or is being presented, so W never runs ahead of AW at the
+port. The engine makes no exclusive or locked access and has no AxREGION or
+AxUSER signals, so the interconnect ties its own.
 
-The CSR slave ignores address bits 1:0 and writes to read-only or unmapped
-offsets, and it reads unmapped offsets as zero. Byte strobes apply to RW
-fields; W1C and W1P bits act on the whole data word. A write and a read can be
-in flight at once, and each side handles one access at a time. The write
-response comes two cycles after both AW and W have been taken, and read data
-three cycles after AR.
+Data reads all use ARID 0, so they complete in order. Descriptor fetches use
+ARID 1. A descriptor fetch and a data read are never outstanding together,
+because the next descriptor is fetched only after the previous job has
+ended and the first data read of a job waits for its descriptor check, so an
+interconnect that reorders or interleaves read data by ID is compatible.
+BID is not looked at, and EXOKAY counts as OKAY. A response that answers no
+outstanding burst breaks the AXI protocol and its effect is not defined,
+except that STATUS.DRAINED never rises after it.
 
-Reset
------
+The accesses are non-cacheable (AxCACHE 0011) and the engine has no snoop
+port, so it is not coherent with the processor's caches. The driver cleans
+descriptors and input tensors out of the caches before it rings the
+doorbell, and invalidates an output region before it reads it, unless the
+interconnect makes the port I/O coherent. The writes are also bufferable,
+so the last write response of a job, and with it DONE, can come from a
+buffer before the data has reached memory. Where the SoC does not order a
+processor read behind such a write, the driver issues the SoC's barrier
+before it reads the output.
 
-The engine has one clock and one reset domain. ``rst_n`` is asserted
-asynchronously and its release is synchronized inside the engine by two
-flops. While the synchronized reset is asserted, every ready of ``s_axil``
-and every valid of ``m_axi`` is low.
+The CSR slave takes AW and W independently and performs the write once it
+holds both. Its response comes two cycles after both have been taken, and
+the write takes effect in the cycle in which BVALID rises, so a read issued
+after the response sees it. Read data comes three cycles after AR. A write
+and a read can be in flight at once, and each side handles one access at a
+time: AWREADY and WREADY stay low from their handshakes until the B
+handshake, and ARREADY from its handshake until the R handshake.
+
+The slave ignores address bits 1:0 and AxPROT, and every response is OKAY.
+Unmapped offsets (0x04C, 0x058 to 0x0FC and 0x180 to 0xFFC) and the bits
+that no table below defines read as zero and ignore writes, as do writes to
+read-only registers. Byte strobes apply to RW fields, so a write with a
+strobe low leaves that byte of an RW field as it was. W1C and W1P bits act
+on the whole data word whatever the strobes, so a write with every strobe
+low still clears or pulses the bits set in WDATA. A RING_TAIL write with
+some strobes low rings the doorbell with the merged value.
+
+Reset and start-up
+------------------
+
+The engine has one clock and one reset, and both AXI interfaces belong to
+them, so no part of the engine can be reset on its own: ``rst_n`` resets all
+of it. ``rst_n`` is asserted asynchronously, with or without a running
+clock, and clears the flops at once, so it needs no number of clock edges
+while low. Its release is synchronized inside the engine by two flops. While
+the synchronized reset is asserted the outputs hold these values:
+
+=========  ==================================================================
+in reset   outputs
+=========  ==================================================================
+low        ``s_axil_awready``, ``wready``, ``arready``, ``bvalid``, ``rvalid``
+zero       ``s_axil_rdata``, ``bresp``, ``rresp``
+low        ``m_axi_awvalid``, ``wvalid``, ``arvalid``
+high       ``m_axi_bready``, ``rready``
+low        ``irq``, ``alarm_ce``, ``alarm_ue``
+=========  ==================================================================
+
+The other ``m_axi`` outputs carry no meaning while their valid is low. The
+CSR slave accepts a transfer from the first cycle in which the synchronized
+reset is released, two rising edges after ``rst_n`` rises, and a request
+presented earlier waits with its valid high. The master starts no burst
+before a job runs.
 
 ``rst_n`` is the reset of both AXI interfaces, as in AXI. It must be asserted
 together with the interconnect and memory behind ``m_axi`` and with the host
 behind ``s_axil``, because a burst cut short by reset can be completed by
 neither side (a write burst with 12 of 32 beats sent would otherwise be
-finished by the next job's data). A reset of the engine alone is allowed only
-when the engine is idle, which software ensures with an abort or by waiting
-for the ring to drain, or when it is fatal with ``STATUS.DRAINED`` set.
+finished by the next job's data). A reset of the engine alone is allowed
+only when no burst is outstanding on ``m_axi``, which STATUS shows in one of
+two ways: BUSY and FATAL both clear (with the ring idle or halted, during the
+zero-fill or during a self-test), or DRAINED set. Software gets there with an
+abort or by waiting for the ring to drain. The host must also have no access
+in flight on ``s_axil``, because the reset drops it and its response never
+comes.
 
 Reset clears every register to the value in the CSR tables below, empties
 every queue, clears the alarms and the fatal state, and disarms error
 injection. Neither RAM is cleared by reset itself: after reset the scratchpad
 writes zero with valid check bits into every word (2,048 cycles on the large
 build, 512 on the small), and jobs are held until that zero-fill has finished
-(``STATUS.FILLED``). The accumulator writes every row once in the same way
-(256 cycles, well inside the zero-fill), so a row that lost its write later
-reads as an uncorrectable error. The start-up self-test (see Self-test) then
-runs, and jobs are held until it has ended too (``STATUS.STDONE``). Within a
-job the accumulator buffer is never read before it is written.
+(``STATUS.FILLED``). Every resident tensor is therefore lost in a reset. The
+accumulator writes every row once in the same way (256 cycles, well inside
+the zero-fill), so a row that lost its write later reads as an uncorrectable
+error. The start-up self-test (see Self-test) then runs, and jobs are held
+until it has ended too (``STATUS.STDONE``). Within a job the accumulator
+buffer is never read before it is written.
 
-The CSR slave accepts a transfer from the first cycle in which the
-synchronized reset is released, two rising edges after ``rst_n`` rises; a
-request presented earlier waits with its valid high. The master starts no
-burst before a job runs.
+STATUS goes through these values after the release:
+
+==================================  ===========================================
+phase                               STATUS
+==================================  ===========================================
+zero-fill                           0x00000001
+start-up self-test                  0x00000010, and 0x00000011 between its steps
+self-test passed                    0x00000071
+self-test failed                    STDONE set and STPASS clear
+==================================  ===========================================
+
+A failed self-test does not hold jobs, so the driver checks STPASS before
+it starts the ring (see Using the engine).
 
 Descriptor ring and doorbell
 ----------------------------
@@ -132,49 +239,74 @@ The ring is ``RING_SIZE`` descriptors of 128 bytes at ``RING_BASE``
 descriptor the engine will run and ``RING_TAIL`` is one past the last
 descriptor software has written. Both wrap to zero at ``RING_SIZE``. The ring
 is empty when head equals tail, so software keeps at most ``RING_SIZE`` - 1
-descriptors pending. Writing ``RING_TAIL`` is the doorbell. Software changes
-``RING_BASE`` and ``RING_SIZE`` only while ``CTRL.ENABLE`` is clear and the
-engine is idle; setting ``ENABLE`` then resets the head to zero.
+descriptors pending, and a ring of fewer than two descriptors runs nothing.
+Writing ``RING_TAIL`` is the doorbell. A tail not below ``RING_SIZE`` is
+ignored and rings nothing. The engine runs descriptors from the head until
+the head meets the tail, whatever value the tail has, so software moves the
+tail only forward over descriptors it has written. A tail moved back behind
+the head would make the engine run round the whole ring.
+
+Software changes ``RING_BASE`` and ``RING_SIZE`` only while no job is open
+(``STATUS.BUSY`` clear) and either ``CTRL.ENABLE`` is clear or the ring is
+halted. The engine does not ignore a write at another time, but it reads
+``RING_BASE`` when a fetch starts and ``RING_SIZE`` whenever the head
+advances or a tail is written, so such a write can leave the ring
+inconsistent. A rising ``ENABLE`` puts the head at zero and leaves the tail
+alone, so software writes ``RING_TAIL`` to zero before it sets ``ENABLE``
+again on a ring it has used.
 
 With ``CTRL.ENABLE`` set, the zero-fill done, no self-test running and the
 engine neither halted nor fatal, the engine fetches the descriptor at the
-head whenever head and tail differ. A job's descriptor is fetched only after the previous job has
-ended, so jobs never overlap. When a job ends successfully, the head advances
-by one, ``LAST_JOB`` and ``LAST_CAUSE`` are updated, and ``IRQ_STATUS.DONE``
-is set if the descriptor asked for an interrupt.
-Clearing ``ENABLE`` only stops the next fetch. A job that is running, or
-whose descriptor is being fetched or checked, runs to its end and reports as
-usual. To stop a running job, software writes ``CTRL.ABORT``.
+head whenever head and tail differ. A job's descriptor is fetched only after
+the previous job has ended, so jobs never overlap. A descriptor is read from
+memory each time it is run, and software does not change a descriptor
+between the head and the tail except while the ring is halted. When a job
+ends, ``LAST_JOB`` and ``LAST_CAUSE`` are updated. When it ends successfully,
+the head also advances by one and ``IRQ_STATUS.DONE`` is set if the
+descriptor asked for an interrupt. Clearing ``ENABLE`` only stops the next
+fetch. A job that is running, or whose descriptor is being fetched or
+checked, runs to its end and reports as usual. To stop a running job,
+software writes ``CTRL.ABORT``.
 
 When a job fails (a descriptor check, an AXI error response, an uncorrectable
 error, a residue, transport or lockstep mismatch, or a software abort), the
 job ends with error status: ``LAST_CAUSE`` holds the cause,
 ``IRQ_STATUS.ERROR`` is set, the first-error log records the event if it is
 empty, and the ring halts with the head left at the failed descriptor
-(``STATUS.HALTED``).
-Writing ``CTRL.RESUME`` runs the descriptor at the head again; writing
+(``STATUS.HALTED``). Writing ``CTRL.RESUME`` fetches the descriptor at the
+head again and runs it, so a driver may rewrite the descriptor first. Writing
 ``CTRL.SKIP`` advances the head by one, past the failed descriptor, and
 leaves the ring halted until ``RESUME``. A failed descriptor is therefore
 never skipped silently, and a driver can always get past a descriptor with
-an illegal field.
+an illegal field. Both bits act only while the ring is halted and are
+ignored at any other time, including while the failed job still drains its
+abort. SKIP does not look at the tail: a second SKIP with the head already at
+the tail moves the head past it. In the fatal state RESUME clears HALTED,
+but no job runs until reset.
 
 When causes meet in one cycle, a safety abort wins over a read error, then a
 write error, a descriptor read error, a software abort and a check failure.
 An abort during a descriptor fetch waits for the last beat and ends the job
 with ABORT. A rising ``ENABLE`` resets the head even in the cycle a job ends,
-and does not clear HALTED. The fatal state only keeps new jobs from starting.
+and does not clear HALTED. The fatal state ends the running job at once (see
+Fatal state) and keeps new jobs from starting.
 
-The descriptor check starts in the cycle after the last descriptor beat and
-reports in a single cycle, 29 to 333 cycles after the beat depending on the
-descriptor fields (see the microarchitecture document, Command processor). An abort
-that reaches the engine in any cycle from the first descriptor beat up to
-and including the cycle of that report ends the job with ABORT and
-``ERR_ADDR`` zero, whatever the check would have found: in the cycle of the
-report it wins by the order above, and before it the abort drops the check.
-An abort after a failed check leaves the job with the check's cause, and an
-abort after a passed check ends the running job with ABORT. For example, a
-descriptor with an illegal opcode and ``CTRL.ABORT`` written one cycle after
-its last beat ends with ABORT, not OPCODE.
+The descriptor check reports in a single cycle, 30 to 334 cycles after the
+cycle in which the last descriptor beat is taken at ``m_axi``. It takes 30
+cycles plus the bit lengths of the 19 multipliers it forms from the
+descriptor's sizes, strides and counts (a multiplier of zero adds nothing),
+so a descriptor whose multiplied fields are all zero reports after exactly
+30 cycles. A CTRL write reaches the engine in the cycle in which its BVALID
+rises, two cycles after its AW and W have both been taken. An abort that
+reaches the engine in any cycle from the first descriptor beat up to and
+including the cycle of the report ends the job with ABORT and ``ERR_ADDR``
+zero, whatever the check would have found: in the cycle of the report it
+wins by the order above, and before it the abort drops the check. An abort
+after a failed check leaves the job with the check's cause, and an abort
+after a passed check ends the running job with ABORT. For example, a
+descriptor with an illegal opcode and every other field zero ends with ABORT
+when the handshakes of the ``CTRL.ABORT`` write are taken 28 cycles after
+its last beat, and with OPCODE when they are taken 29 cycles after it.
 
 Job end waits for the safety checks of the job. A job ends only after its
 last write response has returned (or, with resident output, its last
@@ -188,8 +320,7 @@ job that was running.
 Descriptor format
 -----------------
 
-A descriptor is 32 little-endian 32-bit words. Fields not used by a job type
-are ignored; words 29 to 31 are reserved and should be zero.
+A descriptor is 32 little-endian 32-bit words.
 
 =====  ===========  ==========================================================
 word   bits         field
@@ -204,7 +335,7 @@ word   bits         field
 1      13           B signed
 1      14           output signed
 1      15           saturate float conversion (else overflow gives infinity)
-1      17:16        activation: 0 none, 1 ReLU, 2 clamp
+1      17:16        activation: 0 none, 1 ReLU, 2 clamp (3 is reserved and acts as 0)
 1      22:20        element-wise operation: 0 add, 1 subtract, 2 multiply, 3 max, 4 min
 2-3    39:0         A address (word 3 bits 7:0 are address bits 39:32)
 3      8            A resident in the scratchpad (address is a scratchpad byte address)
@@ -213,7 +344,7 @@ word   bits         field
 8      15:0         input height (GEMM: M)
 8      31:16        input width (GEMM: ignored, taken as 1)
 9      15:0         input channels (GEMM: K)
-9      31:16        output channels N
+9      31:16        output channels N (ELTWISE: ignored, taken as C)
 10     15:0         output height (GEMM: ignored, taken as M)
 10     31:16        output width (GEMM: ignored, taken as 1)
 11     3:0/7:4      kernel height, kernel width
@@ -226,9 +357,9 @@ word   bits         field
 12     15:8         pad value (input zero point; float jobs ignore it and pad with +0)
 12     24:16        tile height in output rows (GEMM: pixels per tile)
 13     31:0         A pixel stride in bytes (GEMM: A row stride; COPY: source line stride)
-14     31:0         A line stride in bytes (COPY: source plane stride)
-15     31:0         C pixel stride in bytes (COPY: destination line stride)
-16     31:0         C line stride in bytes (COPY: destination plane stride)
+14     31:0         A line stride in bytes (GEMM: ignored; COPY: source plane stride)
+15     31:0         C pixel stride in bytes (GEMM: C row stride; COPY: destination line stride)
+16     31:0         C line stride in bytes (GEMM: ignored; COPY: destination plane stride)
 17     19:0         A staging region, scratchpad byte address of slot 0
 18     19:0         A slot size in bytes (slot 1 follows slot 0)
 19-20  19:0         B staging region and slot size
@@ -247,8 +378,38 @@ word   bits         field
 28     15:0         K passes per B run (0: a whole channel group per run)
 =====  ===========  ==========================================================
 
-The bit positions are given once more as localparams in
-``rtl/include/tad_desc.vh`` and as macros in ``sw/tad_regs.h``.
+A job type reads only the words and fields marked in the table below.
+Every other field is ignored whatever it holds, and so are the bits that no
+field names (word 0 bits 15:9 or word 12 bits 31:25, for example) and
+words 29 to 31, which are reserved. Software writes them as zero. The
+signed bits have no effect on float inputs and outputs, and the output
+signed bit none on INT32 output. A resident address is a scratchpad byte
+address, and a bit set at or above the scratchpad size fails RANGE.
+
+=======================================  ====  ====  ======  =======  ====
+words and fields                         GEMM  CONV  DWCONV  ELTWISE  COPY
+=======================================  ====  ====  ======  =======  ====
+0                                        yes   yes   yes     yes      yes
+1, but the element-wise operation        yes   yes   yes     yes      no
+1, element-wise operation                no    no    no      yes      no
+2 to 3 (A) and 6 to 7 (C)                yes   yes   yes     yes      yes
+4 to 5 (B)                               yes   yes   yes     yes      no
+8 input height, 9 input channels         yes   yes   yes     yes      no
+8 input width                            no    yes   yes     yes      no
+9 output channels                        yes   yes   yes     no       no
+10, 11, and 12 bits 15:0                 no    yes   yes     no       no
+12 tile height                           yes   yes   yes     yes      no
+13 and 15                                yes   yes   yes     yes      yes
+14 and 16                                no    yes   yes     yes      yes
+17 to 22, for each tensor in DRAM        yes   yes   yes     yes      no
+23                                       yes   yes   yes     yes      no
+24 to 25                                 no    no    no      yes      no
+26 to 27                                 no    no    no      no       yes
+28                                       yes   yes   no      no       no
+=======================================  ====  ====  ======  =======  ====
+
+The bit positions are given once more as macros in the register header
+``sw/tad_regs.h``.
 
 Data formats
 ------------
@@ -284,7 +445,11 @@ Activations are NHWC. A pixel holds its channels contiguously, padded to a
 multiple of 32 bytes (one A row), so a pixel of C channels takes
 ``32 x ceil(C x size / 32)`` bytes and each 32-byte piece is a channel chunk. The
 pixel stride and line stride are given by the descriptor and are at least the
-padded pixel size and ``width x pixel stride``.
+padded pixel size and ``width x pixel stride``. Neither minimum is checked,
+apart from the DRAM output pixel stride, which must equal the padded output
+pixel (see Tiling). Each pixel is read from its own address, so input pixels closer than that
+share bytes, and output pixels closer than that overlap, which leaves the
+shared bytes in an undefined mix (see Concurrent requests).
 
 Weights are stored per channel group of ``TAD_CHANNELS`` output channels (32
 on the large build, 16 on the small). Group ``g`` holds, for each of its
@@ -315,7 +480,9 @@ stride is a multiple of 32 bytes and at least the padded pixel.
 
 Scratchpad addresses, strides and sizes are multiples of 32 bytes. DRAM
 addresses, strides and COPY line lengths are multiples of 16 bytes. A region
-lies wholly inside the scratchpad.
+lies wholly inside the scratchpad, and a DRAM region ends below 2^40, which
+is not checked. A COPY line of an odd multiple of 16 bytes into the
+scratchpad leaves the second half of its last 32-byte row as it was.
 
 Job types
 ---------
@@ -363,7 +530,7 @@ computed as
    x_a = sa * (a - za)
    x_b = sb * (b - zb)
    r   = x_a + x_b, x_a - x_b, x_a * x_b, max(x_a, x_b) or min(x_a, x_b)
-   y   = sat((r + 2^(h-1)) >> h + zp)        (h > 0, arithmetic shift)
+   y   = sat(((r + 2^(h-1)) >> h) + zp)      (h > 0, arithmetic shift)
    y   = sat(r + zp)                          (h = 0)
 
 where ``a`` and ``b`` are read with the signedness of their format and
@@ -380,7 +547,9 @@ may be written over input A, at the same address and with the same strides,
 when A is resident, or in DRAM with INT8 output (whose padded pixel is the
 same size as A's). A failed in-place job must not be resumed once it has
 written output, because the tiles it wrote no longer hold its input, so
-software restores A and runs the job again.
+software restores A and runs the job again. Nothing tells software whether
+output was written, so it restores A after every failure of an in-place job
+other than a descriptor check or DESC_RD, which end before any transfer.
 
 COPY moves ``planes x lines x bytes-per-line`` between DRAM and the
 scratchpad with the four strides of words 13 to 16. The source is the A
@@ -418,6 +587,11 @@ passes for each group, the first over the group's chunk of A and the second
 over the same chunk of B. B in DRAM moves through its staging region like
 A, one band per tile.
 
+A pass issues one row for every output pixel of its tile, ``T x out_w``
+rows where ``T`` is the tile's rows (GEMM: ``T`` rows), and the last tile of
+a layer can be shorter. The sizes that the checks require of the slots are
+given in Descriptor checks.
+
 Rows are issued at one per cycle when the operands are resident. A pass
 keeps that rate only when it has at least 105 rows on the large build or 89
 on the small, because a B half is reloaded only after the pass before the
@@ -432,12 +606,15 @@ Post-processing
 
 Integer jobs requantize each INT32 sum ``x`` with the channel's scale ``S``
 and shift ``h`` and the output zero point ``zp``:
-``y = sat((x x S + 2^(h-1)) >> h + zp)``, with an arithmetic shift and no
-rounding term when ``h`` is 0. ``sat`` saturates to the output format and
-signedness. ReLU then gives ``max(y, zp)`` and clamp gives
-``min(max(y, cmin), cmax)``, where ``zp``, ``cmin`` and ``cmax`` are read as
-signed for signed output. INT32 output passes ``x`` unchanged, ReLU gives
-``max(x, 0)`` and clamp does not apply.
+``y = sat(((x x S + 2^(h-1)) >> h) + zp)``, with an arithmetic shift and no
+rounding term when ``h`` is 0. The product, the rounding add and the shift
+are exact, so no intermediate value wraps. ``sat`` saturates to the output
+format and signedness. ReLU then gives ``max(y, zp)`` and clamp gives
+``min(max(y, cmin), cmax)``, where ``zp``, ``cmin`` and ``cmax`` are the
+8-bit fields of word 23, read as signed for signed output and as unsigned
+otherwise, for INT4 output as well. INT32 output passes ``x`` unchanged,
+ReLU gives ``max(x, 0)`` and clamp does not apply. The element-wise formula
+in Job types is computed the same way.
 
 Float jobs seed the first K pass with the channel's FP32 bias and ignore the
 scale, shift and zero points. The activation acts on the FP32 sum ``x``:
@@ -481,12 +658,13 @@ cause  name          condition
 2      FORMAT        A and B formats do not pair, or the output format does not match them
 3      ALIGN         a scratchpad address, stride or size is not a multiple of 32 bytes, or a DRAM address, stride or COPY line length is not a multiple of 16 bytes
 4      RANGE         a resident tensor or staging region reaches past the scratchpad
-5      SHAPE         a size is zero, a kernel, stride or dilation is zero, the tile is over 256 pixels or over the accumulator, the output does not fit the input and padding, a slot is too small, or a DRAM output pixel stride differs from the padded pixel size
+5      SHAPE         a size is zero, a kernel, stride or dilation is zero, the tile field is over 256, the tile has more than 256 output pixels (the accumulator's rows in both builds), the output does not fit the input and padding, a slot is too small, or a DRAM output pixel stride differs from the padded pixel size
 6      UNSUPPORTED   a COPY with both sides resident or both in DRAM
 =====  ============  =====================================================
 
-The checks look only at the fields the job type uses, and COPY has no format
-check. DWCONV and ELTWISE fail FORMAT unless A and B are INT8 and the output
+The checks look only at the fields the job type uses. COPY has no format
+check, and its only SHAPE condition is a zero line length, line count or
+plane count. DWCONV and ELTWISE fail FORMAT unless A and B are INT8 and the output
 is INT4, INT8 or INT32; an element-wise operation above 4 fails OPCODE.
 DWCONV fails SHAPE when N differs from C or the kernel has more than 32 taps;
 its B slot needs ``TAD_CHANNELS x 40`` bytes. ELTWISE checks B as it checks
@@ -500,8 +678,37 @@ field and the output height (GEMM: M); a tile field of zero or over 256
 fails SHAPE. A
 streamed B slot needs ``TAD_CHANNELS x (32 R + 8)`` bytes for a run of R
 passes; R of zero, or at least the pass count, is a whole group. More than
-65,535 passes or 4,095 channel chunks per pixel fail SHAPE. Whether B is
-loaded once is decided by the rule in Tiling and is never a check failure.
+65,535 passes or 4,095 channel chunks per pixel fail SHAPE, and so does an
+A band in DRAM of more than 65,535 pixels. Whether B is loaded once is
+decided by the rule in Tiling and is never a check failure. The engine does
+not say which condition of a cause failed. Every condition is given here, so
+a driver can evaluate them itself.
+
+RANGE and the slot sizes of SHAPE use the sizes below. ``P_A`` is the padded
+input pixel and ``P_C`` the padded output pixel (see Tensor layout and
+alignment), ``T`` the tile's rows (GEMM: pixels), ``G`` the number of
+channel groups ``ceil(N / TAD_CHANNELS)`` and ``Kb`` the weight bytes of one
+channel (32 for DWCONV). Strides are those of the descriptor, and GEMM takes
+``in_w`` and ``out_w`` as 1, its kernel as 1x1 and its line strides as its
+pixel strides.
+
+=====================================  ===========================================================
+region                                 bytes from its start
+=====================================  ===========================================================
+resident A                             ``(in_h - 1) x A line + (in_w - 1) x A pixel + P_A``
+resident B (GEMM, CONV, DWCONV)        ``G x TAD_CHANNELS x (Kb + 8)``
+resident B (ELTWISE)                   as resident A, from the B address
+resident C                             ``(out_h - 1) x C line + (out_w - 1) x C pixel + P_C``
+resident side of a COPY                ``(planes - 1) x plane stride + (lines - 1) x line stride + bytes per line``
+staging region                         ``2 x slot size``
+A slot, and B slot of ELTWISE          ``min((T - 1) x sh + (kh - 1) x dh + 1, in_h) x in_w x P_A``
+B slot (GEMM, CONV)                    ``TAD_CHANNELS x (32 R + 8)``, for a run of ``R`` passes
+B slot (DWCONV)                        ``TAD_CHANNELS x 40``
+C slot                                 ``T x out_w x P_C``
+=====================================  ===========================================================
+
+The band of an A slot counts the input rows that a full tile reaches,
+without padding rows, and every tile is checked as a full one.
 
 Errors during a job use the remaining causes:
 
@@ -521,6 +728,12 @@ cause  name          event
 17     WATCHDOG      abort pending past its watchdog (the engine is then fatal)
 =====  ============  =====================================================
 
+After the first error response of a job the DMA issues no new data burst,
+takes every beat and response of the bursts already issued, and the job
+ends with that error's cause. The cause is DECERR if any response from the
+first failing one to the end of its transfer was DECERR, and SLVERR
+otherwise.
+
 Control and status registers
 ----------------------------
 
@@ -530,10 +743,10 @@ All registers are 32 bits wide. Access types are RO (read only), RW, W1C
 =======  ==============  ======  ==========================================
 offset   name            access  reset value
 =======  ==============  ======  ==========================================
-0x000    ID              RO      0x54414430
-0x004    BUILD           RO      build dependent
+0x000    ID              RO      0x54414430 (``TAD0`` in ASCII)
+0x004    BUILD           RO      0x08020020 large, 0x08008010 small
 0x008    CTRL            RW/W1P  0
-0x00C    STATUS          RO      0x00000011 after zero-fill
+0x00C    STATUS          RO      0x00000001 (see Reset and start-up)
 0x010    RING_BASE_LO    RW      0
 0x014    RING_BASE_HI    RW      0
 0x018    RING_SIZE       RW      0
@@ -560,12 +773,23 @@ The bits of CTRL are:
 bit   name      access  function
 ====  ========  ======  ====================================================
 0     ENABLE    RW      run jobs from the ring; a rising write resets the head to zero
-1     ABORT     W1P     abort the running job (no effect when none runs)
-2     RESUME    W1P     leave the halted state and run the descriptor at the head
+1     ABORT     W1P     abort the open job (no effect when none is open)
+2     RESUME    W1P     while halted, leave the halted state and run the descriptor at the head
 3     SKIP      W1P     while halted, advance the head by one
-4     SELFTEST  W1P     start the self-test; ignored while STATUS.BUSY, STATUS.ABORTING, the zero-fill or a self-test is active
+4     SELFTEST  W1P     start the self-test; ignored while a job is open (STATUS.BUSY), during the zero-fill and during a self-test
 5     CNTCLR    W1P     clear every counter
 ====  ========  ======  ====================================================
+
+Every CTRL write sets ENABLE from its bit 0 (when strobe 0 is set), so a
+write of a pulse bit carries ENABLE as well to keep the ring running: abort
+with 0x3 and resume with 0x5, for example. A write of 0x4 alone would clear
+ENABLE, and the next write of ENABLE would then put the head at zero. CTRL
+reads back ENABLE alone. The bits of one write act in the same cycle, each
+in the state the engine is in at that time. A rising ENABLE puts the head at
+zero and overrides SKIP, RESUME and SKIP act only on a halted ring, ABORT
+acts only on an open job, and SELFTEST starts only with no job open and
+holds off a fetch that would start in that cycle. For example, 0x5 written
+to a halted ring whose ENABLE was clear restarts it at index zero.
 
 The fields of the other registers are below. ALARM and SELFTEST_FIRED
 have tables of their own (see Alarms and Self-test).
@@ -576,14 +800,14 @@ register      bits    field      meaning
 BUILD         7:0     CHANNELS   channels per group, 32 large or 16 small
 BUILD         23:8    SPM_KIB    scratchpad size in KiB, 512 large or 128 small
 BUILD         27:24   STAGE_LAT  stage latency in cycles, 8 in both builds
-STATUS        0       IDLE       no job and nothing outstanding
-STATUS        1       BUSY       a job is being fetched or run
+STATUS        0       IDLE       no job open, and the DMA, operand stager and post-processor idle (low while a self-test moves rows)
+STATUS        1       BUSY       a job is open, from the start of its fetch to its end report, with its end window and abort
 STATUS        2       HALTED     the ring is halted, from a failed job until RESUME
 STATUS        3       FATAL      the engine is fatal (see Fatal state)
 STATUS        4       FILLED     the zero-fill is done
 STATUS        5       STDONE     the last self-test has ended, low from reset until the start-up self-test ends and while a self-test runs
 STATUS        6       STPASS     the last self-test passed, valid while STDONE is set
-STATUS        7       ABORTING   an abort is being drained
+STATUS        7       ABORTING   an abort is being drained (not while it still waits for a descriptor beat)
 STATUS        8       DRAINED    fatal, and every burst accepted on ``m_axi`` has completed
 RING_BASE_LO  31:7    BASE       ring address bits 31:7 (bits 6:0 read as zero)
 RING_BASE_HI  7:0     BASE       ring address bits 39:32
@@ -601,8 +825,8 @@ LAST_JOB      15:0    INDEX      ring index of the last job that ended
 LAST_JOB      31:16   TAG        its tag
 LAST_CAUSE    4:0     CAUSE      cause of the last job that ended, zero for success
 ERR_INFO      4:0     CAUSE      cause of the logged error
-ERR_INFO      8       VALID      the log holds an error (W1C, which clears OVERFLOW too)
-ERR_INFO      9       OVERFLOW   a later error arrived while VALID was set
+ERR_INFO      8       VALID      the log holds an error (W1C, which clears OVERFLOW too and leaves the other fields as they were)
+ERR_INFO      9       OVERFLOW   a later error arrived while VALID was set (writing it alone does nothing)
 ERR_INFO      31:16   INDEX      ring index of the job that was running, or the ring head when no job was open
 ERR_ADDR_LO   31:0    ADDR       bits 31:0 of the logged address (see Error log)
 ERR_ADDR_HI   7:0     ADDR       bits 39:32 of the logged address
@@ -612,12 +836,35 @@ INJ_CTRL      1       TARGET     0 scratchpad, 1 accumulator
 INJ_CTRL      2       DOUBLE     flip BIT1 as well as BIT0
 INJ_CTRL      14:8    BIT0       first code bit to flip
 INJ_CTRL      22:16   BIT1       second code bit to flip
-INJ_ADDR              ADDR       target word (see ECC error injection)
+INJ_ADDR      31:0    ADDR       target word (see ECC error injection)
 ============  ======  =========  ========================================
 
-Once the start-up self-test has passed, STATUS reads 0x00000071.
+There is no revision field, and ID reads the same in both builds. STATUS
+reads as follows outside the start-up:
 
-``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+==========================================  ====  ====  ======  ========
+state                                       IDLE  BUSY  HALTED  ABORTING
+==========================================  ====  ====  ======  ========
+ring empty, or ENABLE clear                 1     0     0       0
+descriptor fetched or checked, job running  0     1     0       0
+end window of a job                         0     1     0       0
+abort waiting for a descriptor beat         0     1     0       0
+abort drain                                 0     1     0       1
+halted after a failed job                   1     0     1       0
+==========================================  ====  ====  ======  ========
+
+A self-test clears IDLE while it moves rows and leaves the other three
+bits as they were.
+
+Every register but RING_BASE_LO, RING_BASE_HI and RING_SIZE (see Descriptor
+ring and doorbell) can be written at any time. ``irq`` is high while any bit is set in
+both IRQ_STATUS and IRQ_ENABLE, and follows them in the same cycle, so a
+write that clears the last enabled bit has ``irq`` low when its BVALID
+rises, unless a bit is set again in that cycle. LAST_JOB and LAST_CAUSE
+change in the same cycle. A driver reads them as a pair when no further job
+can end (after the interrupt of a failed job, or with STATUS.BUSY clear),
+and otherwise relies on the first-error log for the cause.
+
 ALARM_CE and ALARM_UE are set when the alarm output rises, so they fire
 again after the alarm has been cleared and raised anew. The start-up
 self-test does not set STDONE, because software finds its result in STATUS.
@@ -635,7 +882,10 @@ checker inverted. It then flips one compared bit of every lockstep
 comparator, and it expects every one of these checkers to raise its alarm.
 Its steps are described in the microarchitecture document. It starts in the
 cycle after the zero-fill ends, and again when software writes
-``CTRL.SELFTEST`` while no job is being fetched, running or aborting.
+``CTRL.SELFTEST`` while no job is open, in the halted and the fatal state as
+well. An ignored write sets nothing, so a driver clears IRQ_STATUS.STDONE
+before the write and takes a STDONE that is still clear after the longest
+self-test time as an ignored request.
 
 From a ``CTRL.SELFTEST`` write to IRQ_STATUS.STDONE it takes 1,053 cycles on
 the large build and 991 on the small, and STATUS.STDONE is first set about
@@ -652,11 +902,17 @@ and its rows do not count in ROWS or MAC_ACTIVE. Its DMA beat makes no AXI
 transfer and counts in neither DMA byte counter. Its lockstep step covers
 the ten cycles just before STDONE is set, and every lockstep or burst tracker
 mismatch in it is dropped in the same way and cannot make the engine
-fatal. An ECC error found during the self-test is
-reported as usual, and so is a transport error outside the DMA step,
-except one of the element lanes. The lane transport checks are inverted
-during the lane steps, so they are held back for the whole self-test, as the
-DMA checks are during the DMA step, and a real error there is not reported.
+fatal.
+
+An ECC error found during the self-test is reported as usual (ALARM.ECC_UE
+or ECC_CE with the summary bit and the output, the counter, and for ECC_UE
+an entry in the error log against the ring head) and ends no job. Whether
+an uncorrectable word read by the self-test also makes it fail depends on
+the word and is not specified. A transport error outside the DMA step is
+reported as usual too, except one of the element lanes. The lane transport
+checks are inverted during the lane steps, so they are held back for the
+whole self-test, as the DMA checks are during the DMA step, and a real error
+there is not reported.
 
 At the end, STATUS.STDONE is set and STPASS tells the result.
 SELFTEST_FIRED (RO) holds one bit per checker, set when that checker fired
@@ -701,11 +957,18 @@ one for all lanes, on at least one word):
 Bits not reached read as zero. A failure sets ALARM.SELFTEST and ALARM.UE,
 which raise ``alarm_ue`` (and IRQ_STATUS.ALARM_UE), and leaves
 SELFTEST_FIRED showing which checker stayed silent. No job is aborted and
-the error log is not written.
+the error log is not written. A failed self-test does not hold jobs either,
+but a self-test that ran out of time can leave rows of its own in the
+datapath. Software therefore resets the engine after a failure before it
+runs a job, and the reset runs the self-test again.
 
-A testbench that blinds one lane check for a ``selftest_fail`` variant
-forces its flop low (see the force table of the microarchitecture document,
-Start-up self-test) and expects ELEM alone to stay clear.
+Every check that the table does not name is left unexercised by the
+self-test. Among them are the SECDED decoders of the scratchpad and the
+accumulator with their address fold (ECC error injection reaches them), the
+stage A word parity, the float bypass flag check, the row sideband and row
+address parity checks, the command queue parity of the operand stager, the
+burst tracker, the job flag duplicates and the held check result parity of
+the command processor, and the abort watchdog.
 
 The self-test works in the top 4 KiB of the scratchpad. It reads the
 regions below and writes only its output row, and the values it reads do
@@ -726,18 +989,33 @@ The element-wise B operand is the second chunk of A, and the depthwise
 weight rows, one of 32 bytes per channel, lie inside B. After the start-up
 self-test the output row holds what the self-test wrote, and the rest of the
 scratchpad holds the zeros of the zero-fill. Software that starts a
-self-test must not keep data in the output row. The accumulator and the
-parameter and weight buffers hold no state between jobs, so the self-test
-changes nothing else that software can see.
+self-test must not keep data in the output row, and must not leave an ECC
+injection armed at a word of the output row or at accumulator row 0,
+because the self-test's own writes take it. An uncorrectable word in the
+regions it reads is reported as an ECC error, as above. The accumulator and
+the parameter and weight buffers hold no state between jobs, so the
+self-test changes nothing else that software can see.
 
 Error log
 ---------
 
 The log keeps the first error since it was last cleared, and OVERFLOW
-tells that a later one was lost. When two errors arrive in the same cycle,
-a safety event is logged ahead of a job error. A job that a safety abort
-ends also reports its end as a job error, so that end finds the log full
-and sets OVERFLOW, unless software has cleared the log in between.
+tells that a later one was lost. The errors are the failures of jobs and
+the uncorrectable safety events. A corrected ECC error is not logged, and
+shows only in ALARM.ECC_CE, the ECC_CE counter and IRQ_STATUS.ALARM_CE. A
+safety event is logged when it happens, with or without a job open. A job
+failure is logged when the job ends, and only its first failure counts, so
+a later AXI error of the same job, or one during its abort, is neither
+logged nor counted in OVERFLOW.
+
+When two errors arrive in the same cycle, a safety event is logged ahead of
+a job error. A job that a safety abort ends also reports its end as a job
+error, so that end finds the log full and sets OVERFLOW, unless software has
+cleared the log in between. OVERFLOW is therefore expected after such a job
+and cannot tell a second event of the same kind from it. A second safety
+event of another kind shows as a second ALARM source bit. A driver that
+sees ALARM.UE rise while STATUS.BUSY is set waits for the job to end (ERROR,
+or BUSY clear) before it reads and clears the log, so that it reads both.
 ERR_ADDR is the 40-bit value of ERR_ADDR_HI and ERR_ADDR_LO:
 
 ======================  =====================================  ============
@@ -802,6 +1080,14 @@ bit   name        meaning
 14    WATCHDOG    abort watchdog expired (the engine is then fatal)
 ====  ==========  ============================================
 
+Clearing CE or UE clears the output and leaves the source bits 8 to 14 set
+until they are written as well. An event that lasts sets its bits again in
+every cycle of it, so the output rises again at once. No ALARM bit keeps a
+job from being fetched or resumed. ``alarm_ue`` also rises on entry to the
+fatal state, and falls like any alarm when software clears ALARM.UE. There
+is no port for the fatal state, so a safety manager that needs it reads
+STATUS.FATAL. During a passing self-test both outputs stay low.
+
 An uncorrectable accumulator word read as a seed sets ECC_UE and no other
 alarm bit, in a depthwise or element-wise job as in an array job. The
 element lanes skip their check of an element-wise product on such a seed,
@@ -822,7 +1108,9 @@ is pending from the cycle after a job records its first failure until the job
 ends. This includes the wait of an abort during a descriptor fetch for the
 last beat as well as the drain (STATUS.ABORTING), so no abort keeps
 STATUS.BUSY set for longer than the watchdog. When the watchdog expires,
-ALARM.WATCHDOG and ALARM.UE are set and the error log records WATCHDOG if it is empty.
+ALARM.WATCHDOG and ALARM.UE are set and the error log records WATCHDOG if it
+is empty. A lockstep mismatch during the drain sets ALARM.LOCKSTEP and
+ALARM.UE instead, and is logged as LOCKSTEP. In both cases
 STATUS.FATAL and IRQ_STATUS.FATAL are set, the running job ends at once with
 the cause of its abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even
 when it still waits for a descriptor beat, and no job runs until reset. A job
@@ -844,16 +1132,15 @@ and ALARM.UE, one cycle in the LOCKSTEP counter and an entry in the error
 log) and the abort request follows in the next cycle. A job still open then
 ends with LOCKSTEP, or with its own cause if it had already failed (an abort
 being drained keeps ABORT), and the ring halts at it. The engine does not
-become fatal, so once software has cleared the alarm, RESUME runs the job
-again in full. An upset in the last cycle of a job, or with no job open,
+become fatal, so RESUME runs the job again in full. An upset in the last cycle of a job, or with no job open,
 leaves the job reported as it would have been, and the alarm is logged
 against the ring head with no job ended.
 
 The results of the descriptor check that the running job reads (addresses,
 strides, shapes and the values derived from them) are held with parity. An
 upset of one of them raises the LOCKSTEP alarm as a flag upset does, and the
-job ends with LOCKSTEP. The engine does not become fatal, so the job can be
-run again once software has cleared the alarm.
+job ends with LOCKSTEP. The engine does not become fatal, so RESUME runs the
+job again.
 
 In the fatal state the engine completes every burst already accepted on
 ``m_axi`` by itself: no new address is issued (one already presented stays
@@ -861,9 +1148,11 @@ valid until accepted), the missing write beats of each accepted burst are
 sent with all strobes low and ``wlast`` on the burst's last beat, and every
 read beat and write response is accepted. When nothing is in flight,
 ``STATUS.DRAINED`` is set and the engine can be reset alone, without the
-interconnect. If the engine's own count of the bus goes wrong (a response
-arrives with none owed), DRAINED stays clear and the interconnect must be
-reset with the engine.
+interconnect. DRAINED rises two cycles after the last response of those
+bursts, at most 16 reads and 8 writes of up to 32 beats, so a driver waits
+as long as its interconnect takes to complete that many. If the engine's
+own count of the bus goes wrong (a response arrives with none owed),
+DRAINED stays clear and the interconnect must be reset with the engine.
 
 ECC error injection
 -------------------
@@ -876,13 +1165,27 @@ accumulator word that missed its last write (a lost or misdirected write)
 is reported the same way, with 0x38 in ERR_DETAIL when the row is right.
 
 While INJ_CTRL.ARM is set, the next write to the target word flips code bit
-BIT0, and BIT1 as well when DOUBLE is set, and ARM then clears itself. For
-the scratchpad INJ_ADDR is the byte address of the 64-bit word (bits 2:0
-ignored) and the code word is 72 bits wide, with the check bits in bits
-71:64. Only DMA and write-back writes are injected, never the zero-fill or
-a corrected write-back. For the accumulator INJ_ADDR bits 7:0 are the row,
-bits 15:8 the channel, and the code word is 39 bits wide. Its start-up fill
-is never injected.
+BIT0, and BIT1 as well when DOUBLE is set, and ARM then clears itself:
+
+===========  ==========================================  ==========================================
+item         scratchpad (TARGET 0)                       accumulator (TARGET 1)
+===========  ==========================================  ==========================================
+INJ_ADDR     byte address of the 64-bit word, bits 2:0   row in bits 7:0, channel in bits 15:8,
+             and the bits at and above the scratchpad    the other bits ignored
+             size ignored
+code word    72 bits: data 63:0, check bits 71:64        39 bits: data 31:0, check bits 37:32,
+                                                         overall parity 38
+writes       DMA and write-back writes, never the        every write but the start-up fill
+             zero-fill or a corrected write-back
+===========  ==========================================  ==========================================
+
+BIT0 and BIT1 are below the width of the code word, BIT1 differs from BIT0
+when DOUBLE is set, and an accumulator channel is below ``TAD_CHANNELS``.
+A write to the target word takes the injection and clears ARM even when
+these rules are broken, and then flips fewer bits than asked, or none. A write of
+INJ_CTRL always takes effect. ARM holds the written value, and an ARM of 1
+arms a new injection, even when the previous injection is taken in the
+cycle of the write or the cycle before it.
 
 Counters
 --------
@@ -892,13 +1195,15 @@ Reading a low word copies the high word of the same counter into a shadow,
 and a read of the high word returns that shadow, so a read of the low word
 followed by the high word gives one consistent 64-bit value. There is one
 shadow for all counters, so the pair must not be split by a low read of
-another counter. ``CTRL.CNTCLR`` clears every counter (not the shadow) and
-wins over an event in the same cycle.
+another counter, and a high word read without its low word returns whatever
+the last low read left there (zero after reset). ``CTRL.CNTCLR`` clears
+every counter (not the shadow) and wins over an event in the same cycle. A
+counter shows an event a few cycles after it happens, and wraps at 2^64.
 
 =====  ==============  ===============================================
 index  name            counts
 =====  ==============  ===============================================
-0      BUSY            cycles with a job fetched or running
+0      BUSY            cycles with STATUS.BUSY set
 1      ROWS            rows issued, into the array or to the lanes
 2      MAC_ACTIVE      cycles with a valid row in any stage
 3      STALL_A         issue cycles lost waiting for an A row
@@ -906,9 +1211,9 @@ index  name            counts
 5      STALL_PARAM     lost waiting for parameters
 6      STALL_SPACING   lost to the pass-spacing interlock
 7      STALL_CREDIT    lost waiting for output-buffer credit
-8      DMA_RD_BYTES    bytes read by the DMA
-9      DMA_WR_BYTES    bytes written by the DMA
-10     JOBS            jobs ended
+8      DMA_RD_BYTES    16 for each R beat of a data read, beats with an error response and beats drained by an abort included, descriptor fetches not (not defined in the fatal state)
+9      DMA_WR_BYTES    16 for each W beat of the DMA, not the beats of the fatal drain
+10     JOBS            jobs ended, failed ones included
 11     ECC_CE          cycles with a corrected ECC error
 12     ECC_UE          cycles with an uncorrectable ECC error
 13     RESIDUE         cycles with a residue mismatch
@@ -921,59 +1226,95 @@ Using the engine
 
 A driver brings the engine up as follows:
 
-1. Release ``rst_n`` together with the interconnect behind ``m_axi``.
-2. Poll STATUS until FILLED and STDONE are both set (2,048 cycles of
+1. Release ``rst_n`` together with the interconnect and memory behind
+   ``m_axi`` and the host behind ``s_axil``.
+2. Read ID and BUILD to learn the build.
+3. Poll STATUS until FILLED and STDONE are both set (2,048 cycles of
    zero-fill on the large build and 512 on the small, then about 1,000 cycles
-   of self-test), and read STPASS. A failed start-up self-test leaves
-   ALARM.SELFTEST set and ``alarm_ue`` high, and the engine should then be
-   treated as faulty.
-3. Write RING_BASE_LO, RING_BASE_HI and RING_SIZE, the interrupt causes
-   wanted in IRQ_ENABLE, and set CTRL.ENABLE, which puts the head at zero.
-4. Write descriptors at the tail, then write the new tail to RING_TAIL.
+   of self-test), and read STPASS. The zero-fill and the self-test's limit of
+   2,048 cycles bound the wait, so a driver that has seen no STDONE 5,000
+   cycles after the release on the large build, or 3,000 on the small, takes
+   the engine as faulty. A failed start-up self-test leaves ALARM.SELFTEST
+   set and ``alarm_ue`` high. The driver then resets the engine, which runs
+   the self-test again, and treats the engine as faulty if it fails again.
+4. Write RING_BASE_LO, RING_BASE_HI and RING_SIZE (at least two), RING_TAIL
+   as zero if the ring was used before, the interrupt causes wanted in
+   IRQ_ENABLE, and 0x1 to CTRL, which sets ENABLE and puts the head at zero.
+5. Load the tensors that jobs keep resident with COPY jobs, ahead of the
+   jobs that read them.
 
-For each descriptor with its interrupt bit set, DONE rises as the head moves
-past it. A job that fails raises ERROR instead and halts the ring at its
-descriptor. The driver reads LAST_CAUSE, ERR_INFO, ERR_ADDR and ERR_DETAIL,
-clears IRQ_STATUS, ALARM and ERR_INFO.VALID, and then acts on the cause. An
-alarm can also rise with no job ended, and then the ALARM bit tells what to
-do:
+A job is submitted as follows:
 
-============================  ====================================================
-event                         what software does
-============================  ====================================================
-OPCODE to UNSUPPORTED         rewrite the descriptor and write RESUME, or write
-                              SKIP and then RESUME to drop it
-RD_SLVERR to WR_DECERR        correct the address or the memory map, then RESUME,
-                              which runs the whole job again
-DESC_RD                       correct RING_BASE or the memory behind it, then
-                              RESUME
-ECC_UE                        rewrite every resident tensor that the job reads
-                              (ERR_ADDR names the first bad word), then RESUME. An
-                              accumulator error needs no rewrite.
-RESIDUE, TRANSPORT            RESUME. A transient fault is gone, and a fault that
-                              repeats on the same job points to a permanent
-                              defect.
-LOCKSTEP                      RESUME. If the alarm rises again or the engine
-                              becomes fatal, reset it, because a lockstep pair
-                              that an upset left out of step gets back in step
-                              only through reset.
-ABORT                         RESUME to run the job again, or SKIP to drop it
-WATCHDOG                      the engine is fatal. Wait for STATUS.DRAINED and
-                              reset the engine alone, or reset it with the
-                              interconnect if DRAINED stays clear.
-ALARM.CE alone                nothing more, because the word was corrected and the
-                              job went on
-ALARM.LOCKSTEP, no job ended  nothing to resume, because no job failed. If the
-                              alarm rises again, reset the engine.
-ALARM.SELFTEST                treat the engine as faulty. SELFTEST_FIRED shows
-                              which checker stayed silent.
-============================  ====================================================
+1. Check that the ring has room: the tail plus one, modulo RING_SIZE, must
+   differ from RING_HEAD.
+2. Write the descriptor at ``RING_BASE + 128 x tail``, with its interrupt
+   bit set if the driver wants DONE for it, and clean it and the job's DRAM
+   inputs out of the processor's caches.
+3. Write the new tail to RING_TAIL. One tail write can submit several
+   descriptors.
 
-A job that wrote part of its output before failing leaves that part in
-memory, and RESUME writes it again in full. The one exception is an
-in-place ELTWISE job, whose input must be restored first (see Job types).
-STATUS.FATAL, from any cause, is left only by reset, and the procedure is
-that of WATCHDOG above.
+DONE is one bit for all jobs. When it rises the driver clears it and reads
+RING_HEAD: every descriptor from the head it last saw up to, not including,
+RING_HEAD has ended successfully. The ring has drained when RING_HEAD equals
+RING_TAIL and STATUS.BUSY is clear.
+
+A job that fails raises ERROR instead and halts the ring at its descriptor.
+The driver reads LAST_CAUSE, ERR_INFO, ERR_ADDR, ERR_DETAIL and ALARM,
+clears ERR_INFO.VALID, ALARM and IRQ_STATUS, and then acts on the cause.
+It clears them before RESUME, so that afterwards they report the resumed
+job alone, although no ALARM bit has to be clear for RESUME to run. An alarm can also rise with no job ended,
+and then the ALARM bit tells what to do:
+
+============================  ===============================  ====================================================
+event                         engine left                      what software does
+============================  ===============================  ====================================================
+OPCODE to UNSUPPORTED         halted, no transfer made         rewrite the descriptor and write RESUME, or write
+                                                               SKIP and then RESUME to drop it
+RD_SLVERR to WR_DECERR        halted, output partly written    correct the address or the memory map, then RESUME,
+                                                               which runs the whole job again
+DESC_RD                       halted, tag 0 in LAST_JOB        correct the memory behind the ring, or RING_BASE
+                                                               while halted, then RESUME
+ECC_UE                        halted, ``alarm_ue`` high,       restore every resident tensor that the job reads
+                              output partly written            (ERR_ADDR names the first bad word) as below, then
+                                                               RESUME. An accumulator error needs no restore.
+RESIDUE, TRANSPORT            halted, ``alarm_ue`` high,       RESUME. A transient fault is gone, and a fault that
+                              output partly written            repeats on the same job points to a permanent
+                                                               defect.
+LOCKSTEP                      halted, ``alarm_ue`` high,       RESUME. If the alarm rises again during the resumed
+                              output partly written            job or the engine becomes fatal, reset it, because
+                                                               a lockstep pair that an upset left out of step gets
+                                                               back in step only through reset. A resumed job that
+                                                               ends without ALARM.LOCKSTEP shows the engine has
+                                                               recovered.
+ABORT                         halted, output partly written    RESUME to run the job again, or SKIP to drop it
+WATCHDOG                      fatal and halted, ``alarm_ue``   wait for STATUS.DRAINED and reset the engine
+                              high, bursts being drained       alone, or reset it with the interconnect if
+                                                               DRAINED stays clear
+ALARM.CE alone                running, ``alarm_ce`` high       nothing more, because the word was corrected and the
+                                                               job went on
+ALARM.LOCKSTEP, no job ended  as before, ``alarm_ue`` high     nothing to resume, because no job failed. If the
+                                                               alarm rises again, reset the engine.
+ALARM.SELFTEST                no job affected, ``alarm_ue``    reset the engine, and treat it as faulty if the
+                              high                             self-test fails again. SELFTEST_FIRED shows which
+                                                               checker stayed silent.
+============================  ===============================  ====================================================
+
+A reset is always allowed in place of RESUME. A job that wrote part of its
+output before failing leaves that part in memory, and RESUME writes it again
+in full. The one exception is an in-place ELTWISE job, whose input must be
+restored first (see Job types). STATUS.FATAL, from any cause, is left only
+by reset, and the procedure is that of WATCHDOG above.
+
+A resident tensor is restored with COPY jobs, which need the ring. While
+the ring is halted nothing is fetched, so the driver rewrites the
+descriptors from the head on: first the COPY jobs, then the failed job and
+the jobs that were pending after it. It moves the tail to match and writes
+0x5 to CTRL (ENABLE and RESUME).
+
+A reset clears the ring registers and zero-fills the scratchpad. After one,
+the driver brings the engine up again, loads the resident tensors again,
+and writes the descriptors that were still pending, the failed one first,
+from ring index zero.
 
 The limits of the fields and of the engine are collected here. A job that
 breaks a limit with a check fails its descriptor check with the cause given.
@@ -983,6 +1324,7 @@ limit                                      value                               c
 =========================================  ==================================  =====
 channels per group                         32 large, 16 small                  none
 scratchpad size                            512 KiB large, 128 KiB small        RANGE
+tile field                                 1 to 256 rows (GEMM: pixels)        SHAPE
 tile (GEMM: pixels)                        at most 256 output pixels           SHAPE
 output width (CONV, DWCONV, ELTWISE)       at most 256, because a tile is      SHAPE
                                            whole output rows
@@ -992,14 +1334,23 @@ paddings                                   0 to 15 each                        n
 DWCONV taps (kernel height x width)        at most 32                          SHAPE
 K passes of a group                        at most 65,535                      SHAPE
 channel chunks per pixel                   at most 4,095                       SHAPE
+A band in DRAM                             at most 65,535 pixels               SHAPE
+K passes per B run                         0 to 65,535, where 0 or at least    none
+                                           the group's passes is the group
 heights, widths and channel counts         1 to 65,535                         SHAPE
 requantization and element-wise shift      0 to 47, larger values act as 47    none
 scratchpad addresses, strides, sizes       multiples of 32 bytes               ALIGN
 DRAM addresses and strides                 multiples of 16 bytes               ALIGN
 COPY bytes per line                        a multiple of 16 bytes              ALIGN
+COPY bytes per line, resident side         at most the scratchpad size         RANGE
+COPY lines and planes                      1 to 65,535                         SHAPE
+resident addresses                         below the scratchpad size           RANGE
+other pixel strides                        at least the padded pixel           none
+line stride                                at least width x pixel stride       none
+DRAM regions                               end below 2^40                      none
 DRAM output pixel stride                   the padded output pixel             SHAPE
 ring base                                  128-byte aligned                    none
-ring size                                  at most 65,535 descriptors,         none
+ring size                                  2 to 65,535 descriptors,            none
                                            RING_SIZE - 1 of them pending
 outstanding bursts on ``m_axi``            16 reads, 8 writes                  none
 full-rate pass of an array job or DWCONV   at least 105 rows large, 89 small,  none
@@ -1018,18 +1369,38 @@ Concurrent requests
 | clear of ERR_INFO.VALID and a new error  | the log empties first, and the new error |
 | in one cycle                             | becomes the first entry                  |
 +------------------------------------------+------------------------------------------+
-| INJ_CTRL write and the injection in one  | the write wins                           |
-| cycle                                    |                                          |
+| INJ_CTRL write and an injection taken in | the write wins: ARM holds the written    |
+| the cycle of the write or the cycle      | value, and an ARM of 1 arms a new        |
+| before                                   | injection                                |
 +------------------------------------------+------------------------------------------+
 | several safety events in one cycle       | one abort request and one log entry, of  |
 |                                          | the first event in the order given in    |
 |                                          | Error log                                |
 +------------------------------------------+------------------------------------------+
+| CSR write and read of one register in    | the order is free, and the read returns  |
+| flight together                          | the value from before or after the write |
++------------------------------------------+------------------------------------------+
+| several bits in one CTRL write           | they act in the same cycle, each in the  |
+|                                          | state the engine is in then (see Control |
+|                                          | and status registers)                    |
++------------------------------------------+------------------------------------------+
+| RESUME and SKIP in one write             | SKIP acts first, then RESUME             |
++------------------------------------------+------------------------------------------+
+| RESUME or SKIP while the failed job      | ignored, so software waits for           |
+| still drains its abort or waits out its  | STATUS.HALTED or IRQ_STATUS.ERROR        |
+| end                                      |                                          |
++------------------------------------------+------------------------------------------+
 | doorbell during a self-test              | the job waits until the self-test ends   |
 +------------------------------------------+------------------------------------------+
-| CTRL.SELFTEST while a job is fetched,    | ignored, and STATUS.STDONE, STPASS and   |
-| running or aborting, or during the       | SELFTEST_FIRED keep their values         |
-| zero-fill or a self-test                 |                                          |
+| CTRL.SELFTEST in the cycle in which a    | the self-test runs first, and the job    |
+| fetch would start                        | waits for it                             |
++------------------------------------------+------------------------------------------+
+| CTRL.SELFTEST while a job is open, or    | ignored, and STATUS.STDONE, STPASS and   |
+| during the zero-fill or a self-test      | SELFTEST_FIRED keep their values         |
++------------------------------------------+------------------------------------------+
+| ENABLE cleared in the cycle in which a   | the order is free: the descriptor is     |
+| fetch would start                        | either fetched and its job runs to its   |
+|                                          | end, or not fetched                      |
 +------------------------------------------+------------------------------------------+
 | doorbell during a descriptor fetch       | the fetch completes, and the new tail is |
 |                                          | compared with the head when the job      |
@@ -1043,10 +1414,13 @@ Concurrent requests
 | the cycle in which the check reports     | zero, whatever the check would have      |
 |                                          | found                                    |
 +------------------------------------------+------------------------------------------+
-| RESUME and SKIP in one write             | SKIP acts first, then RESUME             |
+| reads of LAST_JOB and LAST_CAUSE while   | a job can end between the two reads, so  |
+| jobs end                                 | they form a pair only when no job can    |
+|                                          | end                                      |
 +------------------------------------------+------------------------------------------+
-| two scratchpad ports on one bank pair    | the arbitration order of the scratchpad, |
-|                                          | with ageing (architecture, Scratchpad)   |
+| two scratchpad ports on one bank pair    | served one after the other in the        |
+|                                          | scratchpad's own order with ageing, and  |
+|                                          | the results do not depend on the order   |
 +------------------------------------------+------------------------------------------+
 | pending corrected write-back and a newer | the write-back is cancelled, and the     |
 | write to the same word                   | newer data stays                         |
@@ -1101,5 +1475,5 @@ fell below the window decides the result and the one-ulp bound does not hold.
 For example, with BF16 terms ``c = 1 + 2^-4 + 2^-10``, one product exactly
 ``-c``, the incoming value ``c`` and another product ``2^-100``, the exact sum
 is ``2^-100`` but the stage returns a result set by the sticky bit alone. This
-case misses the requirement that every normal result be within one ulp; it is
-kept as a test and listed as a known issue.
+case misses the requirement that every normal result be within one ulp. It
+is a known issue of this release, and the test ``mac_fp_cancel`` keeps it.

@@ -1833,8 +1833,17 @@ transfer appears on ``m_axi`` or in the done and grant pulses that
 ``tad_dma_ctrl`` counts. ``tad_spm_st_dma_all`` and ``tad_dma_st_w_all``
 pulse when all four words of the beat failed their check.
 
-Eight cycles after both DMA bits are set (or at the 2,048-cycle limit) the
-sequencer moves on to the lockstep step. It raises all seven bits of
+Once both DMA bits are set, or the 2,048-cycle limit of the whole self-test
+is reached, the sequencer holds ``tad_res_st_dma_step`` for nine more cycles
+(``TAD_ST_SETTLE`` + 1) and then moves on to the lockstep step. We need this
+settle only when the limit cuts the DMA step short. The settle after the
+last lane step does not look at the limit, so the DMA step can start with
+the limit already reached, and its beat reaches the head of the W FIFO nine
+cycles after ``tad_res_st_dma_go``. Only ``tad_res_st_dma_step`` drops it
+there, and a beat left behind would go out ahead of the next job's write
+data.
+
+The lockstep step raises all seven bits of
 ``tad_res_st_lock_flip`` for one cycle, which inverts fold bit 0 on the copy
 side of each comparator, so every working comparator shows a mismatch in
 the next cycle. No job runs during the self-test, so the folds agree

@@ -496,11 +496,12 @@ documents alone, after the RTL of these changes had been written.
        the lockstep bits not yet reached.
      - low
      - fixed in the documents: the interface says that the limit bounds the wait for the DMA
-       bits and that the lockstep step still follows, so a failing
-       self-test ends within 2,058 cycles
-     - ``selftest_dma_limit`` (each DMA check blinded, end from 2,048 to
-       2,058 cycles after the ``CTRL.SELFTEST`` write), known to fail
-       (README, Known issues)
+       bits and that the lockstep step still follows, and gives the end
+       step by step, 2,073 cycles after the ``CTRL.SELFTEST`` write (the
+       2,058 above leaves out the start, the cycle that sees the limit, the
+       settle after the DMA step and the two cycles of the end)
+     - ``selftest_dma_limit`` (each DMA check blinded, ``irq`` rises
+       exactly 2,073 cycles after the ``CTRL.SELFTEST`` write)
    * - T6
      - During the depthwise step of the self-test a real upset moves the
        residue of lane 5's row word by 2. The inverted check fires as it

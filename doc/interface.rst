@@ -640,19 +640,45 @@ cycle after the zero-fill ends, and again when software writes
 From a ``CTRL.SELFTEST`` write to IRQ_STATUS.STDONE it takes 1,053 cycles on
 the large build and 991 on the small, and STATUS.STDONE is first set about
 3,100 cycles (large) or 1,510 cycles (small) after the reset release,
-zero-fill included (``make test``, test ``selftest``). The self-test fails
-if the checks it waits for have not all fired within 2,048 cycles, and the
-lockstep step still follows, so a failing self-test ends within about 2,060
-cycles.
+zero-fill included (``make test``, test ``selftest``).
+
+The self-test has a limit of 2,048 cycles, counted from its start. The DMA
+step waits for both DMA bits until the limit at most, and the lockstep step
+still follows, so a self-test whose DMA check stays silent fails a fixed
+number of cycles after the write, the same on both builds. Counted from the
+cycle in which ``s_axil`` takes the ``CTRL.SELFTEST`` write to the first
+cycle with ``irq`` high, the steps are:
+
+=========================================  ======
+step                                       cycles
+=========================================  ======
+write taken, CTRL.SELFTEST pulse, start    3
+self-test up to the limit                  2,048
+DMA step sees the limit                    1
+settle after the DMA step                  9
+lockstep flip                              1
+rest of the lockstep step                  9
+end of the sequence                        1
+STATUS.STDONE set, then IRQ_STATUS.STDONE  1
+total                                      2,073
+=========================================  ======
+
+With the limit L = 2,048 and the settle S = 9, the total is
+3 + L + 1 + S + 1 + S + 1 + 1 = L + 2S + 7 = 2,073 cycles. A tile or lane
+step that is still running at the limit ends the self-test sooner, without
+the DMA and lockstep steps. The latest end comes when the limit falls in the
+settle after the last lane step. The DMA step then still starts and sees
+the limit at once, and the rest follows as in the table ten cycles later, so
+``irq`` rises 2,083 cycles after the write.
 
 While it runs, STATUS.STDONE is low, a doorbell waits, and a job starts
 only after it has ended, as during the zero-fill. The alarms it provokes
 set no ALARM bit, count in no counter, abort nothing and are not logged,
 and its rows do not count in ROWS or MAC_ACTIVE. Its DMA beat makes no AXI
-transfer and counts in neither DMA byte counter. Its lockstep step covers
-the ten cycles just before STDONE is set, and every lockstep or burst tracker
-mismatch in it is dropped in the same way and cannot make the engine
-fatal. An ECC error found during the self-test is
+transfer and counts in neither DMA byte counter. Its lockstep step is the
+flip cycle and the nine after it (see the table above), and every lockstep
+or burst tracker mismatch in it is dropped in the same way and cannot make
+the engine fatal. An ECC error found during the self-test is
 reported as usual, and so is a transport error outside the DMA step,
 except one of the element lanes. The lane transport checks are inverted
 during the lane steps, so they are held back for the whole self-test, as the

@@ -3,12 +3,13 @@ import tad_model as tm
 
 SEED = 2058
 
-# The interface bounds the wait for the DMA bits by the limit and has the
-# lockstep step (the flip cycle and nine more) follow, so a failing self-test
-# ends within 2,058 cycles. The window is taken from the CTRL.SELFTEST write
-# to the rise of irq, with only STDONE enabled.
+# Steps of a self-test whose DMA check stays silent (interface, Self-test),
+# from the cycle that takes the CTRL.SELFTEST write to the rise of irq, with
+# only STDONE enabled. The end is fixed, so the window is one cycle wide.
+START = 3
 LIMIT = 2048
-END = 2058
+SETTLE = 9
+END = START + LIMIT + 1 + SETTLE + 1 + SETTLE + 1 + 1
 
 
 def build(t):
@@ -20,8 +21,8 @@ def build(t):
         t.fault(site, mode="zeros", cycles=0, note="blind one DMA check copy")
         t.wr("IRQ_ENABLE", tm.IRQ_STDONE)
         t.wr("CTRL", tm.CTRL_ENABLE | tm.CTRL_SELFTEST, note="self-test")
-        t.act("STWAIT", 3 | LIMIT << 16, tm.ST_STDONE, tm.ST_STDONE, END,
-              note="self-test end inside the window")
+        t.act("STWAIT", 3 | END << 16, tm.ST_STDONE, tm.ST_STDONE, END,
+              note="self-test end at the limit")
 
         # let a late end finish before the checks, so the failure stays this one
         t.act("STWAIT", 3, tm.ST_STDONE, tm.ST_STDONE, 5000, note="self-test ended")

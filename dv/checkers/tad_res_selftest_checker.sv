@@ -20,9 +20,10 @@ module tad_res_selftest_checker (
   `include "tad_defs.vh"
   `include "tad_selftest.vh"
 
-  // A DMA step that hits the limit is still followed by its settle and by
-  // the lockstep step, which settles for as long again
-  localparam RUN_BOUND = TAD_ST_LIMIT + 2 * (TAD_ST_SETTLE + 1) + 4;
+  // The latest end comes when the limit falls in the settle after the last
+  // lane step, which does not look at the limit. That settle, the DMA step
+  // with its own settle and the lockstep step all still follow.
+  localparam RUN_BOUND = TAD_ST_LIMIT + 3 * (TAD_ST_SETTLE + 1) + 4;
 
   input wire clk;
   input wire rst_n;

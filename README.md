@@ -160,15 +160,10 @@ These figures have no stated target:
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | `make test` (eltwise_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 1,053 cycles large, 991 small | `make test` (selftest) |
+| self-test length with one DMA check blinded, from a CTRL.SELFTEST write to its interrupt | 2,073 cycles on both builds, the figure that the interface specification (Self-test) derives step by step | `make test` (selftest_dma_limit) |
 
 ## Known issues
 
-- Self-test end with a blinded DMA check: `selftest_dma_limit` fails on
-  both builds and is listed known. The self-test ends 2,073 cycles after
-  the `CTRL.SELFTEST` write on both builds, where the third design review
-  (T5) gives 2,058 and the interface about 2,060. Both figures seem to
-  leave out the eight cycles that the sequencer waits before the lockstep
-  step.
 - Full-rate depthwise pass length: `dwconv_short_pass` fails on both builds
   and is listed known. A pass of exactly the length that the interface
   gives (105 rows large, 89 small) still waits on its B half, 8 cycles

@@ -462,11 +462,19 @@ documents alone, after the RTL of these changes had been written.
        build), and the weight reload follows the B rule, so from the third
        pass on every pass waits about five cycles for its weight half.
      - low
-     - fixed in the documents: the interface gives 105 rows on the large build and 89 on the
-       small
-     - ``dwconv_short_pass`` (passes of the full-rate length and five rows
-       short of it, against a longer reference), known to fail on both
-       builds (README, Known issues)
+     - fixed in the documents. The first fix gave 105 rows on the large
+       build and 89 on the small, but a pass of that length still waited on
+       its B half. An accounting of the reload term by term (microarchitecture
+       document, Minimum full-rate pass length) found one cycle more, so the
+       interface now gives ``TAD_ARRAY_OUT + TAD_CHANNELS + 7``, 106 rows
+       large and 90 small, plus one row for each weight read that loses its
+       bank pair during the reload. The accounting also showed that the hold
+       timer frees a B half one cycle later than it needs to. Freeing it
+       earlier is deferred to a later release, because this release's
+       sign-off figures were measured with the current timer.
+     - ``dwconv_short_pass`` (passes of the full-rate length, one row short
+       and six rows short, against a longer reference, with the lost B
+       grants counted by the testbench)
    * - T4
      - The read-modify-write budget of two passes on one row cannot be
        recomputed. Row q is read at t, written at t + ``TAD_ACC_WR_LAT`` and

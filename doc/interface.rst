@@ -593,13 +593,18 @@ a layer can be shorter. The sizes that the checks require of the slots are
 given in Descriptor checks.
 
 Rows are issued at one per cycle when the operands are resident. A pass
-keeps that rate only when it has at least 105 rows on the large build or 89
-on the small, because a B half is reloaded only after the pass before the
-previous one has left the array, and a depthwise pass loads its tap weights
-in the same way. Shorter passes give the same results but stall (see the
-microarchitecture document, Minimum full-rate pass length). An element-wise
-output row needs two rows, one of A and one of B, so an element-wise job
-writes at most one output row every two cycles.
+keeps that rate only when it has at least
+``TAD_ARRAY_OUT + TAD_CHANNELS + 7`` rows, 106 on the large build and 90 on
+the small, where ``TAD_ARRAY_OUT`` (67) is the number of cycles from the
+issue of a row to its result at the array output. This is because a B half
+is reloaded only after the pass before the previous one has left the array,
+and a depthwise pass loads its tap weights in the same way. A weight read
+that meets an operand read (or an output write) on its bank pair during the
+reload waits for it, so the pass needs one row more for each such read.
+Shorter passes give the same results but stall (see the microarchitecture
+document, Minimum full-rate pass length). An element-wise output row needs
+two rows, one of A and one of B, so an element-wise job writes at most one
+output row every two cycles.
 
 Post-processing
 ---------------
@@ -1353,8 +1358,11 @@ ring base                                  128-byte aligned                    n
 ring size                                  2 to 65,535 descriptors,            none
                                            RING_SIZE - 1 of them pending
 outstanding bursts on ``m_axi``            16 reads, 8 writes                  none
-full-rate pass of an array job or DWCONV   at least 105 rows large, 89 small,  none
-                                           or the pass stalls
+full-rate pass of an array job or DWCONV   at least 106 rows large, 90 small,  none
+                                           plus one for each weight read that
+                                           meets an operand read or output
+                                           write on its bank pair during the
+                                           reload, or the pass stalls
 =========================================  ==================================  =====
 
 Concurrent requests

@@ -96,7 +96,7 @@ ACTIONS = {
     "DESCOUT": 20, "NOTE": 21, "MEMBUSY": 22, "HOLDCOV": 23, "WRBURSTS": 24,
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
-    "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46, "COVER": 47,
+    "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46, "COVER": 47, "BLOST": 48,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven

@@ -21,4 +21,5 @@ dv/tb/tad_axi_mem.sv
 dv/tb/tb_faults.sv
 dv/tb/tb_upsets.sv
 dv/tb/tb_cover_watch.sv
+dv/tb/tb_b_grant_watch.sv
 dv/tb/tb_top.sv

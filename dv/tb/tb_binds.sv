@@ -179,6 +179,14 @@ bind tad_top tb_cover_watch u_cover_watch (
     .tad_spm_wb_gnt   (tad_spm_wb_gnt)
 );
 
+// B read requests without a grant in their cycle
+bind tad_spm tb_b_grant_watch u_b_grant_watch (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tad_opf_spmb_req(tad_opf_spmb_req),
+    .tad_spm_b_gnt   (tad_spm_b_gnt)
+);
+
 bind tad_mac tad_mac_checker u_mac_checker (.*);
 
 // Multiplier facts that the stage proofs take of their free stand-ins

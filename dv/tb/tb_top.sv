@@ -16,7 +16,7 @@ module tb_top;
   localparam int A_WRBURSTS = 24, A_FAULT = 25, A_FAULTOFF = 26, A_WAITEV = 27, A_RDSET = 28;
   localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_RATE = 32;
   localparam int A_SKIPIF = 40, A_WRAT = 41, A_WEARLY = 42, A_CNTKEEP = 43, A_CNTREL = 44;
-  localparam int A_EVCLR = 45, A_EVCHK = 46, A_COVER = 47;
+  localparam int A_EVCLR = 45, A_EVCHK = 46, A_COVER = 47, A_BLOST = 48;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
@@ -243,6 +243,10 @@ module tb_top;
   longint unsigned cover_state_cycles[8] = '{default: 0};
   longint unsigned cover_grants[16] = '{default: 0};
   longint unsigned cover_all_request = 0;
+
+  // Count of tb_b_grant_watch
+  bit b_grant_watched = 0;
+  longint unsigned b_grant_lost = 0;
 
   task automatic cover_report();
     string line = "";
@@ -773,13 +777,27 @@ module tb_top;
           $display("counter %0d = %0d, kept", a, value);
         end
         A_CNTREL: begin
+          // bit 0 of d raises the upper bound by the B grants lost since the last BLOST clear
           longint rise;
+          longint high = longint'(signed'(c)) + (d[0] ? longint'(b_grant_lost) : 0);
           counter_read(a, value);
           rise = longint'(value) - longint'(kept_counts[a[3:0]]);
           $display("counter %0d = %0d, %0d over the kept value", a, value, rise);
-          check(rise >= longint'(signed'(b)) && (c == 32'hffff_ffff || rise <= longint'(signed'(c))),
-                $sformatf("action %0d: counter %0d is %0d over the kept value, expected %0d to %0d",
-                          i, a, rise, signed'(b), signed'(c)));
+          check(rise >= longint'(signed'(b)) && (c == 32'hffff_ffff || rise <= high), $sformatf(
+                "action %0d: counter %0d is %0d over the kept value, expected %0d to %0d",
+                i, a, rise, signed'(b), high));
+        end
+        A_BLOST: begin
+          if (!a[0]) begin
+            b_grant_lost = 0;
+          end else begin
+            $display("action %0d: %0d B read requests without a grant in their cycle", i,
+                     b_grant_lost);
+            check(b_grant_watched && b_grant_lost >= b &&
+                      (c == 32'hffff_ffff || b_grant_lost <= c), $sformatf(
+                  "action %0d: %0d B grants lost, expected %0d to %0d (watch bound %b)",
+                  i, b_grant_lost, b, c, b_grant_watched));
+          end
         end
         A_WEARLY: begin
           $display("memory: %0d write beats taken before their address", mem.early_beats);

@@ -164,12 +164,18 @@ These figures have no stated target:
 
 ## Known issues
 
-- Full-rate depthwise pass length: `dwconv_short_pass` fails on both builds
-  and is listed known. A pass of exactly the length that the interface
-  gives (105 rows large, 89 small) still waits on its B half, 8 cycles
-  (large) and 5 cycles (small) over a longer pass in a job of nine passes.
-  A pass five rows shorter stalls, as the interface says (29 and 24
-  cycles).
+- Full-rate pass length: the interface gave 105 rows (large) and 89
+  (small), one row short. It now gives `TAD_ARRAY_OUT + TAD_CHANNELS + 7`
+  (106 and 90), plus one row for each weight read that loses its bank pair
+  during the reload, from a term-by-term accounting of the B reload
+  (microarchitecture document, Minimum full-rate pass length). The hold
+  timer frees a B half one cycle later than it needs to. Shortening it is
+  deferred, because this release's synthesis, layout, equivalence,
+  gate-level, upset and coverage figures were all measured with the current
+  timer. `dwconv_short_pass` passes on both builds (`make test`): passes of
+  the full-rate length stall no more than the lost B grants that the
+  testbench counts, and passes one and six rows short stall at least 4 and
+  24 cycles more than a long pass.
 - Float rounding bound: `mac_fp_cancel` (`make test`, targets
   `known-mac-fp_cancel-*`) fails on the example of the interface
   specification (Floating-point stage) and on the random stage vectors that

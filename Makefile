@@ -76,7 +76,7 @@ test-top:
 # (COV_LARGE=all gives it every test listed for the large build).
 COV_BUILDS ?= small large
 COV_JOBS   ?= 2
-COV_BUILD_JOBS ?= 4
+COV_BUILD_JOBS ?= $(shell nproc)
 COV_LARGE  ?= own
 COV_GROUPS := $(shell echo $$(( $(COV_BUILD_JOBS) * 4 )))
 COV_FLAGS  := --main --exe --timing --assert --coverage-line --coverage-user \
@@ -92,8 +92,9 @@ coverage: $(foreach b,$(COV_BUILDS),$(OUT)/coverage/$(b)/obj/Vtb_top)
 
 # Verilator exits before the C++ compile starts, so its own memory is free for the
 # compile jobs. COV_OPT_FAST is the optimization of the code run every cycle, and
-# the rest is compiled with -O0.
-COV_OPT_FAST ?= -O1
+# the rest is compiled with -O0. The large model's per-cycle code is compiled
+# with -O0 too: an earlier compile of it with -O1 ran for hours unfinished.
+COV_OPT_FAST ?= $(if $(filter large,$*),-O0,-O1)
 $(OUT)/coverage/%/obj/Vtb_top: $(COV_SOURCES) rtl/tad_%.f
 	@mkdir -p $(OUT)/coverage/$*
 	@echo "verilator: $* model, log $(OUT)/coverage/$*/build.log"

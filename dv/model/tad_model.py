@@ -441,8 +441,9 @@ class Engine:
                 return CAUSE["ALIGN"]
         else:
             items += [(d.a_addr, d.a_res), (d.c_addr, d.c_res),
-                      (d.a_pix, d.a_res), (d.a_line, d.a_res),
-                      (d.c_pix, d.c_res), (d.c_line, d.c_res)]
+                      (d.a_pix, d.a_res), (d.c_pix, d.c_res)]
+            if op != OP_GEMM:
+                items += [(d.a_line, d.a_res), (d.c_line, d.c_res)]
             items.append((d.b_addr, d.b_res))
             for res, stg, slot in ((d.a_res, d.a_stg, d.a_slot), (d.b_res, d.b_stg, d.b_slot),
                                    (d.c_res, d.c_stg, d.c_slot)):

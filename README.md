@@ -176,6 +176,14 @@ These figures have no stated target:
   the full-rate length stall no more than the lost B grants that the
   testbench counts, and passes one and six rows short stall at least 4 and
   24 cycles more than a long pass.
+- ECC error injection race: `ecc_inj_write_race` fails on both builds and
+  is listed known (`make test`). An INJ_CTRL write that lands in the cycle
+  in which an armed injection is taken loses the ARM it wrote, for both
+  targets, where the interface specification (Concurrent requests) says
+  that the write wins. A scratchpad re-arm that lands one cycle later reads
+  back armed but is never taken until software writes ARM to 0. Only the
+  injection of test errors is affected, and no data or job outcome. The RTL
+  was frozen for this release, so the fix is left to the next one.
 - Float rounding bound: `mac_fp_cancel` (`make test`, targets
   `known-mac-fp_cancel-*`) fails on the example of the interface
   specification (Floating-point stage) and on the random stage vectors that

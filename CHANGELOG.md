@@ -36,4 +36,16 @@
   - gate-level tests passing on the synthesized small netlist (`make gls`)
   - no silent and no hung run in a 300-run upset campaign on the small
     build (`make upsets`)
+- Specification: the interface specification gives an integration section,
+  bring-up, submission and recovery sequences, every register's reset value
+  and side effects, the fields each job type reads, the self-test's end
+  step by step (2,073 cycles after `CTRL.SELFTEST` with a DMA check silent)
+  and the minimum full-rate pass length from the B reload's own accounting
+  (`TAD_ARRAY_OUT + TAD_CHANNELS + 7` rows, plus one per lost weight read
+  grant). `selftest_dma_limit` and `dwconv_short_pass` check these and pass.
+- New top-level tests `gemm_unused_words`, `ecc_inj_rearm` and
+  `ecc_inj_write_race` (known, see Known issues), and a testbench count of
+  B read requests left without a grant.
+- The reduced whole-block file list of 4 channels is gone. The block is
+  laid out unit by unit.
 - The known issues of this release are listed in `README.md` (Known issues).

@@ -150,7 +150,7 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist, with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 (`dv/upsets/README.rst`) | no silent and no hung run | `make upsets` |
-| lint, elaboration and tests, both builds | no whole run on this release's tree is recorded in the repository (Known issues) | pass | `make lint`, `make elab`, `make test` |
+| lint, elaboration, tests and mutants, both builds | pass in `.ci/run` on a clean clone of 35bb7ca with an empty HOME (this release differs from it in documents only): lint and elaboration of both builds, 592 register header checks, the unit tests (`mac` fp_cancel known), 283 top-level runs passed with 0 failed and 2 known (`ecc_inj_write_race`), `mutants: 108 rows, 90 killed, 16 proved, 2 waived, 0 known, 0 failed`, and the 7 control proofs in 38 s; 2,747 s on a machine that was running the coverage tests beside it | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
 
 These figures have no stated target:
 
@@ -189,8 +189,6 @@ These figures have no stated target:
   specification (Floating-point stage) and on the random stage vectors that
   meet its condition, because the one-ulp bound cannot hold when terms
   inside the alignment window cancel exactly.
-- No whole run of `make lint elab test` on this release's tree is recorded
-  in the repository, so the table gives no result for it.
 - Coverage: the whole small list ran on the small model of this release's
   RTL, seven of its tests on a model built from the later testbench, and
   every unit is above 90% line and branch (`dv/coverage/README.rst`).

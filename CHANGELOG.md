@@ -46,6 +46,10 @@
 - New top-level tests `gemm_unused_words`, `ecc_inj_rearm` and
   `ecc_inj_write_race` (known, see Known issues), and a testbench count of
   B read requests left without a grant.
+- Coverage: the whole small list on its coverage model, every unit at
+  least 98.1% line and 97.7% branch with all 124 cover point bins, and the
+  large model built (in about 12 minutes) and run on 27 of its runs, every
+  unit at least 96.9% line and 91.3% branch (`make coverage`).
 - The reduced whole-block file list of 4 channels is gone. The block is
   laid out unit by unit.
 - The known issues of this release are listed in `README.md` (Known issues).

@@ -139,9 +139,9 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
 | safety logic share of standard-cell area | 13.58% small, 11.83% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
 | worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | +23.9 ps small, +39.5 ps large, no failing endpoint in either build (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
-| line and branch coverage per unit, small build | every unit at least 98.1% line and 97.7% branch on 134 of the 137 runs of the small list of this release (the two known failures leave no data, and `spm_contention_ecc` did not end), 17 points not reached, 29 excluded with their reasons (`dv/coverage/exclusions.txt`) (`dv/coverage/README.rst`) | 90% each | `make coverage` (run as its model builds, `coverage.py` and `coverage.py --report-only`, `dv/coverage/README.rst`) |
-| line and branch coverage per unit, large build | not measured: the large model was converted (750 s) but its compile was stopped unfinished | 90% each | `make coverage` |
-| cover point bins | 123 of 124 hit on the small list; the no-grant bin of `cg_spm_contention` comes only from `spm_contention_ecc`, whose Verilator run was stopped before it ended, so no coverage run has counted that bin, while the test samples it in the simulator on both builds (Known issues) | every bin | `make coverage` |
+| line and branch coverage per unit, small build | every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
+| line and branch coverage per unit, large build | every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
+| cover point bins | 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
 | stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded, each in 75 s or less and in 71 s for the CI run on 2 jobs, and the cover task reached in 829 s outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | mutants | 108 rows: 90 killed, 16 proved equivalent, m17 and m23 waived, none left (`dv/mutants/README.rst`) | every row killed or proved, at most two waived | `make mutants` |
@@ -189,19 +189,12 @@ These figures have no stated target:
   specification (Floating-point stage) and on the random stage vectors that
   meet its condition, because the one-ulp bound cannot hold when terms
   inside the alignment window cancel exactly.
-- Coverage: the whole small list ran on the small model of this release's
-  RTL, seven of its tests on a model built from the later testbench, and
-  every unit is above 90% line and branch (`dv/coverage/README.rst`).
-  123 of the 124 cover point bins were hit. The no-grant bin of the
-  scratchpad contention group comes only from `spm_contention_ecc`, whose
-  Verilator run was stopped by mistake before it ended and whose second run
-  had not ended when the session's runs were stopped, so the small build does
-  not pass `make coverage` either. The large model was converted in 750 s, but its C++ compile
-  ran beside the other runs of this release and was stopped unfinished, so
-  the large build has no coverage figure and `make coverage` has not passed
-  on both builds. Coverage cannot join CI under 60 minutes: the small list
-  alone needs about 6 CPU hours and its model about half an hour to build,
-  and the rest of CI takes about 52 minutes here.
+- Coverage: the large build's figures rest on 27 of its 144 runs, because
+  its model, compiled with `-O0` so that it builds in minutes, took over an
+  hour for the longest test, and the rest of its list was not run in this release.
+  `make coverage` on both builds has therefore not passed as one run.
+  Coverage stays out of CI: its models take about 20 minutes to build and
+  the small list about 6 CPU hours (`dv/coverage/README.rst`).
 - Layout: the whole small build (about 1.5 million cells) was not laid out,
   because the run ran out of memory here, so paths between units are timed
   only in synthesis. `make pnr` lays out units alone, which the

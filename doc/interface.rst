@@ -749,7 +749,7 @@ All registers are 32 bits wide. Access types are RO (read only), RW, W1C
 offset   name            access  reset value
 =======  ==============  ======  ==========================================
 0x000    ID              RO      0x54414430 (``TAD0`` in ASCII)
-0x004    BUILD           RO      0x08020020 large, 0x08008010 small
+0x004    BUILD           RO      0x18020020 large, 0x18008010 small
 0x008    CTRL            RW/W1P  0
 0x00C    STATUS          RO      0x00000001 (see Reset and start-up)
 0x010    RING_BASE_LO    RW      0
@@ -769,7 +769,11 @@ offset   name            access  reset value
 0x048    SELFTEST_FIRED  RO      0
 0x050    INJ_CTRL        RW      0
 0x054    INJ_ADDR        RW      0
-0x100    counters        RO      0, 16 counters of 64 bits
+0x058    SCRUB_CTRL      RW      0
+0x05C    SCRUB_ROW       RO      0
+0x060    SCRUB_SWEEPS    RO      0
+0x064    SCRUB_UE        RO/W1C  0
+0x100    counters        RO      0, 19 counters of 64 bits
 =======  ==============  ======  ==========================================
 
 The bits of CTRL are:
@@ -805,6 +809,7 @@ register      bits    field      meaning
 BUILD         7:0     CHANNELS   channels per group, 32 large or 16 small
 BUILD         23:8    SPM_KIB    scratchpad size in KiB, 512 large or 128 small
 BUILD         27:24   STAGE_LAT  stage latency in cycles, 8 in both builds
+BUILD         28      SCRUB      the engine has the background scrub (see Background scrubbing), 1 in both builds
 STATUS        0       IDLE       no job open, and the DMA, operand stager and post-processor idle (low while a self-test moves rows)
 STATUS        1       BUSY       a job is open, from the start of its fetch to its end report, with its end window and abort
 STATUS        2       HALTED     the ring is halted, from a failed job until RESUME
@@ -825,7 +830,8 @@ IRQ_STATUS    2       ALARM_CE   ``alarm_ce`` rose
 IRQ_STATUS    3       ALARM_UE   ``alarm_ue`` rose
 IRQ_STATUS    4       FATAL      the engine became fatal
 IRQ_STATUS    5       STDONE     a self-test started by ``CTRL.SELFTEST`` ended, pass or fail
-IRQ_ENABLE    5:0                enable of the IRQ_STATUS bit of the same position
+IRQ_STATUS    6       SCRUB_UE   the scrub reported an uncorrectable word
+IRQ_ENABLE    6:0                enable of the IRQ_STATUS bit of the same position
 LAST_JOB      15:0    INDEX      ring index of the last job that ended
 LAST_JOB      31:16   TAG        its tag
 LAST_CAUSE    4:0     CAUSE      cause of the last job that ended, zero for success
@@ -842,6 +848,13 @@ INJ_CTRL      2       DOUBLE     flip BIT1 as well as BIT0
 INJ_CTRL      14:8    BIT0       first code bit to flip
 INJ_CTRL      22:16   BIT1       second code bit to flip
 INJ_ADDR      31:0    ADDR       target word (see ECC error injection)
+SCRUB_CTRL    0       ENABLE     run the background scrub
+SCRUB_CTRL    31:16   INTERVAL   fewest cycles from one scrub read to the next, 0 acting as 1
+SCRUB_ROW     15:0    NEXT       the 32-byte row that the scrub reads next
+SCRUB_SWEEPS  31:0    COUNT      sweeps completed, wrapping at 2^32
+SCRUB_UE      18:0    ADDR       byte address of the first word that the scrub reported since VALID was cleared (bits 2:0 read as zero)
+SCRUB_UE      30      FULL       the table of reported words is full
+SCRUB_UE      31      VALID      ADDR holds a report (W1C, which leaves ADDR as it was)
 ============  ======  =========  ========================================
 
 There is no revision field, and ID reads the same in both builds. STATUS
@@ -1094,7 +1107,8 @@ Alarms
 ``alarm_ce`` rises on a corrected ECC error, and the job goes on.
 ``alarm_ue`` rises on an event of cause ECC_UE, RESIDUE, TRANSPORT or
 LOCKSTEP (see Descriptor checks), a self-test failure or an abort watchdog
-expiry, and the running job is aborted (a self-test runs with no job). Each
+expiry, and the running job is aborted (a self-test runs with no job). It
+also rises on a scrub report, which aborts nothing. Each
 output is held until software clears it in ALARM:
 
 ====  ==========  ============================================
@@ -1109,6 +1123,7 @@ bit   name        meaning
 12    LOCKSTEP    an event of cause LOCKSTEP, with or without a job open
 13    SELFTEST    self-test failure
 14    WATCHDOG    abort watchdog expired (the engine is then fatal)
+15    SCRUB_UE    the scrub reported an uncorrectable word (no job is aborted)
 ====  ==========  ============================================
 
 Clearing CE or UE clears the output and leaves the source bits 8 to 14 set
@@ -1185,6 +1200,91 @@ as long as its interconnect takes to complete that many. If the engine's
 own count of the bus goes wrong (a response arrives with none owed),
 DRAINED stays clear and the interconnect must be reset with the engine.
 
+Background scrubbing
+--------------------
+
+Weights that stay resident across many jobs can collect single-bit upsets
+until a second upset in the same word makes it uncorrectable. The scrub
+reads the scratchpad row by row in the background and writes back every
+word that it can correct. It takes a bank pair only in a cycle in which no
+port asks for that pair, so it never delays a job, a DMA transfer or a
+self-test, and every wait bound and performance figure of the engine holds
+with the scrub running at its fastest rate.
+
+The scrub is enabled by SCRUB_CTRL.ENABLE, which reset clears, so the
+bring-up sequence sets it (see Using the engine). It reads one 32-byte row
+(four 64-bit words) at a time in row order, from SCRUB_ROW.NEXT up to the
+last row of the scratchpad (16,383 on the large build, 4,095 on the small),
+and then from row 0 again. A read of the last row completes a sweep and
+counts in SCRUB_SWEEPS. The scrub reads a row only after the write-back of
+the row before it has been made or cancelled, and never sooner than
+max(INTERVAL, 4) cycles after its previous read, where INTERVAL is
+SCRUB_CTRL.INTERVAL and an INTERVAL of 0 acts as 1.
+
+On an engine with no job, no DMA transfer, no self-test and no word that
+needs a write-back, every scrub read is made at the earliest cycle, so
+SCRUB_ROW.NEXT advances by one exactly every max(INTERVAL, 4) cycles and a
+sweep of R rows takes exactly
+
+    T = R x max(INTERVAL, 4) cycles,
+
+with R = 16,384 on the large build and 4,096 on the small. At INTERVAL 1 a
+sweep takes 65,536 cycles on the large build and 16,384 on the small, and at
+INTERVAL 100 it takes 1,638,400 and 409,600. While the engine is busy a read
+waits until its pair is free, so a sweep takes longer by an amount that
+depends on the traffic.
+
+Each word of a row that the scrub reads is handled by its decode:
+
+====================================  ========================================================
+word read by the scrub                what the scrub does
+====================================  ========================================================
+no error                              nothing
+single-bit error                      writes the corrected code word back and counts the word
+                                      in SCRUB_CE; no alarm, no ECC_CE count and no log entry
+uncorrectable, not yet reported       reports it: counts it in SCRUB_UE, puts its address in
+                                      SCRUB_UE.ADDR if VALID is clear (and sets VALID), sets
+                                      IRQ_STATUS.SCRUB_UE and ALARM.SCRUB_UE, raises
+                                      ``alarm_ue`` and enters the word in the table of
+                                      reported words; the word itself is not written
+uncorrectable, already in the table   nothing
+uncorrectable, with a corrected       nothing, because the good data is already on its way
+write-back of a port read queued
+the word that the last scratchpad     nothing, until a port reads or writes that word
+injection was taken on
+====================================  ========================================================
+
+A port write granted to a word after the scrub has read it cancels the
+scrub's write-back or report of that word, so newer data always stays. The
+table holds 8 words, and a port write to a word removes it from the table,
+so a word that is written and later goes bad again is reported again. A
+reset empties the table, so the words still bad after a reset are reported
+once more. An uncorrectable word found while the table is full is reported
+but not entered, and is then reported again on every sweep until a table
+entry is freed (SCRUB_UE.FULL shows this case).
+
+A scrub report does not abort the running job and makes no error log
+entry, because the word may not belong to the job. A job that reads the
+word finds the error at its own read, ends with ECC_UE and halts the ring,
+as for any uncorrectable word. A port read of a reported word keeps
+reporting ECC_UE until the word is written.
+
+The scrub pauses during the zero-fill and while a self-test runs, and then
+resumes at SCRUB_ROW.NEXT, so the zero-fill and the self-test keep their
+exact timing and scratchpad use. Clearing ENABLE lets the read in flight and
+its write-back finish and stops the scrub there, and setting it again
+resumes at SCRUB_ROW.NEXT. A new INTERVAL applies from the next read. The
+scrub runs through jobs, aborts, the halted state and the fatal state.
+Reset puts SCRUB_ROW.NEXT, SCRUB_SWEEPS and SCRUB_UE at zero and disables
+the scrub.
+
+The scrub control is not duplicated. A fault in it can stop the scrub,
+make it skip or repeat rows, report a word that is good or miss a bad one,
+or write a code word to another word than the one it read. It cannot make a
+port read return wrong data without an alarm, because the check bits of
+both RAM codes fold in the word address and a code word written to another
+address decodes there as uncorrectable.
+
 ECC error injection
 -------------------
 
@@ -1207,7 +1307,8 @@ INJ_ADDR     byte address of the 64-bit word, bits 2:0   row in bits 7:0, channe
 code word    72 bits: data 63:0, check bits 71:64        39 bits: data 31:0, check bits 37:32,
                                                          overall parity 38
 writes       DMA and write-back writes, never the        every write but the start-up fill
-             zero-fill or a corrected write-back
+             zero-fill, a corrected write-back or a
+             scrub write-back
 ===========  ==========================================  ==========================================
 
 BIT0 and BIT1 are below the width of the code word, BIT1 differs from BIT0
@@ -1221,7 +1322,7 @@ cycle of the write or the cycle before it.
 Counters
 --------
 
-Sixteen 64-bit counters sit at ``0x100 + 8 x index``, low word first.
+Nineteen 64-bit counters sit at ``0x100 + 8 x index``, low word first.
 Reading a low word copies the high word of the same counter into a shadow,
 and a read of the high word returns that shadow, so a read of the low word
 followed by the high word gives one consistent 64-bit value. There is one
@@ -1250,6 +1351,9 @@ index  name            counts
 13     RESIDUE         cycles with a residue mismatch
 14     TRANSPORT       cycles with a transport mismatch
 15     LOCKSTEP        cycles with a lockstep mismatch
+16     SCRUB_READS     rows read by the scrub
+17     SCRUB_CE        words in which the scrub found a single-bit error, written back or cancelled
+18     SCRUB_UE        uncorrectable words reported by the scrub
 =====  ==============  ===============================================
 
 Using the engine
@@ -1273,6 +1377,8 @@ A driver brings the engine up as follows:
    IRQ_ENABLE, and 0x1 to CTRL, which sets ENABLE and puts the head at zero.
 5. Load the tensors that jobs keep resident with COPY jobs, ahead of the
    jobs that read them.
+6. Write SCRUB_CTRL with ENABLE set and the INTERVAL wanted. INTERVAL 1
+   sweeps the scratchpad fastest (see Background scrubbing).
 
 A job is submitted as follows:
 
@@ -1325,6 +1431,13 @@ ALARM.CE alone                running, ``alarm_ce`` high       nothing more, bec
                                                                job went on
 ALARM.LOCKSTEP, no job ended  as before, ``alarm_ue`` high     nothing to resume, because no job failed. If the
                                                                alarm rises again, reset the engine.
+ALARM.SCRUB_UE                running, ``alarm_ue`` high       read SCRUB_UE.ADDR and the SCRUB_UE counter, clear
+                                                               SCRUB_UE.VALID, ALARM and IRQ_STATUS.SCRUB_UE, and
+                                                               restore every resident tensor that holds a reported
+                                                               word as below. A word outside every tensor needs
+                                                               nothing, and its next write repairs it. When the
+                                                               counter rose by more than one, the other words are
+                                                               not logged, so restore every resident tensor.
 ALARM.SELFTEST                no job affected, ``alarm_ue``    reset the engine, and treat it as faulty if the
                               high                             self-test fails again. SELFTEST_FIRED shows which
                                                                checker stayed silent.
@@ -1458,6 +1571,19 @@ Concurrent requests
 +------------------------------------------+------------------------------------------+
 | pending corrected write-back and a newer | the write-back is cancelled, and the     |
 | write to the same word                   | newer data stays                         |
++------------------------------------------+------------------------------------------+
+| scrub read of a word and a port write    | the scrub's write-back or report of that |
+| granted to it before the scrub's         | word is cancelled, and the newer data    |
+| write-back                               | stays                                    |
++------------------------------------------+------------------------------------------+
+| scrub request and a port request on one  | the port is granted, and the scrub waits |
+| bank pair                                | for a cycle with no other request        |
++------------------------------------------+------------------------------------------+
+| clear of SCRUB_UE.VALID and a new scrub  | the log empties first, and the new       |
+| report in one cycle                      | report becomes its entry                 |
++------------------------------------------+------------------------------------------+
+| scrub report and a job's read of the     | both are reported: the job ends with     |
+| same word                                | ECC_UE, and the scrub's report stands    |
 +------------------------------------------+------------------------------------------+
 | overlapping tensor regions within a job, | not detected, and the overlapped bytes   |
 | or a staging region over a resident      | end up in an undefined mix of old and    |

@@ -22,6 +22,10 @@ localparam [11:0] TAD_CSR_LAST_CAUSE  = 12'h044;
 localparam [11:0] TAD_CSR_SELFTEST_FIRED = 12'h048;
 localparam [11:0] TAD_CSR_INJ_CTRL    = 12'h050;
 localparam [11:0] TAD_CSR_INJ_ADDR    = 12'h054;
+localparam [11:0] TAD_CSR_SCRUB_CTRL  = 12'h058;
+localparam [11:0] TAD_CSR_SCRUB_ROW   = 12'h05C;
+localparam [11:0] TAD_CSR_SCRUB_SWEEPS = 12'h060;
+localparam [11:0] TAD_CSR_SCRUB_UE    = 12'h064;
 localparam [11:0] TAD_CSR_CNT_BASE    = 12'h100;
 
 localparam [31:0] TAD_ID_VALUE        = 32'h5441_4430;
@@ -52,7 +56,8 @@ localparam TAD_IRQ_ALARM_CE  = 2;
 localparam TAD_IRQ_ALARM_UE  = 3;
 localparam TAD_IRQ_FATAL     = 4;
 localparam TAD_IRQ_STDONE    = 5;
-localparam TAD_IRQ_BITS      = 6;
+localparam TAD_IRQ_SCRUB_UE  = 6;
+localparam TAD_IRQ_BITS      = 7;
 
 // ERR_INFO
 localparam TAD_ERRI_CAUSE_LSB = 0;   // [4:0]
@@ -70,7 +75,8 @@ localparam TAD_ALM_TRANSPORT = 11;
 localparam TAD_ALM_LOCKSTEP  = 12;
 localparam TAD_ALM_SELFTEST  = 13;
 localparam TAD_ALM_WATCHDOG  = 14;
-localparam TAD_ALM_BITS      = 15;
+localparam TAD_ALM_SCRUB_UE  = 15;
+localparam TAD_ALM_BITS      = 16;
 
 // SELFTEST_FIRED: one bit per checker the self-test drives
 localparam TAD_ST_ARRAY_INT  = 0;
@@ -93,6 +99,17 @@ localparam TAD_INJ_DOUBLE     = 2;
 localparam TAD_INJ_BIT0_LSB   = 8;   // [14:8]
 localparam TAD_INJ_BIT1_LSB   = 16;  // [22:16]
 
+// BUILD
+localparam TAD_BUILD_SCRUB    = 28;
+
+// SCRUB_CTRL, SCRUB_ROW and SCRUB_UE
+localparam TAD_SCRUB_ENABLE       = 0;
+localparam TAD_SCRUB_INTERVAL_LSB = 16;  // [31:16]
+localparam TAD_SCRUB_ROW_LSB      = 0;   // [15:0]
+localparam TAD_SCRUB_UE_ADDR_LSB  = 0;   // [18:0], byte address, bits 2:0 zero
+localparam TAD_SCRUB_UE_FULL      = 30;
+localparam TAD_SCRUB_UE_VALID     = 31;
+
 // 64-bit counters at TAD_CSR_CNT_BASE + 8 * index
 localparam TAD_CNT_BUSY       = 0;
 localparam TAD_CNT_ROWS       = 1;
@@ -110,5 +127,8 @@ localparam TAD_CNT_ECC_UE     = 12;
 localparam TAD_CNT_RESIDUE    = 13;
 localparam TAD_CNT_TRANSPORT  = 14;
 localparam TAD_CNT_LOCKSTEP   = 15;
-localparam TAD_CNT_NUM        = 16;
+localparam TAD_CNT_SCRUB_READS = 16;
+localparam TAD_CNT_SCRUB_CE   = 17;
+localparam TAD_CNT_SCRUB_UE   = 18;
+localparam TAD_CNT_NUM        = 19;
 /* verilator lint_on UNUSEDPARAM */

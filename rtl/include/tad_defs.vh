@@ -47,6 +47,12 @@ localparam TAD_SPM_CODE      = 72;
 localparam TAD_SPM_RD_LAT    = 4;
 localparam TAD_SPM_AGE_LIMIT = 8;
 
+// Background scrub: fewest cycles between two reads, interval field width and
+// entries of the table of reported uncorrectable words
+localparam TAD_SCRUB_TURN          = 4;
+localparam TAD_SCRUB_INTERVAL_BITS = 16;
+localparam TAD_SCRUB_UE_ENTRIES    = 8;
+
 // Addresses in descriptors and tile commands
 localparam TAD_ADDR_BITS   = 40;
 localparam TAD_SADDR_BITS  = 20;

@@ -66,14 +66,17 @@ CSR = {
     "IRQ_ENABLE": 0x028, "LAST_JOB": 0x02C, "ERR_INFO": 0x030,
     "ERR_ADDR_LO": 0x034, "ERR_ADDR_HI": 0x038, "ERR_DETAIL": 0x03C,
     "ALARM": 0x040, "LAST_CAUSE": 0x044, "SELFTEST_FIRED": 0x048, "INJ_CTRL": 0x050,
-    "INJ_ADDR": 0x054, "CNT_BASE": 0x100,
+    "INJ_ADDR": 0x054, "SCRUB_CTRL": 0x058, "SCRUB_ROW": 0x05C, "SCRUB_SWEEPS": 0x060,
+    "SCRUB_UE": 0x064, "CNT_BASE": 0x100,
 }
 CTRL_ENABLE, CTRL_ABORT, CTRL_RESUME, CTRL_SKIP, CTRL_SELFTEST, CTRL_CNTCLR = 1, 2, 4, 8, 16, 32
 ST_IDLE, ST_BUSY, ST_HALTED, ST_FATAL, ST_FILLED = 1, 2, 4, 8, 16
 ST_STDONE, ST_STPASS, ST_ABORTING, ST_DRAINED = 32, 64, 128, 256
 IRQ_DONE, IRQ_ERROR, IRQ_ALARM_CE, IRQ_ALARM_UE, IRQ_FATAL, IRQ_STDONE = 1, 2, 4, 8, 16, 32
+IRQ_SCRUB_UE = 64
 ALM_CE, ALM_UE, ALM_ECC_CE, ALM_ECC_UE = 1 << 0, 1 << 1, 1 << 8, 1 << 9
 ALM_RESIDUE, ALM_TRANSPORT, ALM_LOCKSTEP, ALM_SELFTEST, ALM_WATCHDOG = (1 << b for b in range(10, 15))
+ALM_SCRUB_UE = 1 << 15
 ERRI_VALID, ERRI_OVERFLOW = 1 << 8, 1 << 9
 
 # SELFTEST_FIRED bits, and those the self-test reaches in this release
@@ -85,7 +88,14 @@ COUNTERS = [
     "BUSY", "ROWS", "MAC_ACTIVE", "STALL_A", "STALL_B", "STALL_PARAM",
     "STALL_SPACING", "STALL_CREDIT", "DMA_RD_BYTES", "DMA_WR_BYTES", "JOBS",
     "ECC_CE", "ECC_UE", "RESIDUE", "TRANSPORT", "LOCKSTEP",
+    "SCRUB_READS", "SCRUB_CE", "SCRUB_UE",
 ]
+
+# Background scrub
+BUILD_SCRUB = 1 << 28
+SCRUB_TURN = 4
+SCRUB_UE_ENTRIES = 8
+SCRUB_UE_FULL, SCRUB_UE_VALID = 1 << 30, 1 << 31
 
 # Testbench actions: opcode and up to four 32-bit arguments
 ACTIONS = {
@@ -97,6 +107,7 @@ ACTIONS = {
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
     "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46, "COVER": 47, "BLOST": 48,
+    "MARK": 49, "RDAT": 50, "SPMFLIP": 51, "SPMPEEK": 52,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -134,6 +145,25 @@ CAUSE_ALARMS = {
     "LOCKSTEP": ALM_LOCKSTEP, "WATCHDOG": ALM_WATCHDOG,
 }
 NO_LIMIT = 0xFFFFFFFF
+
+
+# Scratchpad (72,64) code: data columns, then the address fold of each word address bit
+SPM_DATA_COLUMNS = [(1 << i) | (1 << j) | (1 << k)
+                    for i in range(8) for j in range(i + 1, 8) for k in range(j + 1, 8)]
+SPM_DATA_COLUMNS += [((0x1F << r) | (0x1F >> (8 - r))) & 0xFF for r in range(8)]
+SPM_FOLD_COLUMNS = [c for c in range(0x80, 0x100) if bin(c).count("1") == 4]
+
+
+def spm_check_bits(data, word):
+    """Check bits 71:64 of a clean code word holding data at a word address."""
+    check = 0
+    for bit, column in enumerate(SPM_DATA_COLUMNS):
+        if data >> bit & 1:
+            check ^= column
+    for bit, column in enumerate(SPM_FOLD_COLUMNS):
+        if word >> bit & 1:
+            check ^= column
+    return check
 
 
 def ceil_div(a, b):
@@ -327,6 +357,9 @@ class Engine:
         self.wr_errors = []
         self.inj = None
         self.events = []
+        # code bits flipped by the testbench, and the scrub's table of reported words
+        self.spm_flips = {}
+        self.scrub_table = []
 
     # memory access
     def _space(self, addr, resident, nbytes):
@@ -361,6 +394,10 @@ class Engine:
         for word in list(self.spm_poison):
             if first <= word <= last:
                 self.spm_poison.discard(word)
+        for word in list(self.spm_flips):
+            if first <= word <= last:
+                del self.spm_flips[word]
+        self.scrub_table = [word for word in self.scrub_table if not first <= word <= last]
         inj = self.inj
         if inj and not inj["target"] and first <= inj["addr"] >> 3 <= last:
             if inj["double"]:
@@ -1287,6 +1324,7 @@ class Test:
         self.rows = 0
         self.snapshots = 0
         self.fatal = False
+        self.scrub_init()
 
     # actions
     def act(self, op, *args, note=""):
@@ -1594,7 +1632,7 @@ class Test:
         if check_id:
             self.rd("ID", ID_VALUE)
             spm_kib = self.spm_bytes // 1024
-            self.rd("BUILD", self.channels | spm_kib << 8 | STAGE_LATENCY << 24, 0x0FFFFFFF)
+            self.rd("BUILD", self.channels | spm_kib << 8 | STAGE_LATENCY << 24 | BUILD_SCRUB)
         self.act("POLL", CSR["STATUS"], ST_FILLED, ST_FILLED, 20000, note="zero-fill")
         self.wr("RING_BASE_LO", self.ring_base & 0xFFFFFF80)
         self.wr("RING_BASE_HI", (self.ring_base >> 32) & 0xFF)
@@ -1759,7 +1797,7 @@ class Test:
         self.advance(outcomes)
 
     def check_alarms(self):
-        self.rd("ALARM", self.alarm, 0x7F03)
+        self.rd("ALARM", self.alarm, 0xFF03)
         self.act("ALARMS", 1 if self.alarm & ALM_CE else 0, 1 if self.alarm & ALM_UE else 0)
 
     def clear_alarms(self):
@@ -1805,9 +1843,167 @@ class Test:
         self.irq_enable = IRQ_DONE | IRQ_ERROR | IRQ_ALARM_UE | IRQ_FATAL
         for reg in ("CTRL", "RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "RING_HEAD",
                     "RING_TAIL", "IRQ_STATUS", "IRQ_ENABLE", "LAST_JOB", "ERR_INFO",
-                    "ALARM", "LAST_CAUSE", "INJ_CTRL"):
+                    "ALARM", "LAST_CAUSE", "INJ_CTRL", "SCRUB_CTRL", "SCRUB_ROW",
+                    "SCRUB_SWEEPS", "SCRUB_UE"):
             self.rd(reg, 0)
         self.act("ALARMS", 0, 0)
+        self.scrub_init()
+
+    # background scrub
+    def scrub_init(self):
+        """Scrub state after reset. The zero-fill rewrites every word, so the
+        flips and the table of reported words are gone too."""
+        self.scrub_rows = self.spm_bytes // 32
+        self.scrub_enabled = False
+        self.scrub_interval = 0
+        self.scrub_sweeps = 0
+        self.scrub_ue_reg = 0
+        self.scrub_ce_count = 0
+        self.scrub_ue_count = 0
+        self.engine.spm_flips.clear()
+        self.engine.scrub_table.clear()
+
+    def scrub(self, enable=1, interval=1, note=""):
+        """Writes SCRUB_CTRL and returns the cycles from one scrub read to the next."""
+        self.wr("SCRUB_CTRL", (1 if enable else 0) | (interval & 0xFFFF) << 16,
+                note=note or "scrub %s, interval %d" % ("on" if enable else "off", interval))
+        self.scrub_enabled = bool(enable)
+        self.scrub_interval = interval & 0xFFFF
+        return self.scrub_period()
+
+    def scrub_period(self, interval=None):
+        interval = self.scrub_interval if interval is None else interval
+        return max(interval or 1, SCRUB_TURN)
+
+    def scrub_sweep_cycles(self, interval=None):
+        return self.scrub_rows * self.scrub_period(interval)
+
+    def spm_flip(self, byte_addr, bit0, bit1=None):
+        """Flips code bits of the 64-bit word at byte_addr in the RAM itself,
+        between jobs (data 63:0, check bits 71:64). One flipped bit leaves
+        the word correctable and two make it uncorrectable, so a job that
+        reads it expects ECC_UE. A job that reads a word with one flipped bit
+        finds a corrected error, which the test expects itself."""
+        word = (byte_addr % self.spm_bytes) >> 3
+        bits = {bit0} ^ ({bit1} if bit1 is not None else set())
+        self.act("SPMFLIP", word << 3, bit0, bit1 | 1 << 31 if bit1 is not None else 0,
+                 note="flip word %05x bits %s" % (word << 3, sorted(bits)))
+        flips = self.engine.spm_flips.get(word, set()) ^ bits
+        if flips:
+            self.engine.spm_flips[word] = flips
+        else:
+            self.engine.spm_flips.pop(word, None)
+        if len(flips) > 2:
+            raise ValueError("more than two flipped bits in word %05x" % (word << 3))
+        if len(flips) == 2:
+            self.engine.spm_poison.add(word)
+        else:
+            self.engine.spm_poison.discard(word)
+
+    def spm_code(self, byte_addr, data=None):
+        """The clean 72-bit code word that the model expects at byte_addr."""
+        word = (byte_addr % self.spm_bytes) >> 3
+        if data is None:
+            data = int.from_bytes(bytes(self.engine.spm[word * 8:word * 8 + 8]), "little")
+        return data | spm_check_bits(data, word) << 64
+
+    def spm_peek(self, byte_addr, expect_code=None, expect_data=None, note=""):
+        """Checks a stored word through the backdoor: its data bits against
+        expect_data (the model's data by default), and all 72 code bits when
+        expect_code is given (spm_code gives the clean one)."""
+        word = (byte_addr % self.spm_bytes) >> 3
+        if expect_data is None:
+            if expect_code is not None:
+                expect_data = expect_code & (1 << 64) - 1
+            else:
+                if self.engine.spm_undef[word * 8:word * 8 + 8].any():
+                    raise ValueError("peek of word %05x, which the model does not know" % (word << 3))
+                expect_data = int.from_bytes(bytes(self.engine.spm[word * 8:word * 8 + 8]), "little")
+        check = 0 if expect_code is None else (expect_code >> 64 & 0xFF) | 1 << 8
+        self.act("SPMPEEK", word << 3, expect_data & 0xFFFFFFFF, expect_data >> 32 & 0xFFFFFFFF,
+                 check, note=note or "peek word %05x" % (word << 3))
+
+    def scrub_sweep(self, start_row=0):
+        """Expected effect of one sweep from start_row on the flipped words:
+        single flips are corrected and counted, double flips are reported
+        once and entered in the table while it has room."""
+        rows = self.scrub_rows
+        words = sorted(self.engine.spm_flips, key=lambda w: (((w >> 2) - start_row) % rows, w))
+        for word in words:
+            bits = self.engine.spm_flips[word]
+            if len(bits) == 1:
+                self.scrub_ce_count += 1
+                del self.engine.spm_flips[word]
+            elif word not in self.engine.scrub_table:
+                self.scrub_ue_count += 1
+                if not self.scrub_ue_reg & SCRUB_UE_VALID:
+                    self.scrub_ue_reg = (self.scrub_ue_reg & SCRUB_UE_FULL) | SCRUB_UE_VALID | word << 3
+                if len(self.engine.scrub_table) < SCRUB_UE_ENTRIES:
+                    self.engine.scrub_table.append(word)
+                self.irq_status |= IRQ_SCRUB_UE | IRQ_ALARM_UE
+                self.alarm |= ALM_UE | ALM_SCRUB_UE
+        if len(self.engine.scrub_table) == SCRUB_UE_ENTRIES:
+            self.scrub_ue_reg |= SCRUB_UE_FULL
+        else:
+            self.scrub_ue_reg &= ~SCRUB_UE_FULL
+        self.scrub_sweeps += 1
+
+    def scrub_clear_ue(self):
+        """Clears SCRUB_UE.VALID, which leaves ADDR as it was."""
+        self.wr("SCRUB_UE", SCRUB_UE_VALID, note="clear SCRUB_UE.VALID")
+        self.scrub_ue_reg &= ~SCRUB_UE_VALID
+
+    def check_scrub(self, counters=True):
+        """SWEEPS, SCRUB_UE and the scrub counters against the model. The
+        scrub must be idle or stopped for the counters to hold still."""
+        self.rd("SCRUB_SWEEPS", self.scrub_sweeps & 0xFFFFFFFF)
+        self.rd("SCRUB_UE", self.scrub_ue_reg)
+        if counters:
+            self.counter("SCRUB_CE", self.scrub_ce_count, self.scrub_ce_count)
+            self.counter("SCRUB_UE", self.scrub_ue_count, self.scrub_ue_count)
+
+    # exact-time CSR reads
+    def mark(self, note=""):
+        """Marks the current cycle for rd_at."""
+        self.act("MARK", note=note or "mark")
+
+    def rd_at(self, cycles, reg, expect=None, mask=0xFFFFFFFF, low=None, high=None,
+              since=None, modulo=None, keep=None, note=""):
+        """Reads a CSR with its AR handshake exactly cycles after the mark
+        (or at once with cycles None) and checks it in one of three ways:
+        equal to expect under mask; within low to high; or, with since (a
+        slot), its rise over the value kept in that slot, modulo a power of
+        two (2^32 by default), within low to high, with the value itself below
+        the modulus. keep stores the value read
+        in a slot (0 to 7) for a later since, and a read may only keep."""
+        addr = CSR[reg] if isinstance(reg, str) else reg
+        if since is not None:
+            mode, slot = 2, since
+            if keep is not None and keep != since:
+                raise ValueError("since and keep name one slot")
+            b, c = low, low if high is None else high
+        elif low is not None:
+            mode, slot = 1, keep or 0
+            b, c = low, high
+        elif expect is not None:
+            mode, slot = 0, keep or 0
+            b, c = expect, mask
+        elif keep is not None:
+            mode, slot, b, c = 3, keep, 0, 0
+        else:
+            raise ValueError("rd_at checks nothing")
+        bits = 0
+        if modulo is not None:
+            bits = modulo.bit_length() - 1
+            if modulo != 1 << bits or not 0 < bits < 32:
+                raise ValueError("modulo must be a power of two below 2^32")
+        flags = slot << 12 | (1 << 15 if keep is not None else 0) | mode << 16 | bits << 18
+        flags |= 1 << 23 if cycles is None else 0
+        self.act("RDAT", addr | flags, b, c, cycles or 0, note=note or str(reg))
+
+    def counter_addr(self, name):
+        """Low word of a counter, for rd_at."""
+        return CSR["CNT_BASE"] + 8 * COUNTERS.index(name)
 
     # faults and safety events
     def fault(self, site, bit=0, cycles=1, mode="upset", note="", trigger=None, delay=0):

@@ -17,6 +17,10 @@ module tb_top;
   localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_RATE = 32;
   localparam int A_SKIPIF = 40, A_WRAT = 41, A_WEARLY = 42, A_CNTKEEP = 43, A_CNTREL = 44;
   localparam int A_EVCLR = 45, A_EVCHK = 46, A_COVER = 47, A_BLOST = 48;
+  localparam int A_MARK = 49, A_RDAT = 50, A_SPMFLIP = 51, A_SPMPEEK = 52;
+
+  // Checks of A_RDAT
+  localparam int RDAT_EXACT = 0, RDAT_RANGE = 1, RDAT_RISE = 2, RDAT_KEEP = 3;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
@@ -28,7 +32,8 @@ module tb_top;
   localparam logic [11:0] CSR_CNT_BASE = 12'h100;
   localparam logic [11:0] CSR_STATUS = 12'h00C;
   localparam int CNT_ROWS = 1;
-  localparam string COUNTER_NAMES[16] = '{
+  localparam int CNT_NUM = 19;
+  localparam string COUNTER_NAMES[CNT_NUM] = '{
       "BUSY",
       "ROWS",
       "MAC_ACTIVE",
@@ -44,7 +49,10 @@ module tb_top;
       "ECC_UE",
       "RESIDUE",
       "TRANSPORT",
-      "LOCKSTEP"
+      "LOCKSTEP",
+      "SCRUB_READS",
+      "SCRUB_CE",
+      "SCRUB_UE"
   };
 
   logic clk = 1'b0;
@@ -233,6 +241,10 @@ module tb_top;
   );
 
   tb_faults faults (.clk(clk));
+
+`ifdef TB_SPM_BACKDOOR
+  tb_spm_backdoor spm_backdoor ();
+`endif
 
   // Register upsets of the upset campaign, set up by NOTE actions
   tb_upsets upsets (.clk(clk));
@@ -562,7 +574,108 @@ module tb_top;
   endtask
 
   // counter values kept for a later comparison
-  logic [63:0] kept_counts[16];
+  logic [63:0] kept_counts[32];
+
+  // Exact-time CSR reads: the cycle of every AR handshake, counted as the
+  // value of cycle just after the edge that takes it
+  longint unsigned mark_cycle = 0;
+  longint unsigned ar_taken_cycle = 0;
+  logic [31:0] kept_csr[8];
+
+  always @(posedge clk) if (s_axil_arvalid && s_axil_arready) ar_taken_cycle <= cycle + 1;
+
+  task automatic mark();
+    @(negedge clk);
+    mark_cycle = cycle;
+    $display("mark at cycle %0d", mark_cycle);
+  endtask
+
+  // A read whose AR is taken in the edge that brings cycle to mark + offset.
+  // The request is presented just after the edge before, so ARREADY must be
+  // high then: a read still in flight makes the handshake late and fails.
+  task automatic timed_read(input int action, input logic [31:0] a, input logic [31:0] b,
+                            input logic [31:0] c, input logic [31:0] d);
+    logic [11:0] addr = a[11:0];
+    int slot = int'(a[14:12]);
+    int mode = int'(a[17:16]);
+    int unsigned modulus_bits = a[22:18] == 0 ? 32 : int'(a[22:18]);
+    logic [31:0] modulus_mask = modulus_bits == 32 ? 32'hffff_ffff : (32'd1 << modulus_bits) - 1;
+    longint unsigned target = mark_cycle + d;
+    logic [31:0] data;
+    logic [31:0] rise;
+    int unsigned edges;
+    string when;
+
+    if (a[23]) begin
+      csr_read(addr, data);
+      when = "now";
+    end else begin
+      @(negedge clk);
+      if (cycle + 2 > target)
+        check(0, $sformatf(
+              "action %0d: read of %03h at mark + %0d is already %0d cycles late", action, addr, d,
+              cycle + 2 - target));
+      while (cycle + 2 < target) @(negedge clk);
+      @(posedge clk);
+      #0.1;
+      host.read_now(addr, data, edges);
+      when = $sformatf("at mark + %0d", d);
+      check(edges == 1 && ar_taken_cycle == target, $sformatf(
+            "action %0d: read of %03h taken at mark + %0d, wanted mark + %0d", action, addr,
+            ar_taken_cycle - mark_cycle, d));
+    end
+
+    rise = (data - kept_csr[slot]) & modulus_mask;
+    case (mode)
+      RDAT_EXACT:
+      check((data & c) == (b & c), $sformatf(
+            "action %0d: CSR %03h %s = %08h, expected %08h (mask %08h)", action, addr, when, data,
+            b, c));
+      RDAT_RANGE:
+      check(data >= b && data <= c, $sformatf(
+            "action %0d: CSR %03h %s = %0d, expected %0d to %0d", action, addr, when, data, b, c));
+      RDAT_RISE: begin
+        $display("action %0d: CSR %03h %s = %0d, %0d over slot %0d", action, addr, when, data, rise,
+                 slot);
+        // a value counted modulo 2^n is also below 2^n
+        check(rise >= b && rise <= c && (data & ~modulus_mask) == 0, $sformatf(
+              "action %0d: CSR %03h %s = %0d, %0d over slot %0d (%0d), expected %0d to %0d below 2^%0d",
+              action, addr, when, data, rise, slot, kept_csr[slot], b, c, modulus_bits));
+      end
+      default: $display("action %0d: CSR %03h %s = %0d, kept", action, addr, when, data);
+    endcase
+    if (a[15]) kept_csr[slot] = data;
+  endtask
+
+  // Code bits of the scratchpad, flipped and read in the RAM model between jobs
+  task automatic spm_flip(input logic [31:0] a, input logic [31:0] b, input logic [31:0] c);
+`ifdef TB_SPM_BACKDOOR
+    spm_backdoor.flip(a >> 3, b);
+    if (c[31]) spm_backdoor.flip(a >> 3, c[30:0]);
+    $display("scratchpad word %05h: code bit %0d%s flipped at cycle %0d", a, b,
+             c[31] ? $sformatf(" and %0d", c[30:0]) : "", cycle);
+`else
+    check(0, $sformatf("scratchpad word %05h: no backdoor in this testbench to flip it", a));
+`endif
+  endtask
+
+  task automatic spm_peek(input int action, input logic [31:0] a, input logic [31:0] b,
+                          input logic [31:0] c, input logic [31:0] d);
+`ifdef TB_SPM_BACKDOOR
+    logic [71:0] code;
+    spm_backdoor.peek(a >> 3, code);
+    check(code[63:0] === {c, b}, $sformatf(
+          "action %0d: scratchpad word %05h holds data %016h, expected %016h", action, a,
+          code[63:0], {c, b}));
+    if (d[8])
+      check(code[71:64] === d[7:0], $sformatf(
+            "action %0d: scratchpad word %05h holds check bits %02h, expected %02h", action, a,
+            code[71:64], d[7:0]));
+`else
+    check(0, $sformatf("action %0d: scratchpad word %05h: no backdoor in this testbench", action,
+                       a));
+`endif
+  endtask
 
   task automatic run_actions();
     for (int i = 0; i < MAX_ACTIONS; i++) begin
@@ -754,26 +867,26 @@ module tb_top;
           // a counter (or, with bit 31, a fixed count of output rows) over a counter
           logic [63:0] over;
           real rate;
-          string name = a[31] ? "output rows" : COUNTER_NAMES[a[3:0]];
+          string name = a[31] ? "output rows" : COUNTER_NAMES[a[4:0]];
           if (a[31]) value = 64'(a[30:0]);
           else counter_read(a, value);
           counter_read(b, over);
           rate = over == 0 ? 0.0 : real'(value) / real'(over);
           $display("MEASURED %s: %s per %s cycle %0.3f (%0d over %0d)%s", test_name, name,
-                   COUNTER_NAMES[b[3:0]], rate, value, over,
+                   COUNTER_NAMES[b[4:0]], rate, value, over,
                    c != 0 ? $sformatf(", least %0.3f", real'(c) / 1000.0) : "");
           check(over != 0 && real'(value) * 1000.0 >= real'(c) * real'(over), $sformatf(
                 "action %0d: %s per %s cycle is %0.3f, below %0.3f",
                 i,
                 name,
-                COUNTER_NAMES[b[3:0]],
+                COUNTER_NAMES[b[4:0]],
                 rate,
                 real'(c) / 1000.0
                 ));
         end
         A_CNTKEEP: begin
           counter_read(a, value);
-          kept_counts[a[3:0]] = value;
+          kept_counts[a[4:0]] = value;
           $display("counter %0d = %0d, kept", a, value);
         end
         A_CNTREL: begin
@@ -781,7 +894,7 @@ module tb_top;
           longint rise;
           longint high = longint'(signed'(c)) + (d[0] ? longint'(b_grant_lost) : 0);
           counter_read(a, value);
-          rise = longint'(value) - longint'(kept_counts[a[3:0]]);
+          rise = longint'(value) - longint'(kept_counts[a[4:0]]);
           $display("counter %0d = %0d, %0d over the kept value", a, value, rise);
           check(rise >= longint'(signed'(b)) && (c == 32'hffff_ffff || rise <= high), $sformatf(
                 "action %0d: counter %0d is %0d over the kept value, expected %0d to %0d",
@@ -880,6 +993,10 @@ module tb_top;
                   ));
           end
         end
+        A_MARK: mark();
+        A_RDAT: timed_read(i, a, b, c, d);
+        A_SPMFLIP: spm_flip(a, b, c);
+        A_SPMPEEK: spm_peek(i, a, b, c, d);
         A_SKIPIF: begin
           // the branch of a test that accepts more than one outcome
           csr_read(a[11:0], data);

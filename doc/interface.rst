@@ -159,7 +159,7 @@ time: AWREADY and WREADY stay low from their handshakes until the B
 handshake, and ARREADY from its handshake until the R handshake.
 
 The slave ignores address bits 1:0 and AxPROT, and every response is OKAY.
-Unmapped offsets (0x04C, 0x058 to 0x0FC and 0x180 to 0xFFC) and the bits
+Unmapped offsets (0x04C, 0x068 to 0x0FC and 0x198 to 0xFFC) and the bits
 that no table below defines read as zero and ignore writes, as do writes to
 read-only registers. Byte strobes apply to RW fields, so a write with a
 strobe low leaves that byte of an RW field as it was. W1C and W1P bits act

@@ -9,7 +9,7 @@ def build(t):
     ch = t.channels
 
     # unmapped offsets read as zero and ignore writes
-    for offset in (0x04C, 0x058, 0x0FC, 0x180, 0xFFC):
+    for offset in (0x04C, 0x068, 0x0FC, 0x198, 0xFFC):
         t.wr(offset, 0xFFFFFFFF, note="unmapped write")
         t.rd(offset, 0, note="unmapped read")
 
@@ -32,6 +32,19 @@ def build(t):
     t.rd("INJ_CTRL", 0x0009_0506, 0x007F_7F07)
     t.wr("INJ_CTRL", 0)
     t.rd("INJ_CTRL", 0, 0x007F_7F07)
+
+    # scrub registers: INTERVAL and ENABLE read back, the rest is read-only
+    # or zero while the scrub has never run
+    t.wr("SCRUB_CTRL", 0xFFFF_FFFE, note="INTERVAL all ones, scrub off")
+    t.rd("SCRUB_CTRL", 0xFFFF_0000)
+    t.wr("SCRUB_CTRL", 0x0007_0000)
+    t.rd("SCRUB_CTRL", 0x0007_0000)
+    t.wr("SCRUB_CTRL", 0)
+    for reg in ("SCRUB_ROW", "SCRUB_SWEEPS", "SCRUB_UE"):
+        t.wr(reg, 0xFFFF_FFFF, note="write to " + reg)
+        t.rd(reg, 0)
+    t.wr(t.counter_addr("SCRUB_READS"), 0xFFFF_FFFF, note="write to a counter")
+    t.counter("SCRUB_READS", 0, 0)
 
     # address bits 1:0 are ignored
     t.rd(tm.CSR["RING_SIZE"] + 2, 16)

@@ -1968,14 +1968,17 @@ class Test:
         self.act("MARK", note=note or "mark")
 
     def rd_at(self, cycles, reg, expect=None, mask=0xFFFFFFFF, low=None, high=None,
-              since=None, modulo=None, keep=None, note=""):
+              since=None, modulo=None, keep=None, keep_rise=False, offset_from=None, note=""):
         """Reads a CSR with its AR handshake exactly cycles after the mark
         (or at once with cycles None) and checks it in one of three ways:
         equal to expect under mask; within low to high; or, with since (a
         slot), its rise over the value kept in that slot, modulo a power of
         two (2^32 by default), within low to high, with the value itself below
         the modulus. keep stores the value read
-        in a slot (0 to 7) for a later since, and a read may only keep."""
+        in a slot (0 to 7) for a later since, and a read may only keep.
+        keep_rise keeps the rise over since instead, and offset_from (a slot)
+        makes low and high of a rise offsets from the value kept there, so
+        two rises can be compared."""
         addr = CSR[reg] if isinstance(reg, str) else reg
         if since is not None:
             mode, slot = 2, since
@@ -1999,6 +2002,15 @@ class Test:
                 raise ValueError("modulo must be a power of two below 2^32")
         flags = slot << 12 | (1 << 15 if keep is not None else 0) | mode << 16 | bits << 18
         flags |= 1 << 23 if cycles is None else 0
+        if keep_rise:
+            if since is None:
+                raise ValueError("keep_rise needs since")
+            flags |= 1 << 15 | 1 << 24
+        if offset_from is not None:
+            if since is None:
+                raise ValueError("offset_from needs since")
+            flags |= offset_from << 25 | 1 << 28
+            b, c = b & 0xFFFFFFFF, c & 0xFFFFFFFF
         self.act("RDAT", addr | flags, b, c, cycles or 0, note=note or str(reg))
 
     def counter_addr(self, name):

@@ -603,6 +603,8 @@ module tb_top;
     longint unsigned target = mark_cycle + d;
     logic [31:0] data;
     logic [31:0] rise;
+    logic [31:0] low;
+    logic [31:0] high;
     int unsigned edges;
     string when;
 
@@ -626,6 +628,9 @@ module tb_top;
     end
 
     rise = (data - kept_csr[slot]) & modulus_mask;
+    // bit 28 takes the bounds of a rise as offsets from the value kept in slot a[27:25]
+    low  = a[28] ? b + kept_csr[a[27:25]] : b;
+    high = a[28] ? c + kept_csr[a[27:25]] : c;
     case (mode)
       RDAT_EXACT:
       check((data & c) == (b & c), $sformatf(
@@ -638,13 +643,13 @@ module tb_top;
         $display("action %0d: CSR %03h %s = %0d, %0d over slot %0d", action, addr, when, data, rise,
                  slot);
         // a value counted modulo 2^n is also below 2^n
-        check(rise >= b && rise <= c && (data & ~modulus_mask) == 0, $sformatf(
+        check(rise >= low && rise <= high && (data & ~modulus_mask) == 0, $sformatf(
               "action %0d: CSR %03h %s = %0d, %0d over slot %0d (%0d), expected %0d to %0d below 2^%0d",
-              action, addr, when, data, rise, slot, kept_csr[slot], b, c, modulus_bits));
+              action, addr, when, data, rise, slot, kept_csr[slot], low, high, modulus_bits));
       end
       default: $display("action %0d: CSR %03h %s = %0d, kept", action, addr, when, data);
     endcase
-    if (a[15]) kept_csr[slot] = data;
+    if (a[15]) kept_csr[slot] = a[24] ? rise : data;
   endtask
 
   // Code bits of the scratchpad, flipped and read in the RAM model between jobs

@@ -1984,6 +1984,10 @@ class Test:
             mode, slot = 2, since
             if keep is not None and keep != since:
                 raise ValueError("since and keep name one slot")
+            if low is None:
+                if not keep_rise:
+                    raise ValueError("rd_at checks nothing")
+                mode, low = 3, 0
             b, c = low, low if high is None else high
         elif low is not None:
             mode, slot = 1, keep or 0

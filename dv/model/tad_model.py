@@ -125,7 +125,7 @@ SITES = {
     "st_blind_elem_seed": 38, "st_blind_elem_diff": 39, "st_blind_elem_sum": 40,
     "st_blind_weight_word": 41, "acc_wr_sel": 50, "acc_side": 51,
     "acc_wr_row": 60, "acc_rd_sel": 61, "chk_c_line": 70, "lane_row_res": 71,
-    "alm_transport": 72,
+    "alm_transport": 72, "scrub_wb_line": 80,
 }
 FAULT_MODES = {"upset": 0, "flip": 1, "ones": 2, "zeros": 3}
 # Events that a fault can wait for in the background

@@ -147,7 +147,9 @@ CAUSE_ALARMS = {
 NO_LIMIT = 0xFFFFFFFF
 
 
-# Scratchpad (72,64) code: data columns, then the address fold of each word address bit
+# Scratchpad (72,64) code: data columns, then the address fold of each word address bit.
+# We read "lexicographic order" as the order of the bit-index triples (0,1,2),
+# (0,1,3), ... and the eight rotations of 0x1F as rotations to the left.
 SPM_DATA_COLUMNS = [(1 << i) | (1 << j) | (1 << k)
                     for i in range(8) for j in range(i + 1, 8) for k in range(j + 1, 8)]
 SPM_DATA_COLUMNS += [((0x1F << r) | (0x1F >> (8 - r))) & 0xFF for r in range(8)]

@@ -1074,14 +1074,15 @@ Minimum full-rate pass length
 
 A B half can be reloaded only once the last row of the pass before the
 previous one has left stage 7. Say the last row of pass k that uses half
-``h`` issues in cycle T. Its hold timer is loaded with ``TAD_ARRAY_OUT`` in
-that cycle, and once the timer reaches zero the half is free and the loader
-claims it. The reload of ``h`` for pass k+2 is then made of these terms:
+``h`` issues in cycle T. Its hold timer is loaded with ``TAD_ARRAY_OUT - 1``
+in that cycle, so it reaches zero in cycle T + ``TAD_ARRAY_OUT``, the cycle in
+which that row leaves the array, and the loader claims the half then. The
+reload of ``h`` for pass k+2 is made of these terms:
 
 ==========================================  ========================
 term                                        cycles
 ==========================================  ========================
-hold timer, from cycle T                    ``TAD_ARRAY_OUT`` + 1
+hold timer, from cycle T                    ``TAD_ARRAY_OUT``
 request slot register                       1
 B reads, one granted per cycle              ``TAD_CHANNELS``
 scratchpad latency after the last grant     ``TAD_SPM_RD_LAT`` (4)
@@ -1090,14 +1091,12 @@ loaded flag                                 1
 ==========================================  ========================
 
 Row 0 of pass k+2 can therefore issue in cycle
-T + ``TAD_ARRAY_OUT`` + ``TAD_CHANNELS`` + 8 at the earliest. Pass k+1
+T + ``TAD_ARRAY_OUT`` + ``TAD_CHANNELS`` + 7 at the earliest. Pass k+1
 issues its P rows in cycles T+1 to T+P, so pass k+2 follows it without a
-gap only when P is at least ``TAD_ARRAY_OUT + TAD_CHANNELS + 7``. With the
-eight-cycle stage that is 106 rows on the large build and 90 on the small.
-Note that the hold timer frees the half one cycle later than it needs to,
-because a hold of ``TAD_ARRAY_OUT`` - 1 would be enough. We leave the timer
-as it is in this release, because its sign-off figures were all measured
-with it.
+gap only when P is at least ``TAD_ARRAY_OUT + TAD_CHANNELS + 6``. With the
+eight-cycle stage that is 105 rows on the large build and 89 on the small.
+The first reload write into the half lands several cycles after the claim,
+well after the row of cycle T has read its last B word at stage 7.
 
 The B grant is combinational, so the reads take one cycle each only when
 none of them is lost. A B read loses its bank pair to an A read of the same
@@ -1112,9 +1111,9 @@ for the pass after it the same time in hand. When every pass is short by
 the same number of rows, only every other pass waits. The halves of passes
 1 and 2 are free from the start, so in a job of nine passes, passes 3, 5, 7
 and 9 wait, each as many cycles as the passes are rows short. Take a 3x3
-DWCONV tile of 100 pixels on the large build. Its nine passes are six rows
-short, so the tile stalls 4 x 6 = 24 cycles more on B than a tile of long
-passes, plus at most one cycle for each lost weight read. With 105 pixels
+DWCONV tile of 100 pixels on the large build. Its nine passes are five rows
+short, so the tile stalls 4 x 5 = 20 cycles more on B than a tile of long
+passes, plus at most one cycle for each lost weight read. With 104 pixels
 it would stall 4 cycles more, again plus at most the lost reads.
 
 Passes under the full-rate length are correct but stall on B (and, below

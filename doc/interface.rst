@@ -594,7 +594,7 @@ given in Descriptor checks.
 
 Rows are issued at one per cycle when the operands are resident. A pass
 keeps that rate only when it has at least
-``TAD_ARRAY_OUT + TAD_CHANNELS + 7`` rows, 106 on the large build and 90 on
+``TAD_ARRAY_OUT + TAD_CHANNELS + 6`` rows, 105 on the large build and 89 on
 the small, where ``TAD_ARRAY_OUT`` (67) is the number of cycles from the
 issue of a row to its result at the array output. This is because a B half
 is reloaded only after the pass before the previous one has left the array,
@@ -1497,7 +1497,7 @@ ring base                                  128-byte aligned                    n
 ring size                                  2 to 65,535 descriptors,            none
                                            RING_SIZE - 1 of them pending
 outstanding bursts on ``m_axi``            16 reads, 8 writes                  none
-full-rate pass of an array job or DWCONV   at least 106 rows large, 90 small,  none
+full-rate pass of an array job or DWCONV   at least 105 rows large, 89 small,  none
                                            plus one for each weight read that
                                            meets an operand read or output
                                            write on its bank pair during the

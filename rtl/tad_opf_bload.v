@@ -69,7 +69,7 @@ module tad_opf_bload (
   localparam [2:0] BLOAD_PASS_READ = 3'd4;
   localparam PARAM_ROWS = TAD_CHANNELS / 4;
   localparam TIMER_BITS = 7;
-  localparam [TIMER_BITS-1:0] B_HOLD = TAD_ARRAY_OUT;
+  localparam [TIMER_BITS-1:0] B_HOLD = TAD_ARRAY_OUT - 1;
   localparam [TIMER_BITS-1:0] P_HOLD = TAD_PPU_OUT;
 
   input wire clk;

@@ -19,7 +19,7 @@ OPERATORS = [
 ]
 
 # Control logic: sequencing, arbitration, handshakes and counters
-CONTROL = re.compile(r"tad_(cmd|csr|safe|dma_ctrl|dma_agen|spm_arb|spm_cwb|opf_issue|opf_agen|ppu_wb|res_alarm)")
+CONTROL = re.compile(r"tad_(cmd|csr|safe|dma_ctrl|dma_agen|spm_arb|spm_cwb|spm_scrub|opf_issue|opf_agen|ppu_wb|res_alarm)")
 
 # The test that should catch a fault in each unit
 TESTS = [
@@ -28,7 +28,7 @@ TESTS = [
     ("tad_safe_array_valid", "top:stage_valid_fault"), ("tad_safe_skew", "top:skew_bsel_fault"),
     ("tad_res_bhalf", "top:skew_bsel_fault"), ("tad_safe_acc", "top:addr_fault_acc_wr_en"),
     ("tad_res_requant", "top:gemm_groups"), ("tad_safe_row_parity", "top:ppu_row_addr_fault"),
-    ("tad_spm", "unit-spm-large"), ("tad_secded72", "unit-spm-large"), ("tad_ram_sp", "unit-spm-large"),
+    ("tad_spm_scrub", "unit-scrub-large"), ("tad_spm", "unit-spm-large"), ("tad_secded72", "unit-spm-large"), ("tad_ram_sp", "unit-spm-large"),
     ("tad_dma", "unit-dma-large"), ("tad_fifo", "unit-dma-large"),
     ("tad_opf", "unit-opf-large"),
     ("tad_mac", "unit-mac-large"), ("tad_res_stage", "unit-mac-large"), ("tad_res_chk", "unit-mac-large"),
@@ -118,6 +118,45 @@ def add_unit_rows(units, per_unit, seed):
     print(f"{len(picked)} rows added from {len(units)} units")
 
 
+def changed_lines(rev):
+    """Lines of rtl/ that are new or changed since rev, as unit:number keys."""
+    diff = subprocess.run(["git", "diff", "-U0", rev, "--", "rtl/"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    keys, unit = set(), None
+    for line in diff.splitlines():
+        name = re.match(r"^\+\+\+ b/rtl/(tad_\w+)\.v$", line)
+        if name:
+            unit = name.group(1)
+        hunk = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if hunk and unit:
+            start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            keys |= {f"{unit}:{n}" for n in range(start, start + count)}
+    return keys
+
+
+def add_changed_rows(rev, control_count, data_count, seed):
+    """Adds rows drawn only from lines that are new or changed since rev."""
+    text = TABLE.read_text()
+    rows = [line.split("\t") for line in text.splitlines() if line and not line.startswith("#")]
+    taken = {f"{Path(r[2]).stem}:{r[3]}" for r in rows}
+    last = max(int(r[0][1:]) for r in rows)
+    changed = changed_lines(rev)
+    keys = {f"{r[0]}:{r[1]}": r for r in candidates()
+            if f"{r[0]}:{r[1]}" in changed and f"{r[0]}:{r[1]}" not in taken}
+    control = [k for k, r in keys.items() if CONTROL.match(r[0])]
+    data = [k for k, r in keys.items() if not CONTROL.match(r[0])]
+    if len(control) < control_count or len(data) < data_count:
+        sys.exit(f"{len(control)} control and {len(data)} data lines changed, fewer than asked")
+    picked = [(k, "control") for k in shuf(control, control_count, seed)]
+    picked += [(k, "data") for k in shuf(data, data_count, seed)]
+    with TABLE.open("a") as table:
+        for index, (key, kind) in enumerate(picked, last + 1):
+            unit, number, line, old, new = keys[key]
+            mutated = line.replace(old, new, 1)
+            table.write(f"m{index:02d}\t{kind}\trtl/{unit}.v\t{number}\t{line.strip()}\t{mutated.strip()}\t{test_for(unit)}\n")
+    print(f"{len(picked)} rows added from {len(control)} control and {len(data)} data lines changed since {rev}")
+
+
 def follow_rows():
     """Moves each row whose line moved to the one line that holds its old text."""
     lines = TABLE.read_text().splitlines(keepends=True)
@@ -152,6 +191,11 @@ def main():
     # draw.py --follow: rows whose lines moved
     if len(sys.argv) == 2 and sys.argv[1] == "--follow":
         follow_rows()
+
+    # draw.py --changed REV CONTROL DATA SEED: rows from lines new or changed since REV
+    if len(sys.argv) == 6 and sys.argv[1] == "--changed":
+        add_changed_rows(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]), sys.argv[5])
+        return
 
     # draw.py --units U1,U2,... --per-unit N SEED: rows from units that joined later
     if len(sys.argv) == 6 and sys.argv[1] == "--units" and sys.argv[3] == "--per-unit":

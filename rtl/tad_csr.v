@@ -1,5 +1,5 @@
 // AXI4-Lite register block. It holds the control, ring, interrupt,
-// error log and injection registers, turns write-one bits into pulses for
+// error log, injection and scrub registers, turns write-one bits into pulses for
 // tad_cmd and tad_safe, and keeps the 64-bit counters. Reads go through
 // a three-stage pipeline so that the counter mux is registered.
 module tad_csr (
@@ -57,6 +57,16 @@ module tad_csr (
     tad_csr_inj_addr,
     tad_spm_inj_done,
     tad_acc_inj_done,
+    tad_csr_inj_new,
+    tad_csr_scrub_en,
+    tad_csr_scrub_interval,
+    tad_spm_scrub_row,
+    tad_spm_scrub_read,
+    tad_spm_scrub_sweep,
+    tad_spm_scrub_ce_count,
+    tad_spm_scrub_ue_count,
+    tad_spm_scrub_ue_addr,
+    tad_spm_scrub_full,
     tad_safe_alarm,
     tad_safe_fatal,
     tad_safe_drained,
@@ -149,6 +159,17 @@ module tad_csr (
   output wire [31:0] tad_csr_inj_addr;
   input wire tad_spm_inj_done;
   input wire tad_acc_inj_done;
+  output wire tad_csr_inj_new;
+  // background scrub
+  output wire tad_csr_scrub_en;
+  output wire [TAD_SCRUB_INTERVAL_BITS-1:0] tad_csr_scrub_interval;
+  input wire [TAD_SPM_ROW_AW-1:0] tad_spm_scrub_row;
+  input wire tad_spm_scrub_read;
+  input wire tad_spm_scrub_sweep;
+  input wire [2:0] tad_spm_scrub_ce_count;
+  input wire [2:0] tad_spm_scrub_ue_count;
+  input wire [TAD_SPM_WORD_AW-1:0] tad_spm_scrub_ue_addr;
+  input wire tad_spm_scrub_full;
   // alarms from tad_safe
   input wire [TAD_ALM_BITS-1:0] tad_safe_alarm;
   input wire tad_safe_fatal;
@@ -181,13 +202,14 @@ module tad_csr (
   input wire [TAD_ST_BITS-1:0] tad_res_st_fired;
   input wire tad_res_st_irq;
 
-  localparam [31:0] BUILD_VALUE = (TAD_L << 24) | ((TAD_SPM_BYTES >> 10) << 8) | TAD_CHANNELS;
+  localparam [31:0] BUILD_VALUE = (1 << TAD_BUILD_SCRUB) | (TAD_L << 24) |
+      ((TAD_SPM_BYTES >> 10) << 8) | TAD_CHANNELS;
   localparam [11:0] CNT_END = TAD_CSR_CNT_BASE + 8 * TAD_CNT_NUM;
   localparam CNT_INDEX_BITS = $clog2(TAD_CNT_NUM);
   localparam [TAD_ALM_BITS-1:0] ALARM_MASK = (1 << TAD_ALM_CE) | (1 << TAD_ALM_UE) |
       (1 << TAD_ALM_ECC_CE) | (1 << TAD_ALM_ECC_UE) | (1 << TAD_ALM_RESIDUE) |
       (1 << TAD_ALM_TRANSPORT) | (1 << TAD_ALM_LOCKSTEP) | (1 << TAD_ALM_SELFTEST) |
-      (1 << TAD_ALM_WATCHDOG);
+      (1 << TAD_ALM_WATCHDOG) | (1 << TAD_ALM_SCRUB_UE);
 
   // Byte strobes apply to RW fields only
   function [31:0] merge;
@@ -244,6 +266,12 @@ module tad_csr (
   reg [6:0] tad_csr_inj_bit0_q;
   reg [6:0] tad_csr_inj_bit1_q;
   reg [31:0] tad_csr_inj_addr_q;
+  reg tad_csr_inj_new_q;
+  reg tad_csr_scrub_en_q;
+  reg [TAD_SCRUB_INTERVAL_BITS-1:0] tad_csr_scrub_interval_q;
+  reg [31:0] tad_csr_scrub_sweeps;
+  reg tad_csr_scrub_ue_valid;
+  reg [TAD_SPM_WORD_AW-1:0] tad_csr_scrub_ue_word;
 
   // Pulses and edge detection
   reg tad_csr_doorbell_q;
@@ -266,11 +294,18 @@ module tad_csr (
   wire tad_csr_wr_ctrl;
   wire tad_csr_wr_irq_status;
   wire tad_csr_wr_err_info;
+  wire tad_csr_wr_inj_ctrl;
+  wire tad_csr_wr_scrub_ue;
   reg [31:0] tad_csr_wr_old;
   wire [31:0] tad_csr_wr_merged;
   wire [31:0] tad_csr_inj_ctrl_word;
   wire [31:0] tad_csr_status_word;
   wire [31:0] tad_csr_err_info_word;
+  wire [31:0] tad_csr_scrub_ctrl_word;
+  wire [29:0] tad_csr_scrub_ue_byte;
+  wire [31:0] tad_csr_scrub_ue_status;
+  wire tad_csr_scrub_report;
+  wire tad_csr_scrub_ue_clear;
   wire [TAD_IRQ_BITS-1:0] tad_csr_irq_set;
   wire [TAD_IRQ_BITS-1:0] tad_csr_irq_clear;
   wire tad_csr_job_failed;
@@ -335,6 +370,8 @@ module tad_csr (
   assign tad_csr_wr_ctrl = tad_csr_wr_fire && (tad_csr_aw_addr == TAD_CSR_CTRL);
   assign tad_csr_wr_irq_status = tad_csr_wr_fire && (tad_csr_aw_addr == TAD_CSR_IRQ_STATUS);
   assign tad_csr_wr_err_info = tad_csr_wr_fire && (tad_csr_aw_addr == TAD_CSR_ERR_INFO);
+  assign tad_csr_wr_inj_ctrl = tad_csr_wr_fire && (tad_csr_aw_addr == TAD_CSR_INJ_CTRL);
+  assign tad_csr_wr_scrub_ue = tad_csr_wr_fire && (tad_csr_aw_addr == TAD_CSR_SCRUB_UE);
 
   // Old value of the addressed RW register, for the strobe merge
   always @(*) begin
@@ -347,6 +384,7 @@ module tad_csr (
       TAD_CSR_IRQ_ENABLE: tad_csr_wr_old = {{(32 - TAD_IRQ_BITS) {1'b0}}, tad_csr_irq_enable};
       TAD_CSR_INJ_CTRL: tad_csr_wr_old = tad_csr_inj_ctrl_word;
       TAD_CSR_INJ_ADDR: tad_csr_wr_old = tad_csr_inj_addr_q;
+      TAD_CSR_SCRUB_CTRL: tad_csr_wr_old = tad_csr_scrub_ctrl_word;
       default: tad_csr_wr_old = 32'd0;
     endcase
   end
@@ -363,6 +401,8 @@ module tad_csr (
       tad_csr_ring_tail_q <= 16'd0;
       tad_csr_irq_enable <= {TAD_IRQ_BITS{1'b0}};
       tad_csr_inj_addr_q <= 32'd0;
+      tad_csr_scrub_en_q <= 1'b0;
+      tad_csr_scrub_interval_q <= {TAD_SCRUB_INTERVAL_BITS{1'b0}};
     end else if (tad_csr_wr_fire) begin
       case (tad_csr_aw_addr)
         TAD_CSR_CTRL: tad_csr_enable_q <= tad_csr_wr_merged[TAD_CTRL_ENABLE];
@@ -376,6 +416,11 @@ module tad_csr (
         end
         TAD_CSR_IRQ_ENABLE: tad_csr_irq_enable <= tad_csr_wr_merged[TAD_IRQ_BITS-1:0];
         TAD_CSR_INJ_ADDR: tad_csr_inj_addr_q <= tad_csr_wr_merged;
+        TAD_CSR_SCRUB_CTRL: begin
+          tad_csr_scrub_en_q <= tad_csr_wr_merged[TAD_SCRUB_ENABLE];
+          tad_csr_scrub_interval_q <=
+              tad_csr_wr_merged[TAD_SCRUB_INTERVAL_LSB+:TAD_SCRUB_INTERVAL_BITS];
+        end
         default: begin
         end
       endcase
@@ -409,6 +454,17 @@ module tad_csr (
   end
 
   // Error injection. A software write wins over the done of the target.
+  // The done of an injection taken in the cycle of the write comes with
+  // tad_csr_inj_new and is dropped, so it cannot clear the ARM just written.
+  // The targets release their own block in that cycle too.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_csr_inj_new_q <= 1'b0;
+    end else begin
+      tad_csr_inj_new_q <= tad_csr_wr_inj_ctrl;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_csr_inj_arm_q <= 1'b0;
@@ -416,13 +472,13 @@ module tad_csr (
       tad_csr_inj_double_q <= 1'b0;
       tad_csr_inj_bit0_q <= 7'd0;
       tad_csr_inj_bit1_q <= 7'd0;
-    end else if (tad_csr_wr_fire && (tad_csr_aw_addr == TAD_CSR_INJ_CTRL)) begin
+    end else if (tad_csr_wr_inj_ctrl) begin
       tad_csr_inj_arm_q <= tad_csr_wr_merged[TAD_INJ_ARM];
       tad_csr_inj_target_q <= tad_csr_wr_merged[TAD_INJ_TARGET];
       tad_csr_inj_double_q <= tad_csr_wr_merged[TAD_INJ_DOUBLE];
       tad_csr_inj_bit0_q <= tad_csr_wr_merged[TAD_INJ_BIT0_LSB+:7];
       tad_csr_inj_bit1_q <= tad_csr_wr_merged[TAD_INJ_BIT1_LSB+:7];
-    end else if (tad_spm_inj_done || tad_acc_inj_done) begin
+    end else if ((tad_spm_inj_done || tad_acc_inj_done) && !tad_csr_inj_new_q) begin
       tad_csr_inj_arm_q <= 1'b0;
     end
   end
@@ -438,6 +494,7 @@ module tad_csr (
   assign tad_csr_irq_set[TAD_IRQ_ALARM_UE] = tad_safe_alarm[TAD_ALM_UE] && !tad_csr_alarm_ue_prev;
   assign tad_csr_irq_set[TAD_IRQ_FATAL] = tad_safe_fatal && !tad_csr_fatal_prev;
   assign tad_csr_irq_set[TAD_IRQ_STDONE] = tad_res_st_irq;
+  assign tad_csr_irq_set[TAD_IRQ_SCRUB_UE] = tad_csr_scrub_report;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,6 +564,31 @@ module tad_csr (
     end
   end
 
+  // Scrub sweeps and report log. As in the error log, a clear of VALID in
+  // the cycle of a report empties the log first, so the report is kept.
+  assign tad_csr_scrub_report   = |tad_spm_scrub_ue_count;
+  assign tad_csr_scrub_ue_clear = tad_csr_wr_scrub_ue && tad_csr_w_data[TAD_SCRUB_UE_VALID];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_csr_scrub_sweeps <= 32'd0;
+    end else if (tad_spm_scrub_sweep) begin
+      tad_csr_scrub_sweeps <= tad_csr_scrub_sweeps + 32'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_csr_scrub_ue_valid <= 1'b0;
+      tad_csr_scrub_ue_word  <= {TAD_SPM_WORD_AW{1'b0}};
+    end else if (tad_csr_scrub_report && (!tad_csr_scrub_ue_valid || tad_csr_scrub_ue_clear)) begin
+      tad_csr_scrub_ue_valid <= 1'b1;
+      tad_csr_scrub_ue_word  <= tad_spm_scrub_ue_addr;
+    end else if (tad_csr_scrub_ue_clear) begin
+      tad_csr_scrub_ue_valid <= 1'b0;
+    end
+  end
+
   // Counters
   // The rows of the self-test are not work of a job, so they count nowhere
   wire tad_csr_job_rows = !tad_res_st_busy;
@@ -527,16 +609,21 @@ module tad_csr (
   assign tad_csr_cnt_event[TAD_CNT_RESIDUE] = tad_safe_ev_residue;
   assign tad_csr_cnt_event[TAD_CNT_TRANSPORT] = tad_safe_ev_transport;
   assign tad_csr_cnt_event[TAD_CNT_LOCKSTEP] = tad_safe_ev_lockstep;
+  assign tad_csr_cnt_event[TAD_CNT_SCRUB_READS] = tad_spm_scrub_read;
+  assign tad_csr_cnt_event[TAD_CNT_SCRUB_CE] = |tad_spm_scrub_ce_count;
+  assign tad_csr_cnt_event[TAD_CNT_SCRUB_UE] = tad_csr_scrub_report;
 
   tad_csr_cnt u_cnt (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .tad_csr_cnt_event   (tad_csr_cnt_event),
-      .tad_csr_cnt_clear   (tad_csr_cntclr_q),
-      .tad_csr_cnt_rd_en   (tad_csr_rd_valid_s1),
-      .tad_csr_cnt_rd_index(tad_csr_rd_cnt_offset_s1[CNT_INDEX_BITS+2:3]),
-      .tad_csr_cnt_rd_lo   (tad_csr_cnt_rd_lo),
-      .tad_csr_cnt_rd_hi   (tad_csr_cnt_rd_hi)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .tad_csr_cnt_event         (tad_csr_cnt_event),
+      .tad_csr_cnt_scrub_ce_count(tad_spm_scrub_ce_count),
+      .tad_csr_cnt_scrub_ue_count(tad_spm_scrub_ue_count),
+      .tad_csr_cnt_clear         (tad_csr_cntclr_q),
+      .tad_csr_cnt_rd_en         (tad_csr_rd_valid_s1),
+      .tad_csr_cnt_rd_index      (tad_csr_rd_cnt_offset_s1[CNT_INDEX_BITS+2:3]),
+      .tad_csr_cnt_rd_lo         (tad_csr_cnt_rd_lo),
+      .tad_csr_cnt_rd_hi         (tad_csr_cnt_rd_hi)
   );
 
   // Register read mux
@@ -565,6 +652,11 @@ module tad_csr (
     tad_csr_inj_target_q,
     tad_csr_inj_arm_q
   };
+  assign tad_csr_scrub_ctrl_word = {tad_csr_scrub_interval_q, 15'd0, tad_csr_scrub_en_q};
+  assign tad_csr_scrub_ue_byte = {{(27 - TAD_SPM_WORD_AW) {1'b0}}, tad_csr_scrub_ue_word, 3'b000};
+  assign tad_csr_scrub_ue_status = {
+    tad_csr_scrub_ue_valid, tad_spm_scrub_full, tad_csr_scrub_ue_byte
+  };
 
   always @(*) begin
     case (tad_csr_rd_addr_s1)
@@ -591,6 +683,10 @@ module tad_csr (
       tad_csr_rd_word_s1 = {{(32 - TAD_ST_BITS) {1'b0}}, tad_res_st_fired & TAD_ST_REACHED};
       TAD_CSR_INJ_CTRL: tad_csr_rd_word_s1 = tad_csr_inj_ctrl_word;
       TAD_CSR_INJ_ADDR: tad_csr_rd_word_s1 = tad_csr_inj_addr_q;
+      TAD_CSR_SCRUB_CTRL: tad_csr_rd_word_s1 = tad_csr_scrub_ctrl_word;
+      TAD_CSR_SCRUB_ROW: tad_csr_rd_word_s1 = {{(32 - TAD_SPM_ROW_AW) {1'b0}}, tad_spm_scrub_row};
+      TAD_CSR_SCRUB_SWEEPS: tad_csr_rd_word_s1 = tad_csr_scrub_sweeps;
+      TAD_CSR_SCRUB_UE: tad_csr_rd_word_s1 = tad_csr_scrub_ue_status;
       default: tad_csr_rd_word_s1 = 32'd0;
     endcase
   end
@@ -661,6 +757,9 @@ module tad_csr (
   assign tad_csr_inj_bit0 = tad_csr_inj_bit0_q;
   assign tad_csr_inj_bit1 = tad_csr_inj_bit1_q;
   assign tad_csr_inj_addr = tad_csr_inj_addr_q;
+  assign tad_csr_inj_new = tad_csr_inj_new_q;
+  assign tad_csr_scrub_en = tad_csr_scrub_en_q;
+  assign tad_csr_scrub_interval = tad_csr_scrub_interval_q;
   assign tad_csr_alarm_clear = tad_csr_alarm_clear_q;
 
   // Protection and byte-offset bits are not used

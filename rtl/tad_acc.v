@@ -47,6 +47,7 @@ module tad_acc (
     tad_csr_inj_bit0,
     tad_csr_inj_bit1,
     tad_csr_inj_addr,
+    tad_csr_inj_new,
     tad_acc_inj_done,
     tad_acc_ce,
     tad_acc_ue,
@@ -104,6 +105,7 @@ module tad_acc (
   input wire [6:0] tad_csr_inj_bit0;
   input wire [6:0] tad_csr_inj_bit1;
   input wire [31:0] tad_csr_inj_addr;
+  input wire tad_csr_inj_new;
   output wire tad_acc_inj_done;
   // ECC events and alarms
   output wire tad_acc_ce;
@@ -479,7 +481,10 @@ module tad_acc (
   assign tad_acc_inj_flip = ({{(TAD_ACC_CODE - 1) {1'b0}}, 1'b1} << tad_csr_inj_bit0)
                           | ({{(TAD_ACC_CODE - 1) {1'b0}}, tad_csr_inj_double} << tad_csr_inj_bit1);
 
-  assign tad_acc_inj_hit = tad_csr_inj_arm && tad_csr_inj_target && !tad_acc_inj_done_s69
+  // The done blocks a second take until ARM falls, except in the cycle a new
+  // INJ_CTRL value shows, because that value arms a new injection.
+  assign tad_acc_inj_hit = tad_csr_inj_arm && tad_csr_inj_target
+                         && (!tad_acc_inj_done_s69 || tad_csr_inj_new)
                          && !tad_acc_fill && tad_acc_wr_next
                          && (tad_csr_inj_addr[7:0] == tad_acc_wr_idx);
 

@@ -1,7 +1,7 @@
-// AXI4-Lite register block. It holds the control, ring, interrupt,
-// error log, injection and scrub registers, turns write-one bits into pulses for
-// tad_cmd and tad_safe, and keeps the 64-bit counters. Reads go through
-// a three-stage pipeline so that the counter mux is registered.
+// AXI4-Lite register block. It holds the control, ring, interrupt, error
+// log, injection and scrub registers, turns write-one bits into pulses for
+// tad_cmd and tad_safe, and keeps the 64-bit counters. Reads go through a
+// three-stage pipeline so that the counter mux is registered.
 module tad_csr (
     clk,
     rst_n,

@@ -1,5 +1,7 @@
 // AXI4-Lite slave protocol and register invariants of tad_csr
-module tad_csr_checker (
+module tad_csr_checker #(
+    parameter int WORD_AW = 16
+) (
     input logic        clk,
     input logic        rst_n,
     input logic [11:0] s_axil_awaddr,
@@ -20,12 +22,14 @@ module tad_csr_checker (
     input logic        s_axil_rvalid,
     input logic        s_axil_rready,
     input logic        irq,
-    input logic [ 5:0] irq_status,
-    input logic [ 5:0] irq_enable,
+    input logic [ 6:0] irq_status,
+    input logic [ 6:0] irq_enable,
     input logic        err_valid,
     input logic        err_overflow,
     input logic        wr_fire,
     input logic [11:0] wr_addr,
+    input logic [31:0] wr_data,
+    input logic [31:0] wr_merged,
     input logic [15:0] ring_size,
     input logic [15:0] ring_tail,
     input logic        doorbell,
@@ -33,10 +37,20 @@ module tad_csr_checker (
     input logic        resume,
     input logic        skip,
     input logic        selftest,
-    input logic [14:0] alarm_clear,
+    input logic [15:0] alarm_clear,
     input logic        inj_arm,
+    input logic        inj_new,
     input logic        spm_inj_done,
     input logic        acc_inj_done,
+    input logic        scrub_en,
+    input logic [15:0] scrub_interval,
+    input logic        scrub_sweep,
+    input logic [31:0] scrub_sweeps,
+    input logic [ 2:0] scrub_ce_count,
+    input logic [ 2:0] scrub_ue_count,
+    input logic [WORD_AW-1:0] scrub_ue_addr,
+    input logic        scrub_ue_valid,
+    input logic [WORD_AW-1:0] scrub_ue_word,
     input logic        job_done,
     input logic        job_irq,
     input logic        job_error,
@@ -44,6 +58,10 @@ module tad_csr_checker (
 );
 
   localparam logic [11:0] INJ_CTRL = 12'h050;
+  localparam logic [11:0] SCRUB_CTRL = 12'h058;
+  localparam logic [11:0] SCRUB_UE = 12'h064;
+  localparam int IRQ_SCRUB_UE = 6;
+  localparam int SCRUB_UE_VALID = 31;
   localparam int WRITE_LATENCY = 2;
   localparam int READ_LATENCY = 4;
 
@@ -181,10 +199,71 @@ module tad_csr_checker (
   else $error("tad_csr: pulse without a write");
 
   // Injection arm
+  wire inj_write = wr_fire && wr_addr == INJ_CTRL;
+
   a_inj_disarm :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inj_arm && (spm_inj_done || acc_inj_done) && !(wr_fire && wr_addr == INJ_CTRL) |=> !inj_arm)
+      inj_arm && (spm_inj_done || acc_inj_done) && !inj_new && !inj_write |=> !inj_arm)
   else $error("tad_csr: ARM held after the injection was done");
+
+  a_inj_written :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_write |=> inj_arm == $past(wr_merged[0]))
+  else $error("tad_csr: ARM differs from the value written");
+
+  // A done of the injection taken in the cycle of the write must not clear the new ARM
+  a_inj_write_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_new && inj_arm && !inj_write |=> inj_arm)
+  else $error("tad_csr: a newly written ARM cleared in the cycle it shows");
+
+  a_inj_new_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_new == $past(inj_write))
+  else $error("tad_csr: inj_new is not the cycle after an INJ_CTRL write");
+
+  a_inj_new_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_new |=> !inj_new)
+  else $error("tad_csr: inj_new longer than a cycle");
+
+  // Scrub control, sweeps and report log
+  wire scrub_report = scrub_ue_count != 3'd0;
+  wire scrub_ue_clear = wr_fire && wr_addr == SCRUB_UE && wr_data[SCRUB_UE_VALID];
+
+  a_scrub_ctrl_from_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable({scrub_en, scrub_interval}) |-> $past(wr_fire && wr_addr == SCRUB_CTRL))
+  else $error("tad_csr: SCRUB_CTRL changed without a write");
+
+  a_scrub_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_ce_count <= 3'd4 && scrub_ue_count <= 3'd4)
+  else $error("tad_spm: more than four scrub words in one cycle");
+
+  a_scrub_sweep_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> scrub_sweeps == $past(scrub_sweeps) + 32'(int'($past(scrub_sweep))))
+  else $error("tad_csr: SCRUB_SWEEPS differs from the sweeps counted");
+
+  a_scrub_ue_logs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_report && (!scrub_ue_valid || scrub_ue_clear) |=>
+      scrub_ue_valid && scrub_ue_word == $past(scrub_ue_addr))
+  else $error("tad_csr: scrub report not logged in SCRUB_UE");
+
+  a_scrub_ue_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_ue_valid && !scrub_ue_clear |=> scrub_ue_valid && $stable(scrub_ue_word))
+  else $error("tad_csr: SCRUB_UE.ADDR changed or VALID fell while VALID was set");
+
+  a_scrub_ue_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_ue_clear && !scrub_report |=> !scrub_ue_valid && $stable(scrub_ue_word))
+  else $error("tad_csr: SCRUB_UE.VALID not cleared, or ADDR changed by the clear");
+
+  a_scrub_ue_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(scrub_ue_valid) |-> $past(scrub_report))
+  else $error("tad_csr: SCRUB_UE.VALID set without a report");
+
+  a_scrub_ue_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_report |=> irq_status[IRQ_SCRUB_UE])
+  else $error("tad_csr: IRQ_STATUS.SCRUB_UE not set by a scrub report");
 
   a_inj_arm_source :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,7 +272,9 @@ module tad_csr_checker (
 
 endmodule
 
-bind tad_csr tad_csr_checker u_tad_csr_checker (
+bind tad_csr tad_csr_checker #(
+    .WORD_AW(TAD_SPM_WORD_AW)
+) u_tad_csr_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axil_awaddr (s_axil_awaddr),
@@ -220,6 +301,8 @@ bind tad_csr tad_csr_checker u_tad_csr_checker (
     .err_overflow  (tad_csr_err_overflow),
     .wr_fire       (tad_csr_wr_fire),
     .wr_addr       (tad_csr_aw_addr),
+    .wr_data       (tad_csr_w_data),
+    .wr_merged     (tad_csr_wr_merged),
     .ring_size     (tad_csr_ring_size),
     .ring_tail     (tad_csr_ring_tail),
     .doorbell      (tad_csr_doorbell),
@@ -229,8 +312,18 @@ bind tad_csr tad_csr_checker u_tad_csr_checker (
     .selftest      (tad_csr_selftest),
     .alarm_clear   (tad_csr_alarm_clear),
     .inj_arm       (tad_csr_inj_arm),
+    .inj_new       (tad_csr_inj_new),
     .spm_inj_done  (tad_spm_inj_done),
     .acc_inj_done  (tad_acc_inj_done),
+    .scrub_en      (tad_csr_scrub_en),
+    .scrub_interval(tad_csr_scrub_interval),
+    .scrub_sweep   (tad_spm_scrub_sweep),
+    .scrub_sweeps  (tad_csr_scrub_sweeps),
+    .scrub_ce_count(tad_spm_scrub_ce_count),
+    .scrub_ue_count(tad_spm_scrub_ue_count),
+    .scrub_ue_addr (tad_spm_scrub_ue_addr),
+    .scrub_ue_valid(tad_csr_scrub_ue_valid),
+    .scrub_ue_word (tad_csr_scrub_ue_word),
     .job_done      (tad_cmd_job_done),
     .job_irq       (tad_cmd_job_irq),
     .job_error     (tad_cmd_job_error),

@@ -10,11 +10,12 @@ import tempfile
 HERE = os.path.dirname(os.path.abspath(__file__))
 INCLUDE = os.path.join(HERE, "..", "rtl", "include")
 
-# Only the codes of tad_defs.vh are visible to software
-CODE_PREFIXES = ("TAD_FMT_", "TAD_OP_", "TAD_ACT_", "TAD_EW_", "TAD_ERR_")
+# Only the codes and the scrub constants of tad_defs.vh are visible to software
+CODE_PREFIXES = ("TAD_FMT_", "TAD_OP_", "TAD_ACT_", "TAD_EW_", "TAD_ERR_", "TAD_SCRUB_")
 
 # Registers whose other localparams are single-bit positions
-BIT_PREFIXES = ("TAD_CTRL_", "TAD_STAT_", "TAD_IRQ_", "TAD_ERRI_", "TAD_ALM_", "TAD_INJ_")
+BIT_PREFIXES = ("TAD_CTRL_", "TAD_STAT_", "TAD_IRQ_", "TAD_ERRI_", "TAD_ALM_", "TAD_INJ_",
+                "TAD_SCRUB_", "TAD_BUILD_")
 
 # Register fields that have no localparam, from the register tables of the
 # interface specification
@@ -35,8 +36,8 @@ SPEC_VALUES = {
     "TAD_LAST_CAUSE_MASK": 0x0000001F,
     "TAD_ERR_ADDR_HI_MASK": 0x000000FF,
     "TAD_ERR_DETAIL_MASK": 0x000000FF,
-    "TAD_BUILD_LARGE": 0x08020020,
-    "TAD_BUILD_SMALL": 0x08008010,
+    "TAD_BUILD_LARGE": 0x18020020,
+    "TAD_BUILD_SMALL": 0x18008010,
     "TAD_STAT_READY_MASK": 0x00000070,
     "TAD_SPM_ADDR_WORD_LSB": 3,
     "TAD_ACC_ADDR_ROW_LSB": 0,

@@ -26,6 +26,10 @@
 #define TAD_CSR_SELFTEST_FIRED 0x048u
 #define TAD_CSR_INJ_CTRL     0x050u
 #define TAD_CSR_INJ_ADDR     0x054u
+#define TAD_CSR_SCRUB_CTRL   0x058u
+#define TAD_CSR_SCRUB_ROW    0x05Cu
+#define TAD_CSR_SCRUB_SWEEPS 0x060u
+#define TAD_CSR_SCRUB_UE     0x064u
 #define TAD_CSR_CNT_BASE     0x100u
 
 /* Counter words, read the low word first */
@@ -41,8 +45,10 @@
 #define TAD_BUILD_SPM_KIB_MASK 0x00FFFF00u
 #define TAD_BUILD_STAGE_LAT_LSB 24
 #define TAD_BUILD_STAGE_LAT_MASK 0x0F000000u
-#define TAD_BUILD_LARGE 0x08020020u
-#define TAD_BUILD_SMALL 0x08008010u
+#define TAD_BUILD_SCRUB 28
+#define TAD_BUILD_SCRUB_MASK (1u << TAD_BUILD_SCRUB)
+#define TAD_BUILD_LARGE 0x18020020u
+#define TAD_BUILD_SMALL 0x18008010u
 
 /* CTRL, bit positions and masks */
 #define TAD_CTRL_ENABLE   0
@@ -92,13 +98,15 @@
 #define TAD_IRQ_ALARM_UE 3
 #define TAD_IRQ_FATAL    4
 #define TAD_IRQ_STDONE   5
-#define TAD_IRQ_BITS     6
+#define TAD_IRQ_SCRUB_UE 6
+#define TAD_IRQ_BITS     7
 #define TAD_IRQ_DONE_MASK     (1u << TAD_IRQ_DONE)
 #define TAD_IRQ_ERROR_MASK    (1u << TAD_IRQ_ERROR)
 #define TAD_IRQ_ALARM_CE_MASK (1u << TAD_IRQ_ALARM_CE)
 #define TAD_IRQ_ALARM_UE_MASK (1u << TAD_IRQ_ALARM_UE)
 #define TAD_IRQ_FATAL_MASK    (1u << TAD_IRQ_FATAL)
 #define TAD_IRQ_STDONE_MASK   (1u << TAD_IRQ_STDONE)
+#define TAD_IRQ_SCRUB_UE_MASK (1u << TAD_IRQ_SCRUB_UE)
 
 /* LAST_JOB and LAST_CAUSE */
 #define TAD_LAST_JOB_INDEX_LSB  0
@@ -119,7 +127,7 @@
 #define TAD_ERR_ADDR_HI_MASK   0x000000FFu
 #define TAD_ERR_DETAIL_MASK    0x000000FFu
 
-/* Word addresses in ERR_ADDR and INJ_ADDR */
+/* Word addresses in ERR_ADDR, INJ_ADDR and SCRUB_UE */
 #define TAD_SPM_ADDR_WORD_LSB     3
 #define TAD_ACC_ADDR_ROW_LSB      0
 #define TAD_ACC_ADDR_ROW_MASK     0x000000FFu
@@ -138,7 +146,8 @@
 #define TAD_ALM_LOCKSTEP  12
 #define TAD_ALM_SELFTEST  13
 #define TAD_ALM_WATCHDOG  14
-#define TAD_ALM_BITS      15
+#define TAD_ALM_SCRUB_UE  15
+#define TAD_ALM_BITS      16
 #define TAD_ALM_CE_MASK        (1u << TAD_ALM_CE)
 #define TAD_ALM_UE_MASK        (1u << TAD_ALM_UE)
 #define TAD_ALM_ECC_CE_MASK    (1u << TAD_ALM_ECC_CE)
@@ -148,6 +157,7 @@
 #define TAD_ALM_LOCKSTEP_MASK  (1u << TAD_ALM_LOCKSTEP)
 #define TAD_ALM_SELFTEST_MASK  (1u << TAD_ALM_SELFTEST)
 #define TAD_ALM_WATCHDOG_MASK  (1u << TAD_ALM_WATCHDOG)
+#define TAD_ALM_SCRUB_UE_MASK  (1u << TAD_ALM_SCRUB_UE)
 
 /* SELFTEST_FIRED: a checker the self-test made fire */
 #define TAD_ST_ARRAY_INT  0
@@ -175,6 +185,25 @@
 #define TAD_INJ_BIT0_MASK   0x00007F00u
 #define TAD_INJ_BIT1_MASK   0x007F0000u
 
+/* SCRUB_CTRL, SCRUB_ROW and SCRUB_UE */
+#define TAD_SCRUB_ENABLE       0
+#define TAD_SCRUB_INTERVAL_LSB 16
+#define TAD_SCRUB_ROW_LSB      0
+#define TAD_SCRUB_UE_ADDR_LSB  0
+#define TAD_SCRUB_UE_FULL      30
+#define TAD_SCRUB_UE_VALID     31
+#define TAD_SCRUB_ENABLE_MASK   (1u << TAD_SCRUB_ENABLE)
+#define TAD_SCRUB_INTERVAL_MASK 0xFFFF0000u
+#define TAD_SCRUB_ROW_MASK      0x0000FFFFu
+#define TAD_SCRUB_UE_ADDR_MASK  0x0007FFFFu
+#define TAD_SCRUB_UE_FULL_MASK  (1u << TAD_SCRUB_UE_FULL)
+#define TAD_SCRUB_UE_VALID_MASK (1u << TAD_SCRUB_UE_VALID)
+/* Fewest cycles between two scrub reads, whatever INTERVAL says */
+#define TAD_SCRUB_TURN          4
+#define TAD_SCRUB_INTERVAL_BITS 16
+/* Words the table of reported uncorrectable words holds */
+#define TAD_SCRUB_UE_ENTRIES    8
+
 /* Counter indices */
 #define TAD_CNT_BUSY          0
 #define TAD_CNT_ROWS          1
@@ -192,7 +221,10 @@
 #define TAD_CNT_RESIDUE       13
 #define TAD_CNT_TRANSPORT     14
 #define TAD_CNT_LOCKSTEP      15
-#define TAD_CNT_NUM           16
+#define TAD_CNT_SCRUB_READS   16
+#define TAD_CNT_SCRUB_CE      17
+#define TAD_CNT_SCRUB_UE      18
+#define TAD_CNT_NUM           19
 
 /* Element formats */
 #define TAD_FMT_INT4  0u

@@ -194,6 +194,17 @@ ECC error injection flips bit ``inj_bit0`` (and ``inj_bit1`` when
 ``inj_addr[7:0]`` is the row, ``inj_addr[15:8]`` the channel and the bit
 positions count in the 39-bit code word.
 
+The done comes in the cycle after the take and ARM falls one cycle later,
+so each target keeps a block of its own that stops a second take of the same
+arming. A write of INJ_CTRL must win over both. ``tad_csr`` therefore pulses
+``tad_csr_inj_new`` in the first cycle in which the written value is on
+``tad_csr_inj_*`` (the cycle after the write takes effect) and ignores a done
+that arrives in that cycle, and both targets treat their block as clear while
+the pulse is high. For example, with a take in cycle T and an INJ_CTRL write
+of ARM 1 taking effect in the same cycle, the done and the pulse meet in
+T + 1, ARM stays set, and a write to the target word in T + 1 or later takes
+the new injection.
+
 DMA
 ---
 

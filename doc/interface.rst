@@ -851,7 +851,7 @@ INJ_ADDR      31:0    ADDR       target word (see ECC error injection)
 SCRUB_CTRL    0       ENABLE     run the background scrub
 SCRUB_CTRL    31:16   INTERVAL   fewest cycles from one scrub read to the next, 0 acting as 1
 SCRUB_ROW     15:0    NEXT       the 32-byte row that the scrub reads next
-SCRUB_SWEEPS  31:0    COUNT      sweeps completed, wrapping at 2^32
+SCRUB_SWEEPS  31:0    COUNT      sweeps completed, wrapping at 2^32 and cleared by reset only (CTRL.CNTCLR leaves it)
 SCRUB_UE      18:0    ADDR       byte address of the first word that the scrub reported since VALID was cleared (bits 2:0 read as zero)
 SCRUB_UE      30      FULL       the table of reported words is full
 SCRUB_UE      31      VALID      ADDR holds a report (W1C, which leaves ADDR as it was)

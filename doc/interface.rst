@@ -1126,7 +1126,7 @@ bit   name        meaning
 15    SCRUB_UE    the scrub reported an uncorrectable word (no job is aborted)
 ====  ==========  ============================================
 
-Clearing CE or UE clears the output and leaves the source bits 8 to 14 set
+Clearing CE or UE clears the output and leaves the source bits 8 to 15 set
 until they are written as well. An event that lasts sets its bits again in
 every cycle of it, so the output rises again at once. No ALARM bit keeps a
 job from being fetched or resumed. ``alarm_ue`` also rises on entry to the

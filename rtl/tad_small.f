@@ -93,5 +93,6 @@ rtl/tad_spm_cwb.v
 rtl/tad_spm_pair.v
 rtl/tad_spm_res_chk.v
 rtl/tad_spm_rport.v
+rtl/tad_spm_scrub.v
 rtl/tad_sync_rst.v
 rtl/tad_top.v

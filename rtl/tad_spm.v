@@ -2,7 +2,8 @@
 // pair grants one requester per cycle and registers it into its word RAMs, and
 // the reading port registers the RAM data, corrects it and returns it
 // TAD_SPM_RD_LAT cycles after the grant. Corrected words go back through a
-// small queue that competes as a fifth requester. After reset a zero-fill
+// small queue that competes as a fifth requester, and the background scrub
+// takes a pair only when nothing else asks for it. After reset a zero-fill
 // writes every line of all pairs in parallel.
 module tad_spm (
     clk,
@@ -43,6 +44,7 @@ module tad_spm (
     tad_csr_inj_bit0,
     tad_csr_inj_bit1,
     tad_csr_inj_addr,
+    tad_csr_inj_new,
     tad_spm_inj_done,
     tad_spm_ce,
     tad_spm_ue,
@@ -51,7 +53,17 @@ module tad_spm (
     tad_spm_alm_transport,
     tad_spm_filled,
     tad_res_st_dma_step,
-    tad_spm_st_dma_all
+    tad_spm_st_dma_all,
+    tad_csr_scrub_en,
+    tad_csr_scrub_interval,
+    tad_res_st_busy,
+    tad_spm_scrub_row,
+    tad_spm_scrub_read,
+    tad_spm_scrub_sweep,
+    tad_spm_scrub_ce_count,
+    tad_spm_scrub_ue_count,
+    tad_spm_scrub_ue_addr,
+    tad_spm_scrub_full
 );
 
   `include "tad_defs.vh"
@@ -99,6 +111,7 @@ module tad_spm (
   input wire [6:0] tad_csr_inj_bit0;
   input wire [6:0] tad_csr_inj_bit1;
   input wire [31:0] tad_csr_inj_addr;
+  input wire tad_csr_inj_new;
   output wire tad_spm_inj_done;
   // ECC events and zero-fill
   output wire tad_spm_ce;
@@ -110,6 +123,17 @@ module tad_spm (
   // self-test of the DMA write port check
   input wire tad_res_st_dma_step;
   output wire tad_spm_st_dma_all;
+  // background scrub
+  input wire tad_csr_scrub_en;
+  input wire [TAD_SCRUB_INTERVAL_BITS-1:0] tad_csr_scrub_interval;
+  input wire tad_res_st_busy;
+  output wire [TAD_SPM_ROW_AW-1:0] tad_spm_scrub_row;
+  output wire tad_spm_scrub_read;
+  output wire tad_spm_scrub_sweep;
+  output wire [2:0] tad_spm_scrub_ce_count;
+  output wire [2:0] tad_spm_scrub_ue_count;
+  output wire [TAD_SPM_WORD_AW-1:0] tad_spm_scrub_ue_addr;
+  output wire tad_spm_scrub_full;
 
 
   localparam LINE_AW = $clog2(TAD_SPM_DEPTH);
@@ -120,6 +144,7 @@ module tad_spm (
   localparam AGE_W = $clog2(TAD_SPM_AGE_LIMIT + 1);
   localparam [AGE_W-1:0] AGE_LIMIT = TAD_SPM_AGE_LIMIT;
   localparam SYN_BITS = 8;
+  localparam CWB_ENTRIES = 4;
   localparam [LINE_AW-1:0] LAST_LINE = {LINE_AW{1'b1}};
 
   // Requesters of a pair
@@ -128,7 +153,8 @@ module tad_spm (
   localparam REQ_B = 2;
   localparam REQ_DMA = 3;
   localparam REQ_CWB = 4;
-  localparam REQ_NUM = 5;
+  localparam REQ_SCRUB = 5;
+  localparam REQ_NUM = 6;
 
   // ECC event sources, lowest reported first
   localparam EVT_DMA = 0;
@@ -213,7 +239,10 @@ module tad_spm (
   assign tad_spm_inj_word = tad_csr_inj_addr[TAD_SPM_BYTE_AW-1:3];
   assign tad_spm_inj_flip = ({{(TAD_SPM_CODE - 1) {1'b0}}, 1'b1} << tad_csr_inj_bit0)
                           ^ ({{(TAD_SPM_CODE - 1) {1'b0}}, tad_csr_inj_double} << tad_csr_inj_bit1);
-  assign tad_spm_inj_live = tad_csr_inj_arm & ~tad_csr_inj_target & ~tad_spm_inj_used;
+  // A newly written INJ_CTRL arms a fresh injection even while the block of
+  // the previous one, taken in the cycle of the write or the one before, is set
+  assign tad_spm_inj_live = tad_csr_inj_arm & ~tad_csr_inj_target
+                          & (~tad_spm_inj_used | tad_csr_inj_new);
 
   genvar word;
   generate
@@ -260,7 +289,8 @@ module tad_spm (
       tad_spm_inj_used    <= 1'b0;
       tad_spm_inj_done_s1 <= 1'b0;
     end else begin
-      tad_spm_inj_used    <= tad_csr_inj_arm & (tad_spm_inj_used | tad_spm_inj_hit);
+      tad_spm_inj_used    <= tad_csr_inj_arm
+                           & ((tad_spm_inj_used & ~tad_csr_inj_new) | tad_spm_inj_hit);
       tad_spm_inj_done_s1 <= tad_spm_inj_hit;
     end
   end
@@ -347,11 +377,12 @@ module tad_spm (
     end
   end
 
-  assign tad_spm_aged[REQ_A]   = 1'b0;
-  assign tad_spm_aged[REQ_WB]  = (tad_spm_wb_age == AGE_LIMIT);
-  assign tad_spm_aged[REQ_B]   = (tad_spm_b_age == AGE_LIMIT);
+  assign tad_spm_aged[REQ_A] = 1'b0;
+  assign tad_spm_aged[REQ_WB] = (tad_spm_wb_age == AGE_LIMIT);
+  assign tad_spm_aged[REQ_B] = (tad_spm_b_age == AGE_LIMIT);
   assign tad_spm_aged[REQ_DMA] = (tad_spm_dma_age == AGE_LIMIT);
   assign tad_spm_aged[REQ_CWB] = (tad_spm_cwb_age == AGE_LIMIT);
+  assign tad_spm_aged[REQ_SCRUB] = 1'b0;
 
   // Pairs
   wire [TAD_SPM_PAIRS*REQ_NUM-1:0] tad_spm_arb_gnt;
@@ -365,6 +396,13 @@ module tad_spm (
   wire [TAD_SPM_PAIRS-1:0] tad_spm_dma_gnt_pair;
   wire [TAD_SPM_PAIRS-1:0] tad_spm_wb_gnt_pair;
   wire [TAD_SPM_PAIRS-1:0] tad_spm_cwb_gnt_pair;
+  wire [TAD_SPM_PAIRS-1:0] tad_spm_scrub_gnt_pair;
+  wire tad_spm_scrub_req;
+  wire [PAIR_AW-1:0] tad_spm_scrub_pair;
+  wire [LINE_AW-1:0] tad_spm_scrub_line;
+  wire [LINE_WORDS-1:0] tad_spm_scrub_we;
+  wire [LINE_CODE-1:0] tad_spm_scrub_code;
+  wire tad_spm_scrub_gnt;
 
   genvar pair;
   generate
@@ -386,11 +424,12 @@ module tad_spm (
         );
       end
 
-      assign tad_spm_pair_req[REQ_A]   = tad_opf_spma_req & (tad_spm_a_pair == pair);
-      assign tad_spm_pair_req[REQ_WB]  = tad_ppu_wb_req & (tad_spm_wb_pair == pair);
-      assign tad_spm_pair_req[REQ_B]   = tad_opf_spmb_req & (tad_spm_b_pair == pair);
+      assign tad_spm_pair_req[REQ_A] = tad_opf_spma_req & (tad_spm_a_pair == pair);
+      assign tad_spm_pair_req[REQ_WB] = tad_ppu_wb_req & (tad_spm_wb_pair == pair);
+      assign tad_spm_pair_req[REQ_B] = tad_opf_spmb_req & (tad_spm_b_pair == pair);
       assign tad_spm_pair_req[REQ_DMA] = tad_dma_spm_req & (tad_spm_dma_pair == pair);
       assign tad_spm_pair_req[REQ_CWB] = tad_spm_cwb_req & (tad_spm_cwb_pair == pair);
+      assign tad_spm_pair_req[REQ_SCRUB] = tad_spm_scrub_req & (tad_spm_scrub_pair == pair);
 
       tad_spm_arb u_arb (
           .tad_spm_arb_en  (tad_spm_fill_done),
@@ -399,11 +438,12 @@ module tad_spm (
           .tad_spm_arb_gnt (tad_spm_arb_gnt[pair*REQ_NUM+:REQ_NUM])
       );
 
-      assign tad_spm_a_gnt_pair[pair]   = tad_spm_arb_gnt[pair*REQ_NUM+REQ_A];
-      assign tad_spm_b_gnt_pair[pair]   = tad_spm_arb_gnt[pair*REQ_NUM+REQ_B];
+      assign tad_spm_a_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_A];
+      assign tad_spm_b_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_B];
       assign tad_spm_dma_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_DMA];
-      assign tad_spm_wb_gnt_pair[pair]  = tad_spm_arb_gnt[pair*REQ_NUM+REQ_WB];
+      assign tad_spm_wb_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_WB];
       assign tad_spm_cwb_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_CWB];
+      assign tad_spm_scrub_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_SCRUB];
 
       tad_spm_pair u_pair (
           .clk                 (clk),
@@ -417,13 +457,16 @@ module tad_spm (
           .tad_spm_dma_line    (tad_spm_dma_line),
           .tad_spm_wb_line     (tad_spm_wb_line),
           .tad_spm_cwb_line    (tad_spm_cwb_line),
+          .tad_spm_scrub_line  (tad_spm_scrub_line),
           .tad_spm_dma_we      (tad_dma_spm_we),
           .tad_spm_dma_bank    (tad_spm_dma_bank),
           .tad_spm_wb_mask     (tad_ppu_wb_mask),
           .tad_spm_cwb_word    (tad_spm_cwb_word),
+          .tad_spm_scrub_we    (tad_spm_scrub_we),
           .tad_spm_dma_code    (tad_spm_dma_code),
           .tad_spm_wb_code     (tad_spm_wb_code),
           .tad_spm_cwb_code    (tad_spm_cwb_code),
+          .tad_spm_scrub_code  (tad_spm_scrub_code),
           .tad_spm_pair_rdata  (tad_spm_pair_rdata[pair*LINE_CODE+:LINE_CODE]),
           .tad_spm_pair_we_s1  (tad_spm_pair_we_s1[pair*LINE_WORDS+:LINE_WORDS]),
           .tad_spm_pair_line_s1(tad_spm_pair_line_s1[pair*LINE_AW+:LINE_AW]),
@@ -433,11 +476,12 @@ module tad_spm (
     end
   endgenerate
 
-  assign tad_spm_a_gnt   = |tad_spm_a_gnt_pair;
-  assign tad_spm_b_gnt   = |tad_spm_b_gnt_pair;
+  assign tad_spm_a_gnt = |tad_spm_a_gnt_pair;
+  assign tad_spm_b_gnt = |tad_spm_b_gnt_pair;
   assign tad_spm_dma_gnt = |tad_spm_dma_gnt_pair;
-  assign tad_spm_wb_gnt  = |tad_spm_wb_gnt_pair;
+  assign tad_spm_wb_gnt = |tad_spm_wb_gnt_pair;
   assign tad_spm_cwb_gnt = |tad_spm_cwb_gnt_pair;
+  assign tad_spm_scrub_gnt = |tad_spm_scrub_gnt_pair;
 
   // Read tracking up to the RAM data
   reg tad_spm_a_valid_s1;
@@ -471,6 +515,29 @@ module tad_spm (
       tad_spm_b_valid_s2   <= tad_spm_b_valid_s1;
       tad_spm_dma_valid_s1 <= tad_spm_dma_gnt & ~tad_dma_spm_we;
       tad_spm_dma_valid_s2 <= tad_spm_dma_valid_s1;
+    end
+  end
+
+  // Port writes, for the scrub
+  reg tad_spm_dma_wr_s1;
+  reg tad_spm_wb_wr_s1;
+  reg [TAD_SPM_ROW_AW-1:0] tad_spm_wb_row_s1;
+  reg [LINE_WORDS-1:0] tad_spm_wb_mask_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_spm_dma_wr_s1 <= 1'b0;
+      tad_spm_wb_wr_s1  <= 1'b0;
+    end else begin
+      tad_spm_dma_wr_s1 <= tad_spm_dma_gnt & tad_dma_spm_we;
+      tad_spm_wb_wr_s1  <= tad_spm_wb_gnt;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tad_spm_wb_gnt) begin
+      tad_spm_wb_row_s1  <= tad_ppu_wb_addr;
+      tad_spm_wb_mask_s1 <= tad_ppu_wb_mask;
     end
   end
 
@@ -658,7 +725,14 @@ module tad_spm (
 
   assign tad_spm_ce_row = tad_spm_ce_addr[TAD_SPM_WORD_AW-1:2];
 
-  tad_spm_cwb u_cwb (
+  wire [CWB_ENTRIES-1:0] tad_spm_cwb_held;
+  wire [CWB_ENTRIES*PAIR_AW-1:0] tad_spm_cwb_held_pair;
+  wire [CWB_ENTRIES*LINE_AW-1:0] tad_spm_cwb_held_line;
+  wire [CWB_ENTRIES*2-1:0] tad_spm_cwb_held_word;
+
+  tad_spm_cwb #(
+      .ENTRIES(CWB_ENTRIES)
+  ) u_cwb (
       .clk                  (clk),
       .rst_n                (rst_n),
       .tad_spm_cwb_push     (|tad_spm_evt_single),
@@ -675,7 +749,55 @@ module tad_spm (
       .tad_spm_cwb_pair     (tad_spm_cwb_pair),
       .tad_spm_cwb_line     (tad_spm_cwb_line),
       .tad_spm_cwb_word     (tad_spm_cwb_word),
-      .tad_spm_cwb_code     (tad_spm_cwb_code)
+      .tad_spm_cwb_code     (tad_spm_cwb_code),
+      .tad_spm_cwb_held     (tad_spm_cwb_held),
+      .tad_spm_cwb_held_pair(tad_spm_cwb_held_pair),
+      .tad_spm_cwb_held_line(tad_spm_cwb_held_line),
+      .tad_spm_cwb_held_word(tad_spm_cwb_held_word)
+  );
+
+  // Background scrub
+  tad_spm_scrub #(
+      .CWB_ENTRIES(CWB_ENTRIES)
+  ) u_scrub (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tad_csr_scrub_en      (tad_csr_scrub_en),
+      .tad_csr_scrub_interval(tad_csr_scrub_interval),
+      .tad_res_st_busy       (tad_res_st_busy),
+      .tad_spm_filled        (tad_spm_fill_done),
+      .tad_spm_scrub_gnt     (tad_spm_scrub_gnt),
+      .tad_spm_pair_rdata    (tad_spm_pair_rdata),
+      .tad_spm_pair_we_s1    (tad_spm_pair_we_s1),
+      .tad_spm_pair_line_s1  (tad_spm_pair_line_s1),
+      .tad_spm_a_rd_s1       (tad_spm_a_valid_s1),
+      .tad_spm_a_row_s1      (tad_spm_a_row_s1),
+      .tad_spm_b_rd_s1       (tad_spm_b_valid_s1),
+      .tad_spm_b_row_s1      (tad_spm_b_row_s1),
+      .tad_spm_dma_rd_s1     (tad_spm_dma_valid_s1),
+      .tad_spm_dma_wr_s1     (tad_spm_dma_wr_s1),
+      .tad_spm_dma_beat_s1   (tad_spm_dma_beat_s1),
+      .tad_spm_wb_wr_s1      (tad_spm_wb_wr_s1),
+      .tad_spm_wb_row_s1     (tad_spm_wb_row_s1),
+      .tad_spm_wb_mask_s1    (tad_spm_wb_mask_s1),
+      .tad_spm_inj_hit       (tad_spm_inj_hit),
+      .tad_spm_inj_word      (tad_spm_inj_word),
+      .tad_spm_cwb_held      (tad_spm_cwb_held),
+      .tad_spm_cwb_held_pair (tad_spm_cwb_held_pair),
+      .tad_spm_cwb_held_line (tad_spm_cwb_held_line),
+      .tad_spm_cwb_held_word (tad_spm_cwb_held_word),
+      .tad_spm_scrub_req     (tad_spm_scrub_req),
+      .tad_spm_scrub_pair    (tad_spm_scrub_pair),
+      .tad_spm_scrub_line    (tad_spm_scrub_line),
+      .tad_spm_scrub_we      (tad_spm_scrub_we),
+      .tad_spm_scrub_code    (tad_spm_scrub_code),
+      .tad_spm_scrub_row     (tad_spm_scrub_row),
+      .tad_spm_scrub_read    (tad_spm_scrub_read),
+      .tad_spm_scrub_sweep   (tad_spm_scrub_sweep),
+      .tad_spm_scrub_ce_count(tad_spm_scrub_ce_count),
+      .tad_spm_scrub_ue_count(tad_spm_scrub_ue_count),
+      .tad_spm_scrub_ue_addr (tad_spm_scrub_ue_addr),
+      .tad_spm_scrub_full    (tad_spm_scrub_full)
   );
 
 endmodule

@@ -4,7 +4,9 @@
 // after the read that found the error, so it never puts stale data over
 // newer data. A write granted one or two cycles after that read is still in
 // the pair registers when the entry is pushed and is checked there.
-module tad_spm_cwb (
+module tad_spm_cwb #(
+    parameter ENTRIES = 4
+) (
     clk,
     rst_n,
     tad_spm_cwb_push,
@@ -21,7 +23,11 @@ module tad_spm_cwb (
     tad_spm_cwb_pair,
     tad_spm_cwb_line,
     tad_spm_cwb_word,
-    tad_spm_cwb_code
+    tad_spm_cwb_code,
+    tad_spm_cwb_held,
+    tad_spm_cwb_held_pair,
+    tad_spm_cwb_held_line,
+    tad_spm_cwb_held_word
 );
 
   `include "tad_defs.vh"
@@ -29,7 +35,6 @@ module tad_spm_cwb (
   localparam LINE_AW = $clog2(TAD_SPM_DEPTH);
   localparam PAIR_AW = $clog2(TAD_SPM_PAIRS);
   localparam LINE_WORDS = 4;
-  localparam ENTRIES = 4;
 
   input wire clk;
   input wire rst_n;
@@ -48,6 +53,11 @@ module tad_spm_cwb (
   output reg [LINE_AW-1:0] tad_spm_cwb_line;
   output reg [1:0] tad_spm_cwb_word;
   output reg [TAD_SPM_CODE-1:0] tad_spm_cwb_code;
+  // live entries, for the scrub
+  output reg [ENTRIES-1:0] tad_spm_cwb_held;
+  output reg [ENTRIES*PAIR_AW-1:0] tad_spm_cwb_held_pair;
+  output reg [ENTRIES*LINE_AW-1:0] tad_spm_cwb_held_line;
+  output reg [ENTRIES*2-1:0] tad_spm_cwb_held_word;
 
   reg [ENTRIES-1:0] tad_spm_cwb_valid;
   reg [PAIR_AW-1:0] tad_spm_cwb_entry_pair[0:ENTRIES-1];
@@ -75,6 +85,15 @@ module tad_spm_cwb (
         & (tad_spm_pair_line_s1[tad_spm_cwb_entry_pair[entry]*LINE_AW+:LINE_AW]
            == tad_spm_cwb_entry_line[entry]);
       tad_spm_cwb_live[entry] = tad_spm_cwb_valid[entry] & ~tad_spm_cwb_hit[entry];
+    end
+  end
+
+  always @(*) begin
+    tad_spm_cwb_held = tad_spm_cwb_live;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      tad_spm_cwb_held_pair[entry*PAIR_AW+:PAIR_AW] = tad_spm_cwb_entry_pair[entry];
+      tad_spm_cwb_held_line[entry*LINE_AW+:LINE_AW] = tad_spm_cwb_entry_line[entry];
+      tad_spm_cwb_held_word[entry*2+:2] = tad_spm_cwb_entry_word[entry];
     end
   end
 

@@ -13,13 +13,16 @@ module tad_spm_pair (
     tad_spm_dma_line,
     tad_spm_wb_line,
     tad_spm_cwb_line,
+    tad_spm_scrub_line,
     tad_spm_dma_we,
     tad_spm_dma_bank,
     tad_spm_wb_mask,
     tad_spm_cwb_word,
+    tad_spm_scrub_we,
     tad_spm_dma_code,
     tad_spm_wb_code,
     tad_spm_cwb_code,
+    tad_spm_scrub_code,
     tad_spm_pair_rdata,
     tad_spm_pair_we_s1,
     tad_spm_pair_line_s1,
@@ -36,7 +39,8 @@ module tad_spm_pair (
   localparam REQ_B = 2;
   localparam REQ_DMA = 3;
   localparam REQ_CWB = 4;
-  localparam REQ_NUM = 5;
+  localparam REQ_SCRUB = 5;
+  localparam REQ_NUM = 6;
 
   input wire clk;
   input wire rst_n;
@@ -49,13 +53,16 @@ module tad_spm_pair (
   input wire [LINE_AW-1:0] tad_spm_dma_line;
   input wire [LINE_AW-1:0] tad_spm_wb_line;
   input wire [LINE_AW-1:0] tad_spm_cwb_line;
+  input wire [LINE_AW-1:0] tad_spm_scrub_line;
   input wire tad_spm_dma_we;
   input wire tad_spm_dma_bank;
   input wire [LINE_WORDS-1:0] tad_spm_wb_mask;
   input wire [1:0] tad_spm_cwb_word;
+  input wire [LINE_WORDS-1:0] tad_spm_scrub_we;
   input wire [2*TAD_SPM_CODE-1:0] tad_spm_dma_code;
   input wire [LINE_WORDS*TAD_SPM_CODE-1:0] tad_spm_wb_code;
   input wire [TAD_SPM_CODE-1:0] tad_spm_cwb_code;
+  input wire [LINE_WORDS*TAD_SPM_CODE-1:0] tad_spm_scrub_code;
   output wire [LINE_WORDS*TAD_SPM_CODE-1:0] tad_spm_pair_rdata;
   output reg [LINE_WORDS-1:0] tad_spm_pair_we_s1;
   output reg [LINE_AW-1:0] tad_spm_pair_line_s1;
@@ -105,6 +112,11 @@ module tad_spm_pair (
     end else if (tad_spm_arb_gnt[REQ_CWB]) begin
       tad_spm_pair_ce = tad_spm_pair_cwb_words;
       tad_spm_pair_we = tad_spm_pair_cwb_words;
+    end else if (tad_spm_arb_gnt[REQ_SCRUB]) begin
+      tad_spm_pair_ce = (|tad_spm_scrub_we) ? tad_spm_scrub_we : {LINE_WORDS{1'b1}};
+      tad_spm_pair_we = tad_spm_scrub_we;
+      tad_spm_pair_line = tad_spm_scrub_line;
+      tad_spm_pair_wdata = tad_spm_scrub_code;
     end
   end
 

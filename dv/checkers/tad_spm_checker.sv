@@ -27,7 +27,7 @@ module tad_spm_checker (
 
   `include "tad_defs.vh"
 
-  localparam REQ_NUM = 5;
+  localparam REQ_NUM = 6;
 
   input logic clk;
   input logic rst_n;

@@ -120,6 +120,7 @@ module tb_spm;
       .tad_csr_inj_bit0     (inj_bit0),
       .tad_csr_inj_bit1     (inj_bit1),
       .tad_csr_inj_addr     (inj_addr),
+      .tad_csr_inj_new      (1'b0),
       .tad_spm_inj_done     (inj_done),
       .tad_spm_ce           (spm_ce),
       .tad_spm_ue           (spm_ue),
@@ -128,7 +129,17 @@ module tb_spm;
       .tad_spm_alm_transport(alm_transport),
       .tad_spm_filled       (filled),
       .tad_res_st_dma_step  (1'b0),
-      .tad_spm_st_dma_all   ()
+      .tad_spm_st_dma_all   (),
+      .tad_csr_scrub_en     (1'b0),
+      .tad_csr_scrub_interval('0),
+      .tad_res_st_busy      (1'b0),
+      .tad_spm_scrub_row    (),
+      .tad_spm_scrub_read   (),
+      .tad_spm_scrub_sweep  (),
+      .tad_spm_scrub_ce_count(),
+      .tad_spm_scrub_ue_count(),
+      .tad_spm_scrub_ue_addr(),
+      .tad_spm_scrub_full   ()
   );
 
   // Bookkeeping

@@ -50,6 +50,7 @@ rtl/tad_ppu_wb.v
 rtl/tad_ppu_weight.v
 rtl/tad_ram_1r1w.v
 rtl/tad_ram_sp.v
+rtl/tad_res.v
 rtl/tad_res_alarm.v
 rtl/tad_res_bhalf.v
 rtl/tad_res_chk.v
@@ -65,6 +66,7 @@ rtl/tad_res_stage.v
 rtl/tad_res_weight.v
 rtl/tad_safe.v
 rtl/tad_safe_acc.v
+rtl/tad_safe_alarm.v
 rtl/tad_safe_array_valid.v
 rtl/tad_safe_burst.v
 rtl/tad_safe_cmdq.v

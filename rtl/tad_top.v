@@ -575,11 +575,10 @@ module tad_top (
   wire tad_ppu_tinfo_empty;
   wire tad_safe_lock_pix_mismatch;
 
-  // Lockstep comparators and burst tracker
+  // Lockstep copies and burst tracker
   wire [2:0] tad_cmd_job_state;
   wire tad_safe_lock_cmd_mismatch;
   wire tad_safe_lock_dma_mismatch;
-  wire tad_safe_burst_mismatch;
   wire tad_safe_drained;
   wire tad_safe_dma_idle;
 
@@ -590,26 +589,13 @@ module tad_top (
   wire [6:0] tad_res_st_lock_flip;
   wire tad_res_st_lock_step;
 
-  // tad_res_alarm
+  // tad_res
   wire tad_res_alm_residue;
   wire tad_res_alm_transport;
-
-  // tad_res_selftest
   wire tad_res_st_filled;
   wire tad_res_st_busy;
-  wire tad_res_st_tile_valid;
   wire tad_res_st_invert;
   wire tad_res_st_inv_fp;
-  wire [3:0] tad_res_st_fmt;
-  wire [1:0] tad_res_st_mode;
-  wire [19:0] tad_res_st_a_base;
-  wire [15:0] tad_res_st_in_c;
-  wire [11:0] tad_res_st_chunks;
-  wire [15:0] tad_res_st_passes;
-  wire [19:0] tad_res_st_b_ch_stride;
-  wire tad_res_st_load_params;
-  wire tad_res_st_first_run;
-  wire tad_res_st_last_run;
   wire tad_res_st_done;
   wire tad_res_st_pass;
   wire [TAD_ST_BITS-1:0] tad_res_st_fired;
@@ -619,11 +605,69 @@ module tad_top (
   wire tad_acc_st_all;
   wire tad_ppu_st_all;
   wire [TAD_ST_ELEM_CHECKS-1:0] tad_ppu_st_elem;
-  wire [2:0] tad_res_st_ew_op;
   wire tad_res_st_dma_go;
   wire tad_res_st_dma_step;
   wire tad_spm_st_dma_all;
   wire tad_dma_st_w_all;
+
+  // Job configuration and tile command, the self-test's while it runs
+  wire [3:0] tad_res_cfg_afmt;
+  wire [7:0] tad_res_cfg_padv;
+  wire tad_res_tile_valid;
+  wire [19:0] tad_res_tile_a_base;
+  wire [19:0] tad_res_tile_a_pix_stride;
+  wire [19:0] tad_res_tile_a_line_stride;
+  wire [15:0] tad_res_tile_band_row0;
+  wire [15:0] tad_res_tile_in_h;
+  wire [15:0] tad_res_tile_in_w;
+  wire [15:0] tad_res_tile_in_c;
+  wire [15:0] tad_res_tile_oh0;
+  wire [8:0] tad_res_tile_rows;
+  wire [8:0] tad_res_tile_out_w;
+  wire [8:0] tad_res_tile_pixels;
+  wire [3:0] tad_res_tile_kh;
+  wire [3:0] tad_res_tile_kw;
+  wire [3:0] tad_res_tile_sh;
+  wire [3:0] tad_res_tile_sw;
+  wire [3:0] tad_res_tile_dh;
+  wire [3:0] tad_res_tile_dw;
+  wire [3:0] tad_res_tile_pt;
+  wire [3:0] tad_res_tile_pl;
+  wire [11:0] tad_res_tile_chunks;
+  wire [15:0] tad_res_tile_pass_count;
+  wire [3:0] tad_res_tile_kr0;
+  wire [3:0] tad_res_tile_kc0;
+  wire [11:0] tad_res_tile_chunk0;
+  wire [19:0] tad_res_tile_b_base;
+  wire [19:0] tad_res_tile_b_ch_stride;
+  wire [19:0] tad_res_tile_param_addr;
+  wire tad_res_tile_load_params;
+  wire tad_res_tile_first_run;
+  wire tad_res_tile_last_run;
+  wire [TAD_CH_BITS:0] tad_res_tile_nvalid;
+  wire [19:0] tad_res_tile_c_base;
+  wire [19:0] tad_res_tile_c_pix_stride;
+  wire [19:0] tad_res_tile_c_line_stride;
+  wire tad_res_tile_a_release;
+  wire tad_res_tile_b_release;
+  wire tad_res_tile_c_done;
+  wire [3:0] tad_res_cfg_ofmt;
+  wire [1:0] tad_res_cfg_mode;
+  wire [4:0] tad_res_tile_lane_base;
+  wire tad_res_cfg_asigned;
+  wire tad_res_cfg_bsigned;
+  wire tad_res_cfg_osigned;
+  wire [1:0] tad_res_cfg_act;
+  wire [7:0] tad_res_cfg_ozp;
+  wire [7:0] tad_res_cfg_cmin;
+  wire [7:0] tad_res_cfg_cmax;
+  wire [2:0] tad_res_cfg_ew_op;
+  wire [15:0] tad_res_cfg_ew_sa;
+  wire [15:0] tad_res_cfg_ew_sb;
+  wire [7:0] tad_res_cfg_ew_za;
+  wire [7:0] tad_res_cfg_ew_zb;
+  wire [5:0] tad_res_cfg_ew_shift;
+  wire [3:0] tad_res_agen_afmt;
 
   tad_csr u_csr (
       .clk(clk),
@@ -1006,47 +1050,47 @@ module tad_top (
   tad_opf u_opf (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_afmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_afmt),
-      .tad_cmd_cfg_padv(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_padv),
-      .tad_cmd_tile_valid(tad_cmd_tile_valid | tad_res_st_tile_valid),
+      .tad_cmd_cfg_afmt(tad_res_cfg_afmt),
+      .tad_cmd_cfg_padv(tad_res_cfg_padv),
+      .tad_cmd_tile_valid(tad_res_tile_valid),
       .tad_opf_tile_ready(tad_opf_tile_ready),
-      .tad_cmd_tile_a_base(tad_res_st_busy ? tad_res_st_a_base : tad_cmd_tile_a_base),
-      .tad_cmd_tile_a_pix_stride(tad_res_st_busy ? TAD_ST_A_STRIDE : tad_cmd_tile_a_pix_stride),
-      .tad_cmd_tile_a_line_stride(tad_res_st_busy ? TAD_ST_A_STRIDE : tad_cmd_tile_a_line_stride),
-      .tad_cmd_tile_band_row0(tad_res_st_busy ? 16'd0 : tad_cmd_tile_band_row0),
-      .tad_cmd_tile_in_h(tad_res_st_busy ? 16'd1 : tad_cmd_tile_in_h),
-      .tad_cmd_tile_in_w(tad_res_st_busy ? 16'd1 : tad_cmd_tile_in_w),
-      .tad_cmd_tile_in_c(tad_res_st_busy ? tad_res_st_in_c : tad_cmd_tile_in_c),
-      .tad_cmd_tile_oh0(tad_res_st_busy ? 16'd0 : tad_cmd_tile_oh0),
-      .tad_cmd_tile_rows(tad_res_st_busy ? 9'd1 : tad_cmd_tile_rows),
-      .tad_cmd_tile_out_w(tad_res_st_busy ? 9'd1 : tad_cmd_tile_out_w),
-      .tad_cmd_tile_pixels(tad_res_st_busy ? 9'd1 : tad_cmd_tile_pixels),
-      .tad_cmd_tile_kh(tad_res_st_busy ? 4'd1 : tad_cmd_tile_kh),
-      .tad_cmd_tile_kw(tad_res_st_busy ? 4'd1 : tad_cmd_tile_kw),
-      .tad_cmd_tile_sh(tad_res_st_busy ? 4'd1 : tad_cmd_tile_sh),
-      .tad_cmd_tile_sw(tad_res_st_busy ? 4'd1 : tad_cmd_tile_sw),
-      .tad_cmd_tile_dh(tad_res_st_busy ? 4'd1 : tad_cmd_tile_dh),
-      .tad_cmd_tile_dw(tad_res_st_busy ? 4'd1 : tad_cmd_tile_dw),
-      .tad_cmd_tile_pt(tad_res_st_busy ? 4'd0 : tad_cmd_tile_pt),
-      .tad_cmd_tile_pl(tad_res_st_busy ? 4'd0 : tad_cmd_tile_pl),
-      .tad_cmd_tile_chunks(tad_res_st_busy ? tad_res_st_chunks : tad_cmd_tile_chunks),
-      .tad_cmd_tile_pass_count(tad_res_st_busy ? tad_res_st_passes : tad_cmd_tile_pass_count),
-      .tad_cmd_tile_kr0(tad_res_st_busy ? 4'd0 : tad_cmd_tile_kr0),
-      .tad_cmd_tile_kc0(tad_res_st_busy ? 4'd0 : tad_cmd_tile_kc0),
-      .tad_cmd_tile_chunk0(tad_res_st_busy ? 12'd0 : tad_cmd_tile_chunk0),
-      .tad_cmd_tile_b_base(tad_res_st_busy ? TAD_ST_B_BASE : tad_cmd_tile_b_base),
-      .tad_cmd_tile_b_ch_stride(tad_res_st_busy ? tad_res_st_b_ch_stride : tad_cmd_tile_b_ch_stride),
-      .tad_cmd_tile_param_addr(tad_res_st_busy ? TAD_ST_PARAM_ADDR : tad_cmd_tile_param_addr),
-      .tad_cmd_tile_load_params(tad_res_st_busy ? tad_res_st_load_params : tad_cmd_tile_load_params),
-      .tad_cmd_tile_first_run(tad_res_st_busy ? tad_res_st_first_run : tad_cmd_tile_first_run),
-      .tad_cmd_tile_last_run(tad_res_st_busy ? tad_res_st_last_run : tad_cmd_tile_last_run),
-      .tad_cmd_tile_nvalid(tad_res_st_busy ? TAD_ST_NVALID : tad_cmd_tile_nvalid),
-      .tad_cmd_tile_c_base(tad_res_st_busy ? TAD_ST_C_BASE : tad_cmd_tile_c_base),
-      .tad_cmd_tile_c_pix_stride(tad_res_st_busy ? TAD_ST_C_STRIDE : tad_cmd_tile_c_pix_stride),
-      .tad_cmd_tile_c_line_stride(tad_res_st_busy ? TAD_ST_C_STRIDE : tad_cmd_tile_c_line_stride),
-      .tad_cmd_tile_a_release(tad_res_st_busy ? 1'b0 : tad_cmd_tile_a_release),
-      .tad_cmd_tile_b_release(tad_res_st_busy ? 1'b0 : tad_cmd_tile_b_release),
-      .tad_cmd_tile_c_done(tad_res_st_busy ? 1'b0 : tad_cmd_tile_c_done),
+      .tad_cmd_tile_a_base(tad_res_tile_a_base),
+      .tad_cmd_tile_a_pix_stride(tad_res_tile_a_pix_stride),
+      .tad_cmd_tile_a_line_stride(tad_res_tile_a_line_stride),
+      .tad_cmd_tile_band_row0(tad_res_tile_band_row0),
+      .tad_cmd_tile_in_h(tad_res_tile_in_h),
+      .tad_cmd_tile_in_w(tad_res_tile_in_w),
+      .tad_cmd_tile_in_c(tad_res_tile_in_c),
+      .tad_cmd_tile_oh0(tad_res_tile_oh0),
+      .tad_cmd_tile_rows(tad_res_tile_rows),
+      .tad_cmd_tile_out_w(tad_res_tile_out_w),
+      .tad_cmd_tile_pixels(tad_res_tile_pixels),
+      .tad_cmd_tile_kh(tad_res_tile_kh),
+      .tad_cmd_tile_kw(tad_res_tile_kw),
+      .tad_cmd_tile_sh(tad_res_tile_sh),
+      .tad_cmd_tile_sw(tad_res_tile_sw),
+      .tad_cmd_tile_dh(tad_res_tile_dh),
+      .tad_cmd_tile_dw(tad_res_tile_dw),
+      .tad_cmd_tile_pt(tad_res_tile_pt),
+      .tad_cmd_tile_pl(tad_res_tile_pl),
+      .tad_cmd_tile_chunks(tad_res_tile_chunks),
+      .tad_cmd_tile_pass_count(tad_res_tile_pass_count),
+      .tad_cmd_tile_kr0(tad_res_tile_kr0),
+      .tad_cmd_tile_kc0(tad_res_tile_kc0),
+      .tad_cmd_tile_chunk0(tad_res_tile_chunk0),
+      .tad_cmd_tile_b_base(tad_res_tile_b_base),
+      .tad_cmd_tile_b_ch_stride(tad_res_tile_b_ch_stride),
+      .tad_cmd_tile_param_addr(tad_res_tile_param_addr),
+      .tad_cmd_tile_load_params(tad_res_tile_load_params),
+      .tad_cmd_tile_first_run(tad_res_tile_first_run),
+      .tad_cmd_tile_last_run(tad_res_tile_last_run),
+      .tad_cmd_tile_nvalid(tad_res_tile_nvalid),
+      .tad_cmd_tile_c_base(tad_res_tile_c_base),
+      .tad_cmd_tile_c_pix_stride(tad_res_tile_c_pix_stride),
+      .tad_cmd_tile_c_line_stride(tad_res_tile_c_line_stride),
+      .tad_cmd_tile_a_release(tad_res_tile_a_release),
+      .tad_cmd_tile_b_release(tad_res_tile_b_release),
+      .tad_cmd_tile_c_done(tad_res_tile_c_done),
       .tad_opf_a_release(tad_opf_a_release),
       .tad_opf_b_release(tad_opf_b_release),
       .tad_cmd_flush(tad_cmd_flush),
@@ -1091,7 +1135,7 @@ module tad_top (
       .tad_opf_tinfo_nvalid(tad_opf_tinfo_nvalid),
       .tad_opf_tinfo_c_done(tad_opf_tinfo_c_done),
       .tad_ppu_credit(tad_ppu_credit),
-      .tad_cmd_cfg_ofmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_ofmt),
+      .tad_cmd_cfg_ofmt(tad_res_cfg_ofmt),
       .tad_opf_ev_issue(tad_opf_ev_issue),
       .tad_opf_ev_active(tad_opf_ev_active),
       .tad_opf_ev_stall_a(tad_opf_ev_stall_a),
@@ -1132,8 +1176,8 @@ module tad_top (
       .tad_opf_agen_alloc_release(tad_opf_agen_alloc_release),
       .tad_opf_agen_busy(tad_opf_agen_busy),
       .tad_opf_aret_space(tad_opf_aret_space),
-      .tad_cmd_cfg_mode(tad_res_st_busy ? tad_res_st_mode : tad_cmd_cfg_mode),
-      .tad_cmd_tile_lane_base(tad_res_st_busy ? 5'd0 : tad_cmd_tile_lane_base),
+      .tad_cmd_cfg_mode(tad_res_cfg_mode),
+      .tad_cmd_tile_lane_base(tad_res_tile_lane_base),
       .tad_opf_row_lane(tad_opf_row_lane),
       .tad_opf_lane_valid(tad_opf_lane_valid),
       .tad_opf_lane_first(tad_opf_lane_first),
@@ -1197,9 +1241,9 @@ module tad_top (
   tad_array u_array (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_afmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_afmt),
-      .tad_cmd_cfg_asigned(tad_res_st_busy | tad_cmd_cfg_asigned),
-      .tad_cmd_cfg_bsigned(tad_res_st_busy | tad_cmd_cfg_bsigned),
+      .tad_cmd_cfg_afmt(tad_res_cfg_afmt),
+      .tad_cmd_cfg_asigned(tad_res_cfg_asigned),
+      .tad_cmd_cfg_bsigned(tad_res_cfg_bsigned),
       .tad_opf_stage_valid(tad_opf_stage_valid),
       .tad_opf_a_word(tad_opf_a_word),
       .tad_opf_a_res(tad_opf_a_res),
@@ -1269,12 +1313,12 @@ module tad_top (
   tad_ppu u_ppu (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_cmd_cfg_ofmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_ofmt),
-      .tad_cmd_cfg_osigned(tad_res_st_busy | tad_cmd_cfg_osigned),
-      .tad_cmd_cfg_act(tad_res_st_busy ? TAD_ACT_NONE : tad_cmd_cfg_act),
-      .tad_cmd_cfg_ozp(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_ozp),
-      .tad_cmd_cfg_cmin(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_cmin),
-      .tad_cmd_cfg_cmax(tad_res_st_busy ? 8'd0 : tad_cmd_cfg_cmax),
+      .tad_cmd_cfg_ofmt(tad_res_cfg_ofmt),
+      .tad_cmd_cfg_osigned(tad_res_cfg_osigned),
+      .tad_cmd_cfg_act(tad_res_cfg_act),
+      .tad_cmd_cfg_ozp(tad_res_cfg_ozp),
+      .tad_cmd_cfg_cmin(tad_res_cfg_cmin),
+      .tad_cmd_cfg_cmax(tad_res_cfg_cmax),
       .tad_cmd_cfg_fsat(tad_cmd_cfg_fsat),
       .tad_opf_param_valid(tad_opf_param_valid),
       .tad_opf_param_half(tad_opf_param_half),
@@ -1328,15 +1372,15 @@ module tad_top (
       .tad_res_st_invert(tad_res_st_invert),
       .tad_ppu_st_all(tad_ppu_st_all),
       .tad_ppu_st_elem(tad_ppu_st_elem),
-      .tad_cmd_cfg_mode(tad_res_st_busy ? tad_res_st_mode : tad_cmd_cfg_mode),
-      .tad_cmd_cfg_ew_op(tad_res_st_busy ? tad_res_st_ew_op : tad_cmd_cfg_ew_op),
-      .tad_cmd_cfg_ew_sa(tad_res_st_busy ? TAD_ST_EW_SCALE : tad_cmd_cfg_ew_sa),
-      .tad_cmd_cfg_ew_sb(tad_res_st_busy ? TAD_ST_EW_SCALE : tad_cmd_cfg_ew_sb),
-      .tad_cmd_cfg_ew_za(tad_res_st_busy ? TAD_ST_EW_ZERO : tad_cmd_cfg_ew_za),
-      .tad_cmd_cfg_ew_zb(tad_res_st_busy ? TAD_ST_EW_ZERO : tad_cmd_cfg_ew_zb),
-      .tad_cmd_cfg_ew_shift(tad_res_st_busy ? TAD_ST_EW_SHIFT : tad_cmd_cfg_ew_shift),
-      .tad_cmd_cfg_asigned(tad_res_st_busy | tad_cmd_cfg_asigned),
-      .tad_cmd_cfg_bsigned(tad_res_st_busy | tad_cmd_cfg_bsigned),
+      .tad_cmd_cfg_mode(tad_res_cfg_mode),
+      .tad_cmd_cfg_ew_op(tad_res_cfg_ew_op),
+      .tad_cmd_cfg_ew_sa(tad_res_cfg_ew_sa),
+      .tad_cmd_cfg_ew_sb(tad_res_cfg_ew_sb),
+      .tad_cmd_cfg_ew_za(tad_res_cfg_ew_za),
+      .tad_cmd_cfg_ew_zb(tad_res_cfg_ew_zb),
+      .tad_cmd_cfg_ew_shift(tad_res_cfg_ew_shift),
+      .tad_cmd_cfg_asigned(tad_res_cfg_asigned),
+      .tad_cmd_cfg_bsigned(tad_res_cfg_bsigned),
       .tad_opf_lane_valid(tad_opf_lane_valid),
       .tad_opf_lane_first(tad_opf_lane_first),
       .tad_opf_lane_last(tad_opf_lane_last),
@@ -1377,14 +1421,6 @@ module tad_top (
       .tad_acc_err_syn(tad_acc_err_syn),
       .tad_res_alm_residue(tad_res_alm_residue),
       .tad_res_alm_transport(tad_res_alm_transport),
-      .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),
-      .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
-      .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch),
-      .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch),
-      .tad_safe_lock_issue_mismatch(tad_safe_lock_issue_mismatch),
-      .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
-      .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
-      .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_cmd_flag_err(tad_cmd_flag_err),
       .tad_cmd_hold_err(tad_cmd_hold_err),
       .tad_cmd_aborting(tad_cmd_aborting),
@@ -1406,13 +1442,8 @@ module tad_top (
       .tad_safe_ev_ecc_ue(tad_safe_ev_ecc_ue),
       .tad_safe_ev_residue(tad_safe_ev_residue),
       .tad_safe_ev_transport(tad_safe_ev_transport),
-      .tad_safe_ev_lockstep(tad_safe_ev_lockstep)
-  );
-
-  // Delayed lockstep of the command processor and DMA control
-  tad_safe_lock_cmd u_safe_lock_cmd (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
+      .tad_safe_ev_lockstep(tad_safe_ev_lockstep),
+      .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),
       .tad_csr_enable(tad_csr_enable),
       .tad_csr_ring_base(tad_csr_ring_base),
       .tad_csr_ring_size(tad_csr_ring_size),
@@ -1421,10 +1452,7 @@ module tad_top (
       .tad_csr_abort(tad_csr_abort),
       .tad_csr_resume(tad_csr_resume),
       .tad_csr_skip(tad_csr_skip),
-      .tad_spm_filled(tad_res_st_filled),
-      .tad_safe_abort_req(tad_safe_abort_req),
-      .tad_safe_abort_cause(tad_safe_abort_cause),
-      .tad_safe_fatal(tad_safe_fatal),
+      .tad_res_st_filled(tad_res_st_filled),
       .tad_opf_tile_ready(tad_opf_tile_ready),
       .tad_opf_a_release(tad_opf_a_release),
       .tad_opf_b_release(tad_opf_b_release),
@@ -1444,15 +1472,12 @@ module tad_top (
       .tad_dma_df_beat(tad_dma_df_beat),
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
-      .tad_dma_idle(tad_safe_dma_idle),
       .tad_cmd_ring_head(tad_cmd_ring_head),
       .tad_cmd_cur_index(tad_cmd_cur_index),
       .tad_cmd_busy(tad_cmd_busy),
       .tad_cmd_idle(tad_cmd_idle),
       .tad_cmd_halted(tad_cmd_halted),
-      .tad_cmd_aborting(tad_cmd_aborting),
       .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
-      .tad_cmd_abort_pending(tad_cmd_abort_pending),
       .tad_cmd_job_done(tad_cmd_job_done),
       .tad_cmd_job_irq(tad_cmd_job_irq),
       .tad_cmd_job_error(tad_cmd_job_error),
@@ -1548,46 +1573,16 @@ module tad_top (
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
       .tad_cmd_ev_busy(tad_cmd_ev_busy),
       .tad_cmd_job_state(tad_cmd_job_state),
-      .tad_res_st_lock_flip(tad_res_st_lock_flip[0]),
-      .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch)
-  );
-
-  tad_safe_lock_dma u_safe_lock_dma (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
-      .m_axi_awready(tad_safe_axi_awready),
+      .tad_res_st_lock_flip(tad_res_st_lock_flip),
+      .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
       .m_axi_bvalid(m_axi_bvalid),
-      .m_axi_arready(tad_safe_axi_arready),
       .m_axi_rid(m_axi_rid),
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(tad_dma_axi_rready),
-      .tad_cmd_rd_valid(tad_cmd_rd_valid),
-      .tad_cmd_rd_dram(tad_cmd_rd_dram),
-      .tad_cmd_rd_spm(tad_cmd_rd_spm),
-      .tad_cmd_rd_len(tad_cmd_rd_len),
-      .tad_cmd_rd_lines(tad_cmd_rd_lines),
-      .tad_cmd_rd_planes(tad_cmd_rd_planes),
-      .tad_cmd_rd_dram_lstride(tad_cmd_rd_dram_lstride),
-      .tad_cmd_rd_dram_pstride(tad_cmd_rd_dram_pstride),
-      .tad_cmd_rd_spm_lstride(tad_cmd_rd_spm_lstride),
-      .tad_cmd_rd_spm_pstride(tad_cmd_rd_spm_pstride),
-      .tad_cmd_wr_valid(tad_cmd_wr_valid),
-      .tad_cmd_wr_dram(tad_cmd_wr_dram),
-      .tad_cmd_wr_spm(tad_cmd_wr_spm),
-      .tad_cmd_wr_len(tad_cmd_wr_len),
-      .tad_cmd_wr_lines(tad_cmd_wr_lines),
-      .tad_cmd_wr_planes(tad_cmd_wr_planes),
-      .tad_cmd_wr_dram_lstride(tad_cmd_wr_dram_lstride),
-      .tad_cmd_wr_dram_pstride(tad_cmd_wr_dram_pstride),
-      .tad_cmd_wr_spm_lstride(tad_cmd_wr_spm_lstride),
-      .tad_cmd_wr_spm_pstride(tad_cmd_wr_spm_pstride),
-      .tad_cmd_df_valid(tad_cmd_df_valid),
-      .tad_cmd_df_addr(tad_cmd_df_addr),
-      .tad_cmd_dma_abort(tad_cmd_dma_abort),
+      .tad_dma_axi_rready(tad_dma_axi_rready),
       .tad_dma_data_wseq_ready(tad_dma_data_wseq_ready),
       .tad_dma_data_rd_done(tad_dma_data_rd_done),
       .tad_dma_data_wr_granted(tad_dma_data_wr_granted),
@@ -1598,23 +1593,14 @@ module tad_top (
       .m_axi_awlen(m_axi_awlen),
       .m_axi_awsize(m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
-      .m_axi_awvalid(tad_dma_axi_awvalid),
-      .m_axi_bready(tad_dma_axi_bready),
+      .tad_dma_axi_awvalid(tad_dma_axi_awvalid),
+      .tad_dma_axi_bready(tad_dma_axi_bready),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
       .m_axi_arsize(m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(tad_dma_axi_arvalid),
-      .tad_dma_rd_ready(tad_dma_rd_ready),
-      .tad_dma_rd_done(tad_dma_rd_done),
-      .tad_dma_rd_resp(tad_dma_rd_resp),
-      .tad_dma_rd_err_addr(tad_dma_rd_err_addr),
-      .tad_dma_wr_ready(tad_dma_wr_ready),
-      .tad_dma_wr_done(tad_dma_wr_done),
-      .tad_dma_wr_resp(tad_dma_wr_resp),
-      .tad_dma_wr_err_addr(tad_dma_wr_err_addr),
-      .tad_dma_df_ready(tad_dma_df_ready),
+      .tad_dma_axi_arvalid(tad_dma_axi_arvalid),
       .tad_dma_idle(tad_dma_idle),
       .tad_dma_ctrl_r_keep(tad_dma_ctrl_r_keep),
       .tad_dma_ctrl_r_spm(tad_dma_ctrl_r_spm),
@@ -1625,15 +1611,8 @@ module tad_top (
       .tad_dma_ctrl_wq_push(tad_dma_ctrl_wq_push),
       .tad_dma_ctrl_wq_beats(tad_dma_ctrl_wq_beats),
       .tad_dma_ctrl_stop(tad_dma_ctrl_stop),
-      .tad_res_st_lock_flip(tad_res_st_lock_flip[1]),
-      .tad_safe_lock_dma_mismatch(tad_safe_lock_dma_mismatch)
-  );
-
-  tad_safe_lock_agen u_safe_lock_agen (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
-      .tad_cmd_flush(tad_cmd_flush),
-      .tad_cmd_cfg_afmt(tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_afmt),
+      .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch),
+      .tad_res_agen_afmt(tad_res_agen_afmt),
       .tad_opf_agen_cmd_avail(tad_opf_agen_cmd_avail),
       .tad_opf_agen_a_base(tad_opf_agen_a_base),
       .tad_opf_agen_pix_stride(tad_opf_agen_pix_stride),
@@ -1669,14 +1648,7 @@ module tad_top (
       .tad_opf_agen_alloc_nibbles(tad_opf_agen_alloc_nibbles),
       .tad_opf_agen_alloc_release(tad_opf_agen_alloc_release),
       .tad_opf_agen_busy(tad_opf_agen_busy),
-      .tad_res_st_lock_flip(tad_res_st_lock_flip[2]),
-      .tad_safe_lock_agen_mismatch(tad_safe_lock_agen_mismatch)
-  );
-
-  tad_safe_lock_wb u_safe_lock_wb (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
-      .tad_cmd_flush(tad_cmd_flush),
+      .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch),
       .tad_ppu_wr_valid_s7(tad_ppu_wr_valid_s7),
       .tad_ppu_wr_count_s7(tad_ppu_wr_count_s7),
       .tad_ppu_wr_mask_s7(tad_ppu_wr_mask_s7),
@@ -1687,16 +1659,8 @@ module tad_top (
       .tad_ppu_wb_addr(tad_ppu_wb_addr),
       .tad_ppu_wb_mask(tad_ppu_wb_mask),
       .tad_ppu_credit(tad_ppu_credit),
-      .tad_ppu_c_done(tad_ppu_c_done),
       .tad_ppu_wb_empty(tad_ppu_wb_empty),
-      .tad_res_st_lock_flip(tad_res_st_lock_flip[3]),
-      .tad_safe_lock_wb_mismatch(tad_safe_lock_wb_mismatch)
-  );
-
-  tad_safe_lock_pix u_safe_lock_pix (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
-      .tad_cmd_flush(tad_cmd_flush),
+      .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_opf_tinfo_valid(tad_opf_tinfo_valid),
       .tad_opf_tinfo_c_base(tad_opf_tinfo_c_base),
       .tad_opf_tinfo_c_pix_stride(tad_opf_tinfo_c_pix_stride),
@@ -1712,16 +1676,9 @@ module tad_top (
       .tad_ppu_head_nvalid(tad_ppu_head_nvalid),
       .tad_ppu_fill(tad_ppu_fill),
       .tad_ppu_tinfo_empty(tad_ppu_tinfo_empty),
-      .tad_res_st_lock_flip(tad_res_st_lock_flip[6]),
-      .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch)
-  );
-
-  tad_safe_lock_issue u_safe_lock_issue (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
-      .tad_cmd_flush(tad_cmd_flush),
-      .tad_cmd_cfg_ofmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_ofmt),
-      .tad_cmd_cfg_mode(tad_res_st_busy ? tad_res_st_mode : tad_cmd_cfg_mode),
+      .tad_safe_lock_issue_mismatch(tad_safe_lock_issue_mismatch),
+      .tad_res_cfg_ofmt(tad_res_cfg_ofmt),
+      .tad_res_cfg_mode(tad_res_cfg_mode),
       .tad_opf_issue_head_avail(tad_opf_issue_head_avail),
       .tad_opf_issue_pixels(tad_opf_issue_pixels),
       .tad_opf_issue_pass_count(tad_opf_issue_pass_count),
@@ -1737,8 +1694,6 @@ module tad_top (
       .tad_opf_aret_ready(tad_opf_aret_ready),
       .tad_opf_bload_b_loaded(tad_opf_bload_b_loaded),
       .tad_opf_bload_p_loaded(tad_opf_bload_p_loaded),
-      .tad_ppu_credit(tad_ppu_credit),
-      .tad_ppu_tinfo_ready(tad_ppu_tinfo_ready),
       .tad_opf_issue_fire(tad_opf_issue_fire),
       .tad_opf_issue_lane(tad_opf_issue_lane),
       .tad_opf_issue_bsel(tad_opf_issue_bsel),
@@ -1752,14 +1707,7 @@ module tad_top (
       .tad_opf_row_idx(tad_opf_row_idx),
       .tad_opf_row_psel(tad_opf_row_psel),
       .tad_opf_row_end(tad_opf_row_end),
-      .tad_opf_tinfo_valid(tad_opf_tinfo_valid),
-      .tad_opf_tinfo_c_base(tad_opf_tinfo_c_base),
-      .tad_opf_tinfo_c_pix_stride(tad_opf_tinfo_c_pix_stride),
-      .tad_opf_tinfo_c_line_stride(tad_opf_tinfo_c_line_stride),
-      .tad_opf_tinfo_out_w(tad_opf_tinfo_out_w),
       .tad_opf_tinfo_pixels(tad_opf_tinfo_pixels),
-      .tad_opf_tinfo_nvalid(tad_opf_tinfo_nvalid),
-      .tad_opf_tinfo_c_done(tad_opf_tinfo_c_done),
       .tad_opf_ev_issue(tad_opf_ev_issue),
       .tad_opf_ev_stall_a(tad_opf_ev_stall_a),
       .tad_opf_ev_stall_b(tad_opf_ev_stall_b),
@@ -1767,16 +1715,8 @@ module tad_top (
       .tad_opf_ev_stall_spacing(tad_opf_ev_stall_spacing),
       .tad_opf_ev_stall_credit(tad_opf_ev_stall_credit),
       .tad_opf_issue_busy(tad_opf_issue_busy),
-      .tad_res_st_lock_flip(tad_res_st_lock_flip[4]),
-      .tad_safe_lock_issue_mismatch(tad_safe_lock_issue_mismatch)
-  );
-
-  tad_safe_lock_bload u_safe_lock_bload (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
-      .tad_cmd_flush(tad_cmd_flush),
-      .tad_cmd_cfg_afmt(tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_afmt),
-      .tad_cmd_cfg_mode(tad_res_st_busy ? tad_res_st_mode : tad_cmd_cfg_mode),
+      .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
+      .tad_res_cfg_afmt(tad_res_cfg_afmt),
       .tad_opf_bload_cmd_avail(tad_opf_bload_cmd_avail),
       .tad_opf_bload_b_base(tad_opf_bload_b_base),
       .tad_opf_bload_ch_stride(tad_opf_bload_ch_stride),
@@ -1787,18 +1727,11 @@ module tad_top (
       .tad_opf_bload_chunk0(tad_opf_bload_chunk0),
       .tad_opf_bload_in_c(tad_opf_bload_in_c),
       .tad_opf_bload_release(tad_opf_bload_release),
-      .tad_opf_issue_fire(tad_opf_issue_fire),
-      .tad_opf_issue_bsel(tad_opf_issue_bsel),
-      .tad_opf_issue_psel(tad_opf_issue_psel),
-      .tad_opf_issue_pass_end(tad_opf_issue_pass_end),
-      .tad_opf_issue_cmd_end(tad_opf_issue_cmd_end),
       .tad_spm_b_gnt(tad_spm_b_gnt),
       .tad_spm_b_rvalid(tad_spm_b_rvalid),
       .tad_opf_bload_cmd_done(tad_opf_bload_cmd_done),
       .tad_opf_bload_psel_valid(tad_opf_bload_psel_valid),
       .tad_opf_bload_psel(tad_opf_bload_psel),
-      .tad_opf_bload_b_loaded(tad_opf_bload_b_loaded),
-      .tad_opf_bload_p_loaded(tad_opf_bload_p_loaded),
       .tad_opf_spmb_req(tad_opf_spmb_req),
       .tad_opf_spmb_addr(tad_opf_spmb_addr),
       .tad_opf_bload_wr_valid(tad_opf_bload_wr_valid),
@@ -1811,29 +1744,15 @@ module tad_top (
       .tad_opf_lane_w_half(tad_opf_lane_w_half),
       .tad_opf_lane_w_ch(tad_opf_lane_w_ch),
       .tad_opf_lane_w_byte(tad_opf_lane_w_byte),
-      .tad_opf_b_release(tad_opf_b_release),
       .tad_opf_bload_busy(tad_opf_bload_busy),
-      .tad_res_st_lock_flip(tad_res_st_lock_flip[5]),
-      .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch)
-  );
-
-  // Fatal-state burst tracker
-  tad_safe_burst u_safe_burst (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
-      .tad_safe_fatal(tad_safe_fatal),
-      .tad_dma_axi_awvalid(tad_dma_axi_awvalid),
+      .tad_safe_dma_idle(tad_safe_dma_idle),
       .tad_safe_axi_awready(tad_safe_axi_awready),
+      .tad_safe_axi_arready(tad_safe_axi_arready),
       .tad_dma_axi_wdata(tad_dma_axi_wdata),
       .tad_dma_axi_wstrb(tad_dma_axi_wstrb),
       .tad_dma_axi_wlast(tad_dma_axi_wlast),
       .tad_dma_axi_wvalid(tad_dma_axi_wvalid),
       .tad_safe_axi_wready(tad_safe_axi_wready),
-      .tad_dma_axi_bready(tad_dma_axi_bready),
-      .tad_dma_axi_arvalid(tad_dma_axi_arvalid),
-      .tad_safe_axi_arready(tad_safe_axi_arready),
-      .tad_dma_axi_rready(tad_dma_axi_rready),
-      .m_axi_awlen(m_axi_awlen),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata(m_axi_wdata),
@@ -1841,24 +1760,16 @@ module tad_top (
       .m_axi_wlast(m_axi_wlast),
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
-      .m_axi_bvalid(m_axi_bvalid),
       .m_axi_bready(m_axi_bready),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
-      .m_axi_rlast(m_axi_rlast),
-      .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
-      .tad_dma_idle(tad_dma_idle),
-      .tad_safe_dma_idle(tad_safe_dma_idle),
-      .tad_safe_burst_mismatch(tad_safe_burst_mismatch),
       .tad_safe_drained(tad_safe_drained)
   );
 
-  tad_res_alarm u_res_alarm (
+  tad_res u_res (
       .clk(clk),
       .rst_n(tad_top_rst_n),
-      .tad_res_st_busy(tad_res_st_busy),
-      .tad_res_st_dma_step(tad_res_st_dma_step),
       .tad_spm_alm_transport(tad_spm_alm_transport),
       .tad_dma_alm_transport(tad_dma_alm_transport),
       .tad_opf_alm_transport(tad_opf_alm_transport),
@@ -1870,12 +1781,9 @@ module tad_top (
       .tad_ppu_alm_transport(tad_ppu_alm_transport),
       .tad_ppu_alm_lane_transport(tad_ppu_alm_lane_transport),
       .tad_res_alm_residue(tad_res_alm_residue),
-      .tad_res_alm_transport(tad_res_alm_transport)
-  );
-
-  tad_res_selftest u_res_selftest (
-      .clk(clk),
-      .rst_n(tad_top_rst_n),
+      .tad_res_alm_transport(tad_res_alm_transport),
+      .tad_res_st_busy(tad_res_st_busy),
+      .tad_res_st_dma_step(tad_res_st_dma_step),
       .tad_spm_filled(tad_spm_filled),
       .tad_csr_selftest(tad_csr_selftest),
       .tad_cmd_busy(tad_cmd_busy),
@@ -1896,30 +1804,129 @@ module tad_top (
       .tad_safe_lock_bload_mismatch(tad_safe_lock_bload_mismatch),
       .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_res_st_filled(tad_res_st_filled),
-      .tad_res_st_busy(tad_res_st_busy),
-      .tad_res_st_tile_valid(tad_res_st_tile_valid),
       .tad_res_st_invert(tad_res_st_invert),
       .tad_res_st_inv_fp(tad_res_st_inv_fp),
-      .tad_res_st_fmt(tad_res_st_fmt),
-      .tad_res_st_mode(tad_res_st_mode),
-      .tad_res_st_ew_op(tad_res_st_ew_op),
-      .tad_res_st_a_base(tad_res_st_a_base),
-      .tad_res_st_in_c(tad_res_st_in_c),
-      .tad_res_st_chunks(tad_res_st_chunks),
-      .tad_res_st_passes(tad_res_st_passes),
-      .tad_res_st_b_ch_stride(tad_res_st_b_ch_stride),
-      .tad_res_st_load_params(tad_res_st_load_params),
-      .tad_res_st_first_run(tad_res_st_first_run),
-      .tad_res_st_last_run(tad_res_st_last_run),
       .tad_res_st_dma_go(tad_res_st_dma_go),
-      .tad_res_st_dma_step(tad_res_st_dma_step),
       .tad_res_st_lock_flip(tad_res_st_lock_flip),
       .tad_res_st_done(tad_res_st_done),
       .tad_res_st_pass(tad_res_st_pass),
       .tad_res_st_fired(tad_res_st_fired),
       .tad_res_st_fail(tad_res_st_fail),
       .tad_res_st_lock_step(tad_res_st_lock_step),
-      .tad_res_st_irq(tad_res_st_irq)
+      .tad_res_st_irq(tad_res_st_irq),
+      .tad_cmd_cfg_afmt(tad_cmd_cfg_afmt),
+      .tad_res_cfg_afmt(tad_res_cfg_afmt),
+      .tad_cmd_cfg_padv(tad_cmd_cfg_padv),
+      .tad_res_cfg_padv(tad_res_cfg_padv),
+      .tad_cmd_tile_valid(tad_cmd_tile_valid),
+      .tad_res_tile_valid(tad_res_tile_valid),
+      .tad_cmd_tile_a_base(tad_cmd_tile_a_base),
+      .tad_res_tile_a_base(tad_res_tile_a_base),
+      .tad_cmd_tile_a_pix_stride(tad_cmd_tile_a_pix_stride),
+      .tad_res_tile_a_pix_stride(tad_res_tile_a_pix_stride),
+      .tad_cmd_tile_a_line_stride(tad_cmd_tile_a_line_stride),
+      .tad_res_tile_a_line_stride(tad_res_tile_a_line_stride),
+      .tad_cmd_tile_band_row0(tad_cmd_tile_band_row0),
+      .tad_res_tile_band_row0(tad_res_tile_band_row0),
+      .tad_cmd_tile_in_h(tad_cmd_tile_in_h),
+      .tad_res_tile_in_h(tad_res_tile_in_h),
+      .tad_cmd_tile_in_w(tad_cmd_tile_in_w),
+      .tad_res_tile_in_w(tad_res_tile_in_w),
+      .tad_cmd_tile_in_c(tad_cmd_tile_in_c),
+      .tad_res_tile_in_c(tad_res_tile_in_c),
+      .tad_cmd_tile_oh0(tad_cmd_tile_oh0),
+      .tad_res_tile_oh0(tad_res_tile_oh0),
+      .tad_cmd_tile_rows(tad_cmd_tile_rows),
+      .tad_res_tile_rows(tad_res_tile_rows),
+      .tad_cmd_tile_out_w(tad_cmd_tile_out_w),
+      .tad_res_tile_out_w(tad_res_tile_out_w),
+      .tad_cmd_tile_pixels(tad_cmd_tile_pixels),
+      .tad_res_tile_pixels(tad_res_tile_pixels),
+      .tad_cmd_tile_kh(tad_cmd_tile_kh),
+      .tad_res_tile_kh(tad_res_tile_kh),
+      .tad_cmd_tile_kw(tad_cmd_tile_kw),
+      .tad_res_tile_kw(tad_res_tile_kw),
+      .tad_cmd_tile_sh(tad_cmd_tile_sh),
+      .tad_res_tile_sh(tad_res_tile_sh),
+      .tad_cmd_tile_sw(tad_cmd_tile_sw),
+      .tad_res_tile_sw(tad_res_tile_sw),
+      .tad_cmd_tile_dh(tad_cmd_tile_dh),
+      .tad_res_tile_dh(tad_res_tile_dh),
+      .tad_cmd_tile_dw(tad_cmd_tile_dw),
+      .tad_res_tile_dw(tad_res_tile_dw),
+      .tad_cmd_tile_pt(tad_cmd_tile_pt),
+      .tad_res_tile_pt(tad_res_tile_pt),
+      .tad_cmd_tile_pl(tad_cmd_tile_pl),
+      .tad_res_tile_pl(tad_res_tile_pl),
+      .tad_cmd_tile_chunks(tad_cmd_tile_chunks),
+      .tad_res_tile_chunks(tad_res_tile_chunks),
+      .tad_cmd_tile_pass_count(tad_cmd_tile_pass_count),
+      .tad_res_tile_pass_count(tad_res_tile_pass_count),
+      .tad_cmd_tile_kr0(tad_cmd_tile_kr0),
+      .tad_res_tile_kr0(tad_res_tile_kr0),
+      .tad_cmd_tile_kc0(tad_cmd_tile_kc0),
+      .tad_res_tile_kc0(tad_res_tile_kc0),
+      .tad_cmd_tile_chunk0(tad_cmd_tile_chunk0),
+      .tad_res_tile_chunk0(tad_res_tile_chunk0),
+      .tad_cmd_tile_b_base(tad_cmd_tile_b_base),
+      .tad_res_tile_b_base(tad_res_tile_b_base),
+      .tad_cmd_tile_b_ch_stride(tad_cmd_tile_b_ch_stride),
+      .tad_res_tile_b_ch_stride(tad_res_tile_b_ch_stride),
+      .tad_cmd_tile_param_addr(tad_cmd_tile_param_addr),
+      .tad_res_tile_param_addr(tad_res_tile_param_addr),
+      .tad_cmd_tile_load_params(tad_cmd_tile_load_params),
+      .tad_res_tile_load_params(tad_res_tile_load_params),
+      .tad_cmd_tile_first_run(tad_cmd_tile_first_run),
+      .tad_res_tile_first_run(tad_res_tile_first_run),
+      .tad_cmd_tile_last_run(tad_cmd_tile_last_run),
+      .tad_res_tile_last_run(tad_res_tile_last_run),
+      .tad_cmd_tile_nvalid(tad_cmd_tile_nvalid),
+      .tad_res_tile_nvalid(tad_res_tile_nvalid),
+      .tad_cmd_tile_c_base(tad_cmd_tile_c_base),
+      .tad_res_tile_c_base(tad_res_tile_c_base),
+      .tad_cmd_tile_c_pix_stride(tad_cmd_tile_c_pix_stride),
+      .tad_res_tile_c_pix_stride(tad_res_tile_c_pix_stride),
+      .tad_cmd_tile_c_line_stride(tad_cmd_tile_c_line_stride),
+      .tad_res_tile_c_line_stride(tad_res_tile_c_line_stride),
+      .tad_cmd_tile_a_release(tad_cmd_tile_a_release),
+      .tad_res_tile_a_release(tad_res_tile_a_release),
+      .tad_cmd_tile_b_release(tad_cmd_tile_b_release),
+      .tad_res_tile_b_release(tad_res_tile_b_release),
+      .tad_cmd_tile_c_done(tad_cmd_tile_c_done),
+      .tad_res_tile_c_done(tad_res_tile_c_done),
+      .tad_cmd_cfg_ofmt(tad_cmd_cfg_ofmt),
+      .tad_res_cfg_ofmt(tad_res_cfg_ofmt),
+      .tad_cmd_cfg_mode(tad_cmd_cfg_mode),
+      .tad_res_cfg_mode(tad_res_cfg_mode),
+      .tad_cmd_tile_lane_base(tad_cmd_tile_lane_base),
+      .tad_res_tile_lane_base(tad_res_tile_lane_base),
+      .tad_cmd_cfg_asigned(tad_cmd_cfg_asigned),
+      .tad_res_cfg_asigned(tad_res_cfg_asigned),
+      .tad_cmd_cfg_bsigned(tad_cmd_cfg_bsigned),
+      .tad_res_cfg_bsigned(tad_res_cfg_bsigned),
+      .tad_cmd_cfg_osigned(tad_cmd_cfg_osigned),
+      .tad_res_cfg_osigned(tad_res_cfg_osigned),
+      .tad_cmd_cfg_act(tad_cmd_cfg_act),
+      .tad_res_cfg_act(tad_res_cfg_act),
+      .tad_cmd_cfg_ozp(tad_cmd_cfg_ozp),
+      .tad_res_cfg_ozp(tad_res_cfg_ozp),
+      .tad_cmd_cfg_cmin(tad_cmd_cfg_cmin),
+      .tad_res_cfg_cmin(tad_res_cfg_cmin),
+      .tad_cmd_cfg_cmax(tad_cmd_cfg_cmax),
+      .tad_res_cfg_cmax(tad_res_cfg_cmax),
+      .tad_cmd_cfg_ew_op(tad_cmd_cfg_ew_op),
+      .tad_res_cfg_ew_op(tad_res_cfg_ew_op),
+      .tad_cmd_cfg_ew_sa(tad_cmd_cfg_ew_sa),
+      .tad_res_cfg_ew_sa(tad_res_cfg_ew_sa),
+      .tad_cmd_cfg_ew_sb(tad_cmd_cfg_ew_sb),
+      .tad_res_cfg_ew_sb(tad_res_cfg_ew_sb),
+      .tad_cmd_cfg_ew_za(tad_cmd_cfg_ew_za),
+      .tad_res_cfg_ew_za(tad_res_cfg_ew_za),
+      .tad_cmd_cfg_ew_zb(tad_cmd_cfg_ew_zb),
+      .tad_res_cfg_ew_zb(tad_res_cfg_ew_zb),
+      .tad_cmd_cfg_ew_shift(tad_cmd_cfg_ew_shift),
+      .tad_res_cfg_ew_shift(tad_res_cfg_ew_shift),
+      .tad_res_agen_afmt(tad_res_agen_afmt)
   );
 
 endmodule

@@ -39,7 +39,7 @@
 `define TAD_SITE_ST_BLIND_PPU tb_top.dut.u_ppu.g_lane[2].u_lane.tad_ppu_lane_mul_bad_q_s4
 `define TAD_SITE_ST_BLIND_DMA tb_top.dut.u_dma.u_data.u_w_res_chk.tad_dma_res_chk_word_fail[2]
 // The A address generator comparator, which shares LOCK_CMD with tad_cmd
-`define TAD_SITE_ST_BLIND_LOCK tb_top.dut.u_safe_lock_agen.tad_safe_lock_agen_mismatch
+`define TAD_SITE_ST_BLIND_LOCK tb_top.dut.u_safe.u_lock_agen.tad_safe_lock_agen_mismatch
 // Product residue comparator of element lane 3
 `define TAD_SITE_ST_BLIND_ELEM tb_top.dut.u_ppu.g_elem[3].u_elem.tad_ppu_elem_prod_bad_q_s5
 // Product register of element lane 3 in tad_ppu
@@ -77,7 +77,7 @@
 // check, word 2 of the scratchpad DMA port check and the tad_dma_ctrl comparator
 `define TAD_SITE_ST_BLIND_ACC tb_top.dut.u_acc.tad_acc_cap_bad[5]
 `define TAD_SITE_ST_BLIND_DMA_RD tb_top.dut.u_spm.u_dma_res_chk.tad_spm_chk_bad[2]
-`define TAD_SITE_ST_BLIND_LOCK_DMA tb_top.dut.u_safe_lock_dma.tad_safe_lock_dma_mismatch
+`define TAD_SITE_ST_BLIND_LOCK_DMA tb_top.dut.u_safe.u_lock_dma.tad_safe_lock_dma_mismatch
 // Lane checks under ELEM besides the product check: lane 3's row word, byte,
 // stored weight, seed, difference and result checks, and the weight word check
 `define TAD_SITE_ST_BLIND_ELEM_WORD tb_top.dut.u_ppu.g_elem[3].u_elem.u_res.tad_res_elem_word_bad_q_s2
@@ -122,7 +122,7 @@
 `define TAD_TRIG_ACC_UE tb_top.dut.tad_acc_ue
 `define TAD_TRIG_RESIDUE tb_top.dut.tad_res_alm_residue
 `define TAD_TRIG_TRANSPORT tb_top.dut.tad_res_alm_transport
-`define TAD_TRIG_LOCKSTEP ((tb_top.dut.tad_safe_lock_cmd_mismatch || tb_top.dut.tad_safe_lock_dma_mismatch || tb_top.dut.tad_safe_lock_agen_mismatch || tb_top.dut.tad_safe_lock_wb_mismatch || tb_top.dut.tad_safe_lock_issue_mismatch || tb_top.dut.tad_safe_lock_bload_mismatch || tb_top.dut.tad_safe_lock_pix_mismatch || tb_top.dut.tad_safe_burst_mismatch || tb_top.dut.tad_cmd_hold_err) && !tb_top.dut.tad_res_st_lock_step)
+`define TAD_TRIG_LOCKSTEP ((tb_top.dut.tad_safe_lock_cmd_mismatch || tb_top.dut.tad_safe_lock_dma_mismatch || tb_top.dut.tad_safe_lock_agen_mismatch || tb_top.dut.tad_safe_lock_wb_mismatch || tb_top.dut.tad_safe_lock_issue_mismatch || tb_top.dut.tad_safe_lock_bload_mismatch || tb_top.dut.tad_safe_lock_pix_mismatch || tb_top.dut.u_safe.tad_safe_burst_mismatch || tb_top.dut.tad_cmd_hold_err) && !tb_top.dut.tad_res_st_lock_step)
 
 module tb_faults (
     input logic clk

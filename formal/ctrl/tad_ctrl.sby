@@ -39,8 +39,8 @@ burst_fatal: smtbmc bitwuzla
 sem_bounds: read_slang -I . -D FV_BOUNDS tad_sem_fv.sv tad_cmd.v tad_cmd_check.v tad_cmd_fetch.v tad_cmd_load.v tad_cmd_seq.v tad_cmd_store.v tad_cmd_walk.v tad_cmd_sem.v tad_safe_cmd_flags.v tad_safe_chk_hold.v tad_res_gen.v --top tad_sem_fv
 sem_abort_return: read_slang -I . -D FV_ABORT_RETURN tad_sem_fv.sv tad_cmd.v tad_cmd_check.v tad_cmd_fetch.v tad_cmd_load.v tad_cmd_seq.v tad_cmd_store.v tad_cmd_walk.v tad_cmd_sem.v tad_safe_cmd_flags.v tad_safe_chk_hold.v tad_res_gen.v --top tad_sem_fv
 sem_job_cover: read_slang -I . -D FV_JOB_COVER tad_sem_fv.sv tad_cmd.v tad_cmd_check.v tad_cmd_fetch.v tad_cmd_load.v tad_cmd_seq.v tad_cmd_store.v tad_cmd_walk.v tad_cmd_sem.v tad_safe_cmd_flags.v tad_safe_chk_hold.v tad_res_gen.v --top tad_sem_fv
-abort_bound: read_slang -I . -D FV_ABORT tad_job_fv.sv tad_cmd_fetch.v tad_safe_cmd_flags.v tad_safe.v --top tad_job_fv
-end_hold: read_slang -I . -D FV_HOLD tad_job_fv.sv tad_cmd_fetch.v tad_safe_cmd_flags.v tad_safe.v --top tad_job_fv
+abort_bound: read_slang -I . -D FV_ABORT tad_job_fv.sv tad_cmd_fetch.v tad_safe_cmd_flags.v tad_safe_alarm.v --top tad_job_fv
+end_hold: read_slang -I . -D FV_HOLD tad_job_fv.sv tad_cmd_fetch.v tad_safe_cmd_flags.v tad_safe_alarm.v --top tad_job_fv
 axi_stable: read_slang -I . -D FV_STABLE tad_axi_fv.sv tad_dma.v tad_dma_ctrl.v tad_dma_data.v tad_dma_agen.v tad_dma_wfifo.v tad_dma_res_chk.v tad_dma_res_beat.v tad_fifo.v tad_res_gen.v tad_ram_1r1w.v fakeregfile_128x64.v --top tad_axi_fv
 axi_outstanding: read_slang -I . -D FV_OUTSTANDING tad_axi_fv.sv tad_dma.v tad_dma_ctrl.v tad_dma_data.v tad_dma_agen.v tad_dma_wfifo.v tad_dma_res_chk.v tad_dma_res_beat.v tad_fifo.v tad_res_gen.v tad_ram_1r1w.v fakeregfile_128x64.v --top tad_axi_fv
 burst_fatal: read_slang -I . tad_burst_fv.sv tad_safe_burst.v tad_fifo.v --top tad_burst_fv
@@ -64,7 +64,7 @@ tad_burst_fv.sv
 ../../rtl/tad_cmd_store.v
 ../../rtl/tad_cmd_walk.v
 ../../rtl/tad_cmd_sem.v
-../../rtl/tad_safe.v
+../../rtl/tad_safe_alarm.v
 ../../rtl/tad_safe_cmd_flags.v
 ../../rtl/tad_safe_chk_hold.v
 ../../rtl/tad_safe_burst.v

@@ -168,7 +168,7 @@ module tad_job_fv (
       .tad_cmd_job_state(tad_cmd_job_state)
   );
 
-  tad_safe u_safe (
+  tad_safe_alarm u_alarm (
       .clk(clk),
       .rst_n(rst_n),
       .tad_spm_ce(tad_spm_ce),
@@ -289,7 +289,7 @@ module tad_job_fv (
       if ((tad_cmd_job_state == JOB_FETCH_REQ) || (tad_cmd_job_state == JOB_FETCH_DATA)) begin
         assert (pending_age <= TAD_ABORT_WATCHDOG + 1);
       end
-      assert (u_safe.tad_safe_wdog_count == ((pending_age > TAD_ABORT_WATCHDOG) ? TAD_ABORT_WATCHDOG : pending_age));
+      assert (u_alarm.tad_safe_wdog_count == ((pending_age > TAD_ABORT_WATCHDOG) ? TAD_ABORT_WATCHDOG : pending_age));
       if (pending_age > TAD_ABORT_WATCHDOG) begin
         assert (tad_safe_fatal);
       end

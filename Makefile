@@ -192,8 +192,8 @@ upsets:
 # build is laid out unit by unit, so make pnr runs the units below: every unit
 # of the small build, with tad_array by stage (tad_mac), and the units of the
 # large build whose size differs.
-PNR_UNITS := tad_csr tad_cmd tad_dma tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe
-PNR_LARGE_UNITS := tad_spm tad_opf tad_mac tad_acc tad_ppu
+PNR_UNITS := tad_csr tad_cmd tad_dma tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe tad_res
+PNR_LARGE_UNITS := tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe tad_res
 
 pnr: $(addprefix pnr-small-,$(PNR_UNITS)) $(addprefix pnr-large-,$(PNR_LARGE_UNITS))
 

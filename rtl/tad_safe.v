@@ -14,6 +14,7 @@ module tad_safe (
     tad_acc_ue,
     tad_acc_err_addr,
     tad_acc_err_syn,
+    tad_spm_scrub_ue,
     tad_res_alm_residue,
     tad_res_alm_transport,
     tad_cmd_flag_err,
@@ -377,6 +378,7 @@ module tad_safe (
   input wire tad_acc_ue;
   input wire [15:0] tad_acc_err_addr;
   input wire [6:0] tad_acc_err_syn;
+  input wire tad_spm_scrub_ue;
   input wire tad_res_alm_residue;
   input wire tad_res_alm_transport;
   input wire tad_cmd_flag_err;
@@ -753,6 +755,7 @@ module tad_safe (
       .tad_acc_ue(tad_acc_ue),
       .tad_acc_err_addr(tad_acc_err_addr),
       .tad_acc_err_syn(tad_acc_err_syn),
+      .tad_spm_scrub_ue(tad_spm_scrub_ue),
       .tad_res_alm_residue(tad_res_alm_residue),
       .tad_res_alm_transport(tad_res_alm_transport),
       .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),

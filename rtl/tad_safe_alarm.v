@@ -3,6 +3,8 @@
 // asks tad_cmd to abort the running job and leaves an entry for the error
 // log, and an abort that stays pending for longer than the watchdog, or that
 // sees a lockstep mismatch while it drains, makes the engine fatal until reset.
+// A scrub report only raises its alarm, because the word it found may not
+// belong to the running job.
 module tad_safe_alarm (
     clk,
     rst_n,
@@ -14,6 +16,7 @@ module tad_safe_alarm (
     tad_acc_ue,
     tad_acc_err_addr,
     tad_acc_err_syn,
+    tad_spm_scrub_ue,
     tad_res_alm_residue,
     tad_res_alm_transport,
     tad_safe_lock_cmd_mismatch,
@@ -65,6 +68,7 @@ module tad_safe_alarm (
   input wire tad_acc_ue;
   input wire [15:0] tad_acc_err_addr;
   input wire [6:0] tad_acc_err_syn;
+  input wire tad_spm_scrub_ue;
   input wire tad_res_alm_residue;
   input wire tad_res_alm_transport;
   input wire tad_safe_lock_cmd_mismatch;
@@ -200,9 +204,10 @@ module tad_safe_alarm (
     tad_safe_alarm_set[TAD_ALM_LOCKSTEP] = tad_safe_lockstep_event;
     tad_safe_alarm_set[TAD_ALM_SELFTEST] = tad_safe_selftest_fail;
     tad_safe_alarm_set[TAD_ALM_WATCHDOG] = tad_safe_wdog_expire;
+    tad_safe_alarm_set[TAD_ALM_SCRUB_UE] = tad_spm_scrub_ue;
     tad_safe_alarm_set[TAD_ALM_CE] = tad_safe_ce_event;
     tad_safe_alarm_set[TAD_ALM_UE] = tad_safe_abort_event | tad_safe_selftest_fail |
-        tad_safe_wdog_expire;
+        tad_safe_wdog_expire | tad_spm_scrub_ue;
   end
 
   // A set in the same cycle as a clear leaves the bit set

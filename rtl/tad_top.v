@@ -350,6 +350,7 @@ module tad_top (
   wire [7:0] tad_spm_err_syn;
   wire tad_spm_alm_transport;
   wire tad_spm_filled;
+  wire tad_spm_scrub_ue;
 
   // tad_opf
   wire tad_opf_tile_ready;
@@ -1419,6 +1420,7 @@ module tad_top (
       .tad_acc_ue(tad_acc_ue),
       .tad_acc_err_addr(tad_acc_err_addr),
       .tad_acc_err_syn(tad_acc_err_syn),
+      .tad_spm_scrub_ue(tad_spm_scrub_ue),
       .tad_res_alm_residue(tad_res_alm_residue),
       .tad_res_alm_transport(tad_res_alm_transport),
       .tad_cmd_flag_err(tad_cmd_flag_err),

@@ -1,4 +1,4 @@
-// Burst tracker invariants of tad_safe_burst
+// Invariants of tad_safe: the burst tracker and the scrub report
 module tad_safe_checker (
     input logic        clk,
     input logic        rst_n,
@@ -22,7 +22,24 @@ module tad_safe_checker (
     input logic        m_axi_rvalid,
     input logic        m_axi_rready,
     input logic        m_axi_rlast,
-    input logic        tad_safe_drained
+    input logic        tad_safe_drained,
+    input logic        tad_spm_scrub_ue,
+    input logic        tad_spm_ce,
+    input logic        tad_spm_ue,
+    input logic        tad_acc_ce,
+    input logic        tad_acc_ue,
+    input logic        tad_res_alm_residue,
+    input logic        tad_res_alm_transport,
+    input logic [ 6:0] tad_safe_lock_mismatch,
+    input logic        tad_safe_burst_mismatch,
+    input logic        tad_cmd_flag_err,
+    input logic        tad_cmd_hold_err,
+    input logic        tad_safe_wdog_expire,
+    input logic        tad_safe_abort_req,
+    input logic        tad_safe_log_valid,
+    input logic [ 4:0] tad_safe_ev,
+    input logic        tad_safe_alarm_scrub_ue,
+    input logic        alarm_ue
 );
 
   // Bus counts of our own: W beats, responses and read bursts owed
@@ -120,5 +137,25 @@ module tad_safe_checker (
   // Drained stays once reached, because no new address goes out
   a_drained_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) tad_safe_drained |=> tad_safe_drained);
+
+  // Scrub report
+  // Alone means with no other abort source in the cycle, whether or not the
+  // self-test masks that source.
+  wire other_abort = tad_spm_ue || tad_acc_ue || tad_res_alm_residue || tad_res_alm_transport ||
+      (|tad_safe_lock_mismatch) || tad_safe_burst_mismatch || tad_cmd_flag_err ||
+      tad_cmd_hold_err;
+  wire scrub_alone = tad_spm_scrub_ue && !other_abort;
+
+  a_scrub_ue_no_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_alone |=> !tad_safe_abort_req);
+  a_scrub_ue_no_log :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   scrub_alone && !tad_safe_wdog_expire |=> !tad_safe_log_valid);
+  a_scrub_ue_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   scrub_alone && !tad_spm_ce && !tad_acc_ce |=> tad_safe_ev == '0);
+  a_scrub_ue_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_spm_scrub_ue |=> tad_safe_alarm_scrub_ue && alarm_ue);
 
 endmodule

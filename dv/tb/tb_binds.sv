@@ -65,15 +65,15 @@ bind tad_fifo tad_fifo_checker u_fifo_checker (
 
 bind tad_res_selftest tad_res_selftest_checker u_selftest_checker (.*);
 
-bind tad_safe_burst tad_safe_checker u_safe_checker (
+bind tad_safe tad_safe_checker u_safe_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .tad_safe_fatal          (tad_safe_fatal),
-    .tad_safe_burst_w_held   (tad_safe_burst_w_held),
-    .tad_safe_burst_len_empty(tad_safe_burst_len_empty),
-    .tad_safe_burst_wbeats   (tad_safe_burst_wbeats),
-    .tad_safe_burst_b_owed   (tad_safe_burst_b_owed),
-    .tad_safe_burst_r_owed   (tad_safe_burst_r_owed),
+    .tad_safe_burst_w_held   (u_burst.tad_safe_burst_w_held),
+    .tad_safe_burst_len_empty(u_burst.tad_safe_burst_len_empty),
+    .tad_safe_burst_wbeats   (u_burst.tad_safe_burst_wbeats),
+    .tad_safe_burst_b_owed   (u_burst.tad_safe_burst_b_owed),
+    .tad_safe_burst_r_owed   (u_burst.tad_safe_burst_r_owed),
     .m_axi_awvalid           (m_axi_awvalid),
     .m_axi_awready           (m_axi_awready),
     .m_axi_arvalid           (m_axi_arvalid),
@@ -88,7 +88,31 @@ bind tad_safe_burst tad_safe_checker u_safe_checker (
     .m_axi_rvalid            (m_axi_rvalid),
     .m_axi_rready            (m_axi_rready),
     .m_axi_rlast             (m_axi_rlast),
-    .tad_safe_drained        (tad_safe_drained)
+    .tad_safe_drained        (tad_safe_drained),
+    .tad_spm_scrub_ue        (tad_spm_scrub_ue),
+    .tad_spm_ce              (tad_spm_ce),
+    .tad_spm_ue              (tad_spm_ue),
+    .tad_acc_ce              (tad_acc_ce),
+    .tad_acc_ue              (tad_acc_ue),
+    .tad_res_alm_residue     (tad_res_alm_residue),
+    .tad_res_alm_transport   (tad_res_alm_transport),
+    .tad_safe_lock_mismatch  ({
+        tad_safe_lock_cmd_mismatch, tad_safe_lock_dma_mismatch, tad_safe_lock_agen_mismatch,
+        tad_safe_lock_wb_mismatch, tad_safe_lock_issue_mismatch, tad_safe_lock_bload_mismatch,
+        tad_safe_lock_pix_mismatch
+    }),
+    .tad_safe_burst_mismatch (tad_safe_burst_mismatch),
+    .tad_cmd_flag_err        (tad_cmd_flag_err),
+    .tad_cmd_hold_err        (tad_cmd_hold_err),
+    .tad_safe_wdog_expire    (u_alarm.tad_safe_wdog_expire),
+    .tad_safe_abort_req      (tad_safe_abort_req),
+    .tad_safe_log_valid      (tad_safe_log_valid),
+    .tad_safe_ev             ({
+        tad_safe_ev_ecc_ce, tad_safe_ev_ecc_ue, tad_safe_ev_residue, tad_safe_ev_transport,
+        tad_safe_ev_lockstep
+    }),
+    .tad_safe_alarm_scrub_ue (tad_safe_alarm[TAD_ALM_SCRUB_UE]),
+    .alarm_ue                (alarm_ue)
 );
 
 bind tad_top tad_job_checker u_job_checker (

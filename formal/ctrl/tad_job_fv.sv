@@ -79,6 +79,7 @@ module tad_job_fv (
   logic tad_acc_ue;
   logic [15:0] tad_acc_err_addr;
   logic [6:0] tad_acc_err_syn;
+  logic tad_spm_scrub_ue;
   logic tad_res_alm_residue;
   logic tad_res_alm_transport;
   logic tad_safe_lock_cmd_mismatch;
@@ -179,6 +180,7 @@ module tad_job_fv (
       .tad_acc_ue(tad_acc_ue),
       .tad_acc_err_addr(tad_acc_err_addr),
       .tad_acc_err_syn(tad_acc_err_syn),
+      .tad_spm_scrub_ue(tad_spm_scrub_ue),
       .tad_res_alm_residue(tad_res_alm_residue),
       .tad_res_alm_transport(tad_res_alm_transport),
       .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),

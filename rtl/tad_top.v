@@ -670,6 +670,9 @@ module tad_top (
   wire [5:0] tad_res_cfg_ew_shift;
   wire [3:0] tad_res_agen_afmt;
 
+  // Scrub report of tad_spm, tied low until the scratchpad's scrub ports are wired
+  assign tad_spm_scrub_ue = 1'b0;
+
   tad_csr u_csr (
       .clk(clk),
       .rst_n(tad_top_rst_n),

@@ -59,16 +59,17 @@ read_rtl -top $top {*}$includes {*}$sources
 # Units and the residue, ECC, parity and lockstep modules keep their borders.
 # Safety modules are found by the name patterns that tools/synth_report.py
 # counts, so a new tad_res_* or tad_safe_* module needs no edit here. One that
-# only other safety modules instantiate (the lockstep delay and fold helpers)
-# is flattened into them and counted with them. The MAC stages and other
+# only other safety modules instantiate (the lockstep copies and the burst
+# tracker in tad_safe, the self-test in tad_res, the lockstep delay and fold
+# helpers) is flattened into them and counted with them. The MAC stages and other
 # helpers are flattened into their units. A run of one unit alone keeps only
 # the safety modules inside it.
 set units {tad_csr tad_cmd tad_dma tad_spm tad_opf tad_array tad_acc tad_ppu
-           tad_safe tad_res_alarm}
+           tad_safe tad_res}
 if {$top eq "tad_top"} {
   set_keep_hierarchy {*}$units
 }
-set safety_pattern {^(tad_res_\w+|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$}
+set safety_pattern {^(tad_res\w*|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$}
 set users [dict create]
 foreach source $sources {
   set source_file [open $source r]

@@ -8,15 +8,15 @@ from pathlib import Path
 
 UNITS = [
     "tad_csr", "tad_cmd", "tad_dma", "tad_spm", "tad_opf", "tad_array",
-    "tad_acc", "tad_ppu", "tad_safe", "tad_res_alarm",
+    "tad_acc", "tad_ppu", "tad_safe", "tad_res",
 ]
 
 # Residue, ECC, parity and lockstep modules, by name, so a new tad_res_* or
 # tad_safe_* module counts without an edit here. tools/synth.tcl keeps the
-# same names. The tad_safe modules hold the alarm logic, the delayed lockstep
-# copies with their comparators and the burst tracker, so each counts as a
-# whole.
-SAFETY = re.compile(r"^(tad_res_\w+|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$")
+# same names. tad_safe holds the alarm logic, the delayed lockstep copies with
+# their comparators and the burst tracker, and tad_res the residue alarm
+# collector and the self-test, so each unit counts as a whole.
+SAFETY = re.compile(r"^(tad_res\w*|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$")
 MACRO = re.compile(r"^(fakeram|fakeregfile)")
 FLOP = re.compile(r"^\s+((?:DFF|SDF|DHL|DLL)\w*)\s+(\\\S+|\S+)\s*\(")
 REGS = Path(__file__).resolve().parent.parent / "syn" / "safety_regs.txt"

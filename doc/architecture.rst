@@ -9,7 +9,10 @@ row feeding the array comes from the scratchpad through ``tad_opf``, the
 running sums live in ``tad_acc`` between K passes, and the last pass goes
 through ``tad_ppu`` back into the scratchpad. ``tad_cmd`` turns descriptors
 into DMA transfers and tile commands, and ``tad_safe`` turns ECC, residue
-and lockstep events into alarms and aborts.
+and lockstep events into alarms and aborts. ``tad_res`` collects the residue
+alarms and runs the start-up self-test. ``tad_top`` holds the units of the
+figure and ``tad_res``, the reset synchronizer and the wiring between them,
+and no logic of its own.
 
 .. code-block:: text
 
@@ -1127,7 +1130,31 @@ Safety mechanisms
 
 Every mechanism reports into ``tad_safe``. A corrected ECC error raises
 ``alarm_ce``; anything uncorrectable raises ``alarm_ue`` and aborts the
-running job.
+running job. The one exception is a scrub report (``tad_spm_scrub_ue``),
+which sets ALARM.SCRUB_UE and raises ``alarm_ue`` but aborts nothing, makes
+no error log entry and counts in none of the ``tad_safe`` counter events,
+because the word may not belong to the job (interface, Background
+scrubbing).
+
+The logic that watches more than one unit sits in two safety units of its
+own:
+
+- ``tad_safe`` holds the seven delayed lockstep copies with their
+  comparators, the burst tracker ``tad_safe_burst`` at ``m_axi`` and the
+  alarm aggregation ``tad_safe_alarm``. The aggregation sets the ALARM bits,
+  asks ``tad_cmd`` to abort, fills the error log, runs the abort watchdog and
+  makes the engine fatal.
+- ``tad_res`` holds the residue alarm collector ``tad_res_alarm`` and the
+  self-test sequencer ``tad_res_selftest``. While a self-test runs, it also
+  puts the self-test's tile command and job configuration in place of those
+  of ``tad_cmd`` on their way to ``tad_opf``, ``tad_array``, ``tad_ppu`` and
+  the lockstep copies.
+
+We keep the copies out of the units they compare, so a copy is never placed
+inside the block of its primary, and every safety block is placed by one of
+the unit layouts. The checkers beside each stage, lane and FIFO stay in the
+unit they check, because they read its pipeline registers. Every net that a
+copy or the burst tracker observes is a port of ``tad_safe``.
 
 =====================================  =====================================================
 mechanism                              covers
@@ -1220,7 +1247,8 @@ No mechanism covers, in this release:
 - the float element decode, exponent logic, alignment, addition,
   normalization and rounding, whose output residue is generated from the
   output word;
-- the CSR block, the reset synchronizer and ``tad_safe`` itself;
+- the CSR block, the reset synchronizer and the alarm aggregation
+  ``tad_safe_alarm`` itself;
 - write beats sent while the AW of their burst is presented but not yet
   accepted, whose ``wlast`` the tracker cannot check.
 

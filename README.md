@@ -200,9 +200,11 @@ These figures have no stated target:
   only in synthesis. `make pnr` lays out units alone, which the
   requirements allow past 40,000 cells, and no reduced build of the whole
   block is kept, because the RTL takes no fewer than 16 channels
-  (`syn/pnr/README.rst`). The lockstep copies, the residue alarm collector,
-  the self-test and the reset synchronizer sit in `tad_top` outside every
-  unit, so no layout places them.
+  (`syn/pnr/README.rst`). The lockstep copies and the burst tracker now sit
+  in `tad_safe` and the residue alarm collector and the self-test in the new
+  `tad_res`, which `make pnr` lists, but neither unit has been laid out with
+  them yet. The reset synchronizer sits in `tad_top` outside every unit, so
+  no layout places it.
 - Layout settings: the large `tad_acc`, `tad_opf` and `tad_spm` and the
   small `tad_acc` meet hold only with a second hold repair, because the
   flow's repair stops at 20% new buffers, and the large `tad_spm` also needs

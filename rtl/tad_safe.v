@@ -14,7 +14,7 @@ module tad_safe (
     tad_acc_ue,
     tad_acc_err_addr,
     tad_acc_err_syn,
-    tad_spm_scrub_ue,
+    tad_spm_scrub_ue_count,
     tad_res_alm_residue,
     tad_res_alm_transport,
     tad_cmd_flag_err,
@@ -378,7 +378,7 @@ module tad_safe (
   input wire tad_acc_ue;
   input wire [15:0] tad_acc_err_addr;
   input wire [6:0] tad_acc_err_syn;
-  input wire tad_spm_scrub_ue;
+  input wire [2:0] tad_spm_scrub_ue_count;
   input wire tad_res_alm_residue;
   input wire tad_res_alm_transport;
   input wire tad_cmd_flag_err;
@@ -743,6 +743,11 @@ module tad_safe (
   output wire tad_safe_drained;
 
   wire tad_safe_burst_mismatch;
+
+  // Scrub report of this cycle
+  wire tad_spm_scrub_ue;
+
+  assign tad_spm_scrub_ue = |tad_spm_scrub_ue_count;
 
   tad_safe_alarm u_alarm (
       .clk(clk),

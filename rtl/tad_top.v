@@ -171,6 +171,9 @@ module tad_top (
   wire [6:0] tad_csr_inj_bit0;
   wire [6:0] tad_csr_inj_bit1;
   wire [31:0] tad_csr_inj_addr;
+  wire tad_csr_inj_new;
+  wire tad_csr_scrub_en;
+  wire [TAD_SCRUB_INTERVAL_BITS-1:0] tad_csr_scrub_interval;
   wire [TAD_ALM_BITS-1:0] tad_csr_alarm_clear;
 
   // tad_cmd
@@ -350,7 +353,13 @@ module tad_top (
   wire [7:0] tad_spm_err_syn;
   wire tad_spm_alm_transport;
   wire tad_spm_filled;
-  wire tad_spm_scrub_ue;
+  wire [TAD_SPM_ROW_AW-1:0] tad_spm_scrub_row;
+  wire tad_spm_scrub_read;
+  wire tad_spm_scrub_sweep;
+  wire [2:0] tad_spm_scrub_ce_count;
+  wire [2:0] tad_spm_scrub_ue_count;
+  wire [TAD_SPM_WORD_AW-1:0] tad_spm_scrub_ue_addr;
+  wire tad_spm_scrub_full;
 
   // tad_opf
   wire tad_opf_tile_ready;
@@ -670,8 +679,6 @@ module tad_top (
   wire [5:0] tad_res_cfg_ew_shift;
   wire [3:0] tad_res_agen_afmt;
 
-  // Scrub report of tad_spm, tied low until the scratchpad's scrub ports are wired
-  assign tad_spm_scrub_ue = 1'b0;
 
   tad_csr u_csr (
       .clk(clk),
@@ -728,6 +735,16 @@ module tad_top (
       .tad_csr_inj_addr(tad_csr_inj_addr),
       .tad_spm_inj_done(tad_spm_inj_done),
       .tad_acc_inj_done(tad_acc_inj_done),
+      .tad_csr_inj_new(tad_csr_inj_new),
+      .tad_csr_scrub_en(tad_csr_scrub_en),
+      .tad_csr_scrub_interval(tad_csr_scrub_interval),
+      .tad_spm_scrub_row(tad_spm_scrub_row),
+      .tad_spm_scrub_read(tad_spm_scrub_read),
+      .tad_spm_scrub_sweep(tad_spm_scrub_sweep),
+      .tad_spm_scrub_ce_count(tad_spm_scrub_ce_count),
+      .tad_spm_scrub_ue_count(tad_spm_scrub_ue_count),
+      .tad_spm_scrub_ue_addr(tad_spm_scrub_ue_addr),
+      .tad_spm_scrub_full(tad_spm_scrub_full),
       .tad_safe_alarm(tad_safe_alarm),
       .tad_safe_fatal(tad_safe_fatal),
       .tad_safe_drained(tad_safe_drained),
@@ -1040,6 +1057,7 @@ module tad_top (
       .tad_csr_inj_bit0(tad_csr_inj_bit0),
       .tad_csr_inj_bit1(tad_csr_inj_bit1),
       .tad_csr_inj_addr(tad_csr_inj_addr),
+      .tad_csr_inj_new(tad_csr_inj_new),
       .tad_spm_inj_done(tad_spm_inj_done),
       .tad_spm_ce(tad_spm_ce),
       .tad_spm_ue(tad_spm_ue),
@@ -1048,7 +1066,17 @@ module tad_top (
       .tad_spm_alm_transport(tad_spm_alm_transport),
       .tad_spm_filled(tad_spm_filled),
       .tad_res_st_dma_step(tad_res_st_dma_step),
-      .tad_spm_st_dma_all(tad_spm_st_dma_all)
+      .tad_spm_st_dma_all(tad_spm_st_dma_all),
+      .tad_csr_scrub_en(tad_csr_scrub_en),
+      .tad_csr_scrub_interval(tad_csr_scrub_interval),
+      .tad_res_st_busy(tad_res_st_busy),
+      .tad_spm_scrub_row(tad_spm_scrub_row),
+      .tad_spm_scrub_read(tad_spm_scrub_read),
+      .tad_spm_scrub_sweep(tad_spm_scrub_sweep),
+      .tad_spm_scrub_ce_count(tad_spm_scrub_ce_count),
+      .tad_spm_scrub_ue_count(tad_spm_scrub_ue_count),
+      .tad_spm_scrub_ue_addr(tad_spm_scrub_ue_addr),
+      .tad_spm_scrub_full(tad_spm_scrub_full)
   );
 
   tad_opf u_opf (
@@ -1297,6 +1325,7 @@ module tad_top (
       .tad_csr_inj_bit0(tad_csr_inj_bit0),
       .tad_csr_inj_bit1(tad_csr_inj_bit1),
       .tad_csr_inj_addr(tad_csr_inj_addr),
+      .tad_csr_inj_new(tad_csr_inj_new),
       .tad_acc_inj_done(tad_acc_inj_done),
       .tad_acc_ce(tad_acc_ce),
       .tad_acc_ue(tad_acc_ue),
@@ -1423,7 +1452,7 @@ module tad_top (
       .tad_acc_ue(tad_acc_ue),
       .tad_acc_err_addr(tad_acc_err_addr),
       .tad_acc_err_syn(tad_acc_err_syn),
-      .tad_spm_scrub_ue(tad_spm_scrub_ue),
+      .tad_spm_scrub_ue_count(tad_spm_scrub_ue_count),
       .tad_res_alm_residue(tad_res_alm_residue),
       .tad_res_alm_transport(tad_res_alm_transport),
       .tad_cmd_flag_err(tad_cmd_flag_err),

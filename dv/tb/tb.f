@@ -20,6 +20,7 @@ dv/tb/tad_axil_master.sv
 dv/tb/tad_axi_mem.sv
 dv/tb/tb_faults.sv
 dv/tb/tb_upsets.sv
+dv/tb/tb_spm_backdoor.sv
 dv/tb/tb_cover_watch.sv
 dv/tb/tb_b_grant_watch.sv
 dv/tb/tb_top.sv

@@ -79,6 +79,7 @@ module tad_job_fv (
   logic tad_acc_ue;
   logic [15:0] tad_acc_err_addr;
   logic [6:0] tad_acc_err_syn;
+  logic tad_spm_scrub_ue;
   logic tad_res_alm_residue;
   logic tad_res_alm_transport;
   logic tad_safe_lock_cmd_mismatch;
@@ -168,7 +169,7 @@ module tad_job_fv (
       .tad_cmd_job_state(tad_cmd_job_state)
   );
 
-  tad_safe u_safe (
+  tad_safe_alarm u_alarm (
       .clk(clk),
       .rst_n(rst_n),
       .tad_spm_ce(tad_spm_ce),
@@ -179,6 +180,7 @@ module tad_job_fv (
       .tad_acc_ue(tad_acc_ue),
       .tad_acc_err_addr(tad_acc_err_addr),
       .tad_acc_err_syn(tad_acc_err_syn),
+      .tad_spm_scrub_ue(tad_spm_scrub_ue),
       .tad_res_alm_residue(tad_res_alm_residue),
       .tad_res_alm_transport(tad_res_alm_transport),
       .tad_safe_lock_cmd_mismatch(tad_safe_lock_cmd_mismatch),
@@ -289,7 +291,7 @@ module tad_job_fv (
       if ((tad_cmd_job_state == JOB_FETCH_REQ) || (tad_cmd_job_state == JOB_FETCH_DATA)) begin
         assert (pending_age <= TAD_ABORT_WATCHDOG + 1);
       end
-      assert (u_safe.tad_safe_wdog_count == ((pending_age > TAD_ABORT_WATCHDOG) ? TAD_ABORT_WATCHDOG : pending_age));
+      assert (u_alarm.tad_safe_wdog_count == ((pending_age > TAD_ABORT_WATCHDOG) ? TAD_ABORT_WATCHDOG : pending_age));
       if (pending_age > TAD_ABORT_WATCHDOG) begin
         assert (tad_safe_fatal);
       end

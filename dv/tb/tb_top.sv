@@ -242,9 +242,7 @@ module tb_top;
 
   tb_faults faults (.clk(clk));
 
-`ifdef TB_SPM_BACKDOOR
   tb_spm_backdoor spm_backdoor ();
-`endif
 
   // Register upsets of the upset campaign, set up by NOTE actions
   tb_upsets upsets (.clk(clk));
@@ -654,19 +652,14 @@ module tb_top;
 
   // Code bits of the scratchpad, flipped and read in the RAM model between jobs
   task automatic spm_flip(input logic [31:0] a, input logic [31:0] b, input logic [31:0] c);
-`ifdef TB_SPM_BACKDOOR
     spm_backdoor.flip(a >> 3, b);
     if (c[31]) spm_backdoor.flip(a >> 3, c[30:0]);
     $display("scratchpad word %05h: code bit %0d%s flipped at cycle %0d", a, b,
              c[31] ? $sformatf(" and %0d", c[30:0]) : "", cycle);
-`else
-    check(0, $sformatf("scratchpad word %05h: no backdoor in this testbench to flip it", a));
-`endif
   endtask
 
   task automatic spm_peek(input int action, input logic [31:0] a, input logic [31:0] b,
                           input logic [31:0] c, input logic [31:0] d);
-`ifdef TB_SPM_BACKDOOR
     logic [71:0] code;
     spm_backdoor.peek(a >> 3, code);
     check(code[63:0] === {c, b}, $sformatf(
@@ -676,10 +669,6 @@ module tb_top;
       check(code[71:64] === d[7:0], $sformatf(
             "action %0d: scratchpad word %05h holds check bits %02h, expected %02h", action, a,
             code[71:64], d[7:0]));
-`else
-    check(0, $sformatf("action %0d: scratchpad word %05h: no backdoor in this testbench", action,
-                       a));
-`endif
   endtask
 
   task automatic run_actions();

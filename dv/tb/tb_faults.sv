@@ -77,6 +77,8 @@
 // check, word 2 of the scratchpad DMA port check and the tad_dma_ctrl comparator
 `define TAD_SITE_ST_BLIND_ACC tb_top.dut.u_acc.tad_acc_cap_bad[5]
 `define TAD_SITE_ST_BLIND_DMA_RD tb_top.dut.u_spm.u_dma_res_chk.tad_spm_chk_bad[2]
+// Line of the scrub's corrected write-back within its bank pair
+`define TAD_SITE_SCRUB_WB_LINE tb_top.dut.u_spm.u_scrub.tad_spm_scrub_wb_line
 `define TAD_SITE_ST_BLIND_LOCK_DMA tb_top.dut.u_safe.u_lock_dma.tad_safe_lock_dma_mismatch
 // Lane checks under ELEM besides the product check: lane 3's row word, byte,
 // stored weight, seed, difference and result checks, and the weight word check
@@ -154,6 +156,7 @@ module tb_faults (
   localparam int SITE_CMD_END_READY = 31;
   localparam int SITE_ST_BLIND_ACC = 32;
   localparam int SITE_ST_BLIND_DMA_RD = 33;
+  localparam int SITE_SCRUB_WB_LINE = 80;
   localparam int SITE_ST_BLIND_LOCK_DMA = 34;
   localparam int SITE_ST_BLIND_ELEM_WORD = 35;
   localparam int SITE_ST_BLIND_ELEM_BYTE = 36;
@@ -171,7 +174,7 @@ module tb_faults (
   localparam int SITE_CHK_C_LINE = 70;
   localparam int SITE_LANE_ROW_RES = 71;
   localparam int SITE_ALM_TRANSPORT = 72;
-  localparam int SITES = 73;
+  localparam int SITES = 81;
 
   // Modes: flip one bit once (a register upset), flip it on every cycle of a
   // window (a net), or hold the whole signal at ones or zeros
@@ -229,6 +232,7 @@ module tb_faults (
       SITE_CMD_END_READY: return "TAD_SITE_CMD_END_READY";
       SITE_ST_BLIND_ACC: return "TAD_SITE_ST_BLIND_ACC";
       SITE_ST_BLIND_DMA_RD: return "TAD_SITE_ST_BLIND_DMA_RD";
+      SITE_SCRUB_WB_LINE: return "TAD_SITE_SCRUB_WB_LINE";
       SITE_ST_BLIND_LOCK_DMA: return "TAD_SITE_ST_BLIND_LOCK_DMA";
       SITE_ST_BLIND_ELEM_WORD: return "TAD_SITE_ST_BLIND_ELEM_WORD";
       SITE_ST_BLIND_ELEM_BYTE: return "TAD_SITE_ST_BLIND_ELEM_BYTE";
@@ -383,6 +387,9 @@ module tb_faults (
 `ifdef TAD_SITE_ST_BLIND_DMA_RD
       SITE_ST_BLIND_DMA_RD: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_DMA_RD)
 `endif
+`ifdef TAD_SITE_SCRUB_WB_LINE
+      SITE_SCRUB_WB_LINE: `TAD_FAULT_FORCE(`TAD_SITE_SCRUB_WB_LINE)
+`endif
 `ifdef TAD_SITE_ST_BLIND_LOCK_DMA
       SITE_ST_BLIND_LOCK_DMA: `TAD_FAULT_FORCE(`TAD_SITE_ST_BLIND_LOCK_DMA)
 `endif
@@ -536,6 +543,9 @@ module tb_faults (
 `endif
 `ifdef TAD_SITE_ST_BLIND_DMA_RD
       SITE_ST_BLIND_DMA_RD: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_DMA_RD)
+`endif
+`ifdef TAD_SITE_SCRUB_WB_LINE
+      SITE_SCRUB_WB_LINE: `TAD_FAULT_RELEASE(`TAD_SITE_SCRUB_WB_LINE)
 `endif
 `ifdef TAD_SITE_ST_BLIND_LOCK_DMA
       SITE_ST_BLIND_LOCK_DMA: `TAD_FAULT_RELEASE(`TAD_SITE_ST_BLIND_LOCK_DMA)

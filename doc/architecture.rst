@@ -690,7 +690,11 @@ independent faults.
 ``make unit-spm-large`` forces the line register of one bank pair to each
 line-address bit flipped in turn, and the read select of a port to each
 bank-pair bit flipped, and expects an uncorrectable event with the fold
-difference as syndrome. In the accumulator the top tests use three fault
+difference as syndrome. The top test ``scrub_misdirect`` holds the line of
+the scrub's write-back at zero while the scrub corrects a word of row 42, so
+the corrected code word lands in row 7, line 0 of the same pair. A job that
+then reads row 7 must end with ECC_UE, and a port read of row 42 still
+finds its word correctable. In the accumulator the top tests use three fault
 sites, and each expects the job to fail with the stated cause and the
 retried job to be correct:
 

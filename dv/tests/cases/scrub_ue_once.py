@@ -45,6 +45,7 @@ def build(t):
     t.scrub(enable=1, interval=1)
     common.wait_reports(t, 1)
     t.rd("STATUS", tm.ST_BUSY, tm.ST_BUSY | tm.ST_HALTED, note="job still running")
+    t.act("IRQPIN", 1)
     common.passed(t)
     t.wait_irq()
     t.check_ring()

@@ -1,4 +1,4 @@
-// Scratchpad port and arbitration properties, bound to tad_spm
+// Scratchpad port, arbitration and scrub properties, bound to tad_spm
 module tad_spm_checker (
     clk,
     rst_n,
@@ -22,12 +22,36 @@ module tad_spm_checker (
     tad_spm_wb_gnt,
     tad_csr_inj_arm,
     tad_spm_inj_done,
-    tad_cmd_flush
+    tad_cmd_flush,
+    tad_spm_cwb_req,
+    tad_spm_cwb_pair,
+    tad_spm_cwb_line,
+    tad_spm_cwb_word,
+    tad_spm_cwb_gnt,
+    tad_ppu_wb_mask,
+    tad_spm_evt_single,
+    tad_spm_ce_addr,
+    tad_spm_pair_rdata,
+    tad_csr_scrub_en,
+    tad_res_st_busy,
+    tad_spm_scrub_req,
+    tad_spm_scrub_pair,
+    tad_spm_scrub_we,
+    tad_spm_scrub_code,
+    tad_spm_scrub_gnt,
+    tad_spm_scrub_row,
+    tad_spm_scrub_read
 );
 
   `include "tad_defs.vh"
 
+  localparam REQ_SCRUB = 5;
   localparam REQ_NUM = 6;
+  localparam LINE_AW = $clog2(TAD_SPM_DEPTH);
+  localparam PAIR_AW = $clog2(TAD_SPM_PAIRS);
+  localparam LINE_WORDS = 4;
+  localparam LINE_CODE = LINE_WORDS * TAD_SPM_CODE;
+  localparam EVT_NUM = 10;
 
   input logic clk;
   input logic rst_n;
@@ -52,10 +76,36 @@ module tad_spm_checker (
   input logic tad_spm_wb_gnt;
   input logic tad_csr_inj_arm;
   input logic tad_spm_inj_done;
+  input logic tad_spm_cwb_req;
+  input logic [PAIR_AW-1:0] tad_spm_cwb_pair;
+  input logic [LINE_AW-1:0] tad_spm_cwb_line;
+  input logic [1:0] tad_spm_cwb_word;
+  input logic tad_spm_cwb_gnt;
+  input logic [LINE_WORDS-1:0] tad_ppu_wb_mask;
+  input logic [EVT_NUM-1:0] tad_spm_evt_single;
+  input logic [TAD_SPM_WORD_AW-1:0] tad_spm_ce_addr;
+  input logic [TAD_SPM_PAIRS*LINE_CODE-1:0] tad_spm_pair_rdata;
+  input logic tad_csr_scrub_en;
+  input logic tad_res_st_busy;
+  input logic tad_spm_scrub_req;
+  input logic [PAIR_AW-1:0] tad_spm_scrub_pair;
+  input logic [LINE_WORDS-1:0] tad_spm_scrub_we;
+  input logic [LINE_CODE-1:0] tad_spm_scrub_code;
+  input logic tad_spm_scrub_gnt;
+  input logic [TAD_SPM_ROW_AW-1:0] tad_spm_scrub_row;
+  input logic tad_spm_scrub_read;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  function automatic logic [PAIR_AW-1:0] pair_of(input logic [TAD_SPM_ROW_AW-1:0] row);
+    logic [PAIR_AW-1:0] pair = '0;
+    for (int bit_index = 0; bit_index < 12 && bit_index < TAD_SPM_ROW_AW; bit_index++) begin
+      pair[bit_index%PAIR_AW] ^= row[bit_index];
+    end
+    return pair;
+  endfunction
 
   // One grant per pair
   genvar pair;
@@ -122,5 +172,150 @@ module tad_spm_checker (
   else $error("injection done longer than one cycle");
   assert property (tad_spm_inj_done |-> $past(tad_csr_inj_arm))
   else $error("injection done without arm");
+
+  // Scrub grant only on a pair that nobody else asks for
+  logic [TAD_SPM_PAIRS-1:0] port_asks;
+
+  always_comb begin
+    for (int pair = 0; pair < TAD_SPM_PAIRS; pair++) begin
+      port_asks[pair] = (tad_dma_spm_req && pair_of(tad_dma_spm_addr[TAD_SPM_BEAT_AW-1:1]) ==
+                         pair) || (tad_opf_spma_req && pair_of(tad_opf_spma_addr) == pair) ||
+          (tad_opf_spmb_req && pair_of(tad_opf_spmb_addr) == pair) ||
+          (tad_ppu_wb_req && pair_of(tad_ppu_wb_addr) == pair) ||
+          (tad_spm_cwb_req && tad_spm_cwb_pair == pair);
+    end
+  end
+
+  generate
+    for (pair = 0; pair < TAD_SPM_PAIRS; pair++) begin : g_scrub_pair
+      assert property (tad_spm_arb_gnt[pair*REQ_NUM+REQ_SCRUB] |->
+                       tad_spm_scrub_req && tad_spm_scrub_pair == pair && !port_asks[pair])
+      else $error("scrub granted pair %0d while another requester asks for it", pair);
+    end
+  endgenerate
+
+  // Our own copy of the scrub read: row, RAM data and decode
+  wire scrub_rd_gnt = tad_spm_scrub_gnt && tad_spm_scrub_we == '0;
+  wire scrub_wr_gnt = tad_spm_scrub_gnt && tad_spm_scrub_we != '0;
+  logic scrub_rd_s1;
+  logic scrub_rd_s2;
+  logic scrub_rd_s3;
+  logic [TAD_SPM_ROW_AW-1:0] scrub_row;
+  logic [LINE_CODE-1:0] scrub_code_s3;
+  logic [LINE_WORDS-1:0] scrub_cancel;
+  logic [LINE_WORDS-1:0] scrub_owed;
+  logic [LINE_WORDS-1:0] scrub_double;
+  logic [LINE_WORDS-1:0] scrub_hit;
+  logic [LINE_WORDS-1:0] scrub_injected;
+  logic [LINE_WORDS-1:0] dec_single;
+  logic [LINE_WORDS-1:0] dec_double;
+  logic [LINE_CODE-1:0] dec_fixed;
+  logic [LINE_CODE-1:0] scrub_fixed;
+  wire [PAIR_AW-1:0] scrub_pair = pair_of(scrub_row);
+  wire [LINE_AW-1:0] scrub_line = scrub_row[TAD_SPM_ROW_AW-1:3];
+
+  genvar word;
+  generate
+    for (word = 0; word < LINE_WORDS; word++) begin : g_scrub_dec
+      wire [63:0] data_unused;
+      wire [ 7:0] syn_unused;
+
+      tad_secded72_dec #(
+          .ADDR_BITS(TAD_SPM_WORD_AW)
+      ) u_dec (
+          .tad_secded_code      (scrub_code_s3[word*TAD_SPM_CODE+:TAD_SPM_CODE]),
+          .tad_secded_addr      ({scrub_row, word[1:0]}),
+          .tad_secded_dec_data  (data_unused),
+          .tad_secded_dec_code  (dec_fixed[word*TAD_SPM_CODE+:TAD_SPM_CODE]),
+          .tad_secded_dec_syn   (syn_unused),
+          .tad_secded_dec_single(dec_single[word]),
+          .tad_secded_dec_double(dec_double[word])
+      );
+
+      // Writes granted to the row this cycle, seen at the requests rather than in the pairs
+      assign scrub_hit[word] =
+          (tad_spm_dma_gnt && tad_dma_spm_we && tad_dma_spm_addr[TAD_SPM_BEAT_AW-1:1] == scrub_row
+           && tad_dma_spm_addr[0] == word[1])
+       || (tad_spm_wb_gnt && tad_ppu_wb_addr == scrub_row && tad_ppu_wb_mask[word])
+       || (tad_spm_cwb_gnt && tad_spm_cwb_pair == scrub_pair && tad_spm_cwb_line == scrub_line
+           && tad_spm_cwb_word == word);
+      // The scrub leaves the word of the last injection alone; we take its record of that word
+      assign scrub_injected[word] = u_scrub.tad_spm_scrub_inj_valid
+                                 && u_scrub.tad_spm_scrub_inj_word == {scrub_row, word[1:0]};
+    end
+  endgenerate
+
+  // Words the scrub owes a write-back: corrected and not injected, unless written since the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_rd_s1  <= 1'b0;
+      scrub_rd_s2  <= 1'b0;
+      scrub_rd_s3  <= 1'b0;
+      scrub_owed   <= '0;
+      scrub_double <= '0;
+    end else begin
+      scrub_rd_s1 <= scrub_rd_gnt;
+      scrub_rd_s2 <= scrub_rd_s1;
+      scrub_rd_s3 <= scrub_rd_s2;
+      if (scrub_rd_gnt) begin
+        scrub_row <= tad_spm_scrub_row;
+        scrub_cancel <= '0;
+      end else begin
+        scrub_cancel <= scrub_cancel | scrub_hit;
+      end
+      if (scrub_rd_s2) scrub_code_s3 <= tad_spm_pair_rdata[scrub_pair*LINE_CODE+:LINE_CODE];
+      if (scrub_rd_s3) begin
+        scrub_owed   <= dec_single & ~scrub_injected;
+        scrub_double <= dec_double;
+        scrub_fixed  <= dec_fixed;
+      end else begin
+        scrub_owed <= scrub_owed & ~(scrub_wr_gnt ? tad_spm_scrub_we : '0);
+      end
+    end
+  end
+
+  assert property (scrub_rd_gnt |-> tad_csr_scrub_en && !tad_res_st_busy && tad_spm_filled)
+  else $error("scrub read while disabled or paused");
+  assert property (scrub_rd_gnt |-> !scrub_rd_s1 && !scrub_rd_s2 && !scrub_rd_s3 && (scrub_owed & ~scrub_cancel) == '0)
+  else $error("scrub read while the previous one or its write-back is still in flight");
+  assert property (scrub_wr_gnt |-> (tad_spm_scrub_we & scrub_double) == '0)
+  else $error("scrub wrote a word it found uncorrectable");
+  assert property (scrub_wr_gnt |-> (tad_spm_scrub_we & ~(scrub_owed & ~scrub_cancel)) == '0)
+  else $error("scrub wrote a word that was not corrected, or written since its read");
+  assert property (scrub_wr_gnt |-> tad_spm_scrub_pair == scrub_pair)
+  else $error("scrub write-back on another pair than its read");
+  generate
+    for (word = 0; word < LINE_WORDS; word++) begin : g_scrub_code
+      assert property (scrub_wr_gnt && tad_spm_scrub_we[word] |->
+                       tad_spm_scrub_code[word*TAD_SPM_CODE+:TAD_SPM_CODE]
+                       == scrub_fixed[word*TAD_SPM_CODE+:TAD_SPM_CODE])
+      else $error("scrub write-back of word %0d is not its corrected code word", word);
+    end
+  endgenerate
+  assert property (tad_spm_scrub_read == $past(scrub_rd_gnt))
+  else $error("scrub read pulse does not follow its grant");
+
+  // A port correction pushed at the scrub decode comes from a read granted on
+  // another pair, so it never names a word of the scrub's row
+  assert property (scrub_rd_s3 && (|tad_spm_evt_single) |->
+                   tad_spm_ce_addr[TAD_SPM_WORD_AW-1:2] != scrub_row)
+  else $error("corrected write-back pushed for the scrub's row at its decode");
+
+  // Reported-word table entries are distinct
+  logic table_clash;
+
+  always_comb begin
+    table_clash = 1'b0;
+    for (int first = 0; first < TAD_SCRUB_UE_ENTRIES; first++) begin
+      for (int second = first + 1; second < TAD_SCRUB_UE_ENTRIES; second++) begin
+        table_clash |= u_scrub.tad_spm_scrub_entry_valid[first]
+                    && u_scrub.tad_spm_scrub_entry_valid[second]
+                    && u_scrub.tad_spm_scrub_entry_word[first] == u_scrub.tad_spm_scrub_entry_word[second];
+      end
+    end
+  end
+
+  assert property (!table_clash)
+  else $error("scrub table holds one word twice");
 
 endmodule

@@ -230,7 +230,8 @@ gls: $(GLS_NETLIST)
 
 # Control proofs, two tasks at a time, each with its own time limit. CI runs
 # every proof but leaves out the cover task, which takes several minutes.
-CTRL_CI_TASKS := sem_bounds sem_abort_return abort_bound end_hold axi_stable axi_outstanding burst_fatal
+CTRL_CI_TASKS := sem_bounds sem_abort_return abort_bound end_hold axi_stable axi_outstanding burst_fatal \
+	spm_scrub_grant
 
 formal-ctrl:
 	@mkdir -p $(OUT)/formal-ctrl

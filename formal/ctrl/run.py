@@ -20,6 +20,7 @@ TASKS = [
     ("axi_stable", 300),
     ("axi_outstanding", 300),
     ("burst_fatal", 600),
+    ("spm_scrub_grant", 300),
 ]
 
 # Properties that fail on the RTL as it is, with the case that breaks them

@@ -152,7 +152,8 @@ in each pair is:
 1. any requester whose age counter has reached ``TAD_SPM_AGE_LIMIT`` (8),
    in the fixed order WB, B, DMA, corrected write-back;
 2. the A port;
-3. the other requesters in the fixed order WB, B, DMA, corrected write-back.
+3. the other requesters in the fixed order WB, B, DMA, corrected write-back;
+4. the background scrub, only when none of the others asks for the pair.
 
 A requester's age counts the cycles its current request has waited and
 clears on its grant. A port other than A therefore waits at most
@@ -193,6 +194,100 @@ ECC error injection flips bit ``inj_bit0`` (and ``inj_bit1`` when
 ``inj_done``. With ``inj_target`` set the accumulator is the target, and
 ``inj_addr[7:0]`` is the row, ``inj_addr[15:8]`` the channel and the bit
 positions count in the 39-bit code word.
+
+Because ARM is still high for a cycle or two after a take, the scratchpad
+blocks a second take with ``tad_spm_inj_used`` until ARM falls. A new
+INJ_CTRL value comes with the pulse ``tad_csr_inj_new`` in the first cycle
+in which it is visible, and the block counts as clear in that cycle and is
+dropped. A re-arm written in the cycle of a take, or the cycle after, is
+therefore taken by the next write to its target word.
+
+Background scrub
+~~~~~~~~~~~~~~~~
+
+``tad_spm_scrub`` (instance ``u_scrub``) walks the rows 0, 1, 2 and so on,
+wrapping after ``TAD_SPM_ROWS`` - 1, and reads one row at a time as the
+sixth requester of its pair. The arbiter grants it only in a cycle in which
+no other requester (A, WB, B, DMA, corrected write-back) asks for that pair,
+and it has no age, so it never delays a port and every wait bound above
+still holds. The scrub's write-back uses the same slot. The register
+``tad_spm_scrub_row`` is SCRUB_ROW.NEXT. It advances at each read grant,
+and row r is read on pair ``tad_spm_hash(r)`` at line ``r >> 3``.
+
+A read is requested only when ENABLE is set, the zero-fill is done,
+``tad_res_st_busy`` is low, no read is in flight, the write-back of the
+previous row has been granted or cancelled, and the read is due. The due
+flag is registered from a 16-bit gap counter that restarts at 2 in the
+cycle after a grant and saturates at 0xFFFF, so the read becomes due
+exactly max(INTERVAL, ``TAD_SCRUB_TURN``) cycles after the previous grant.
+On an idle engine with clean rows every read is granted the cycle it is
+due. At INTERVAL 0 to 4 that is every 4 cycles, and at INTERVAL 10 every
+10. A new INTERVAL takes effect on the read that is waiting.
+
+A read granted in cycle T moves down the scrub's own return path, and no
+port sees its data:
+
+=====  ==========================================================================
+cycle  event
+=====  ==========================================================================
+T      read granted, NEXT advances
+T+1    the pair registers drive the RAMs, ``tad_spm_scrub_read`` pulses (and
+       ``tad_spm_scrub_sweep`` for the last row)
+T+2    RAM data of the scrub's pair registered into the scrub
+T+3    four ``tad_secded72_dec`` decode the words against their own addresses,
+       and the write-back registers are loaded
+T+4    write-back requested, ``tad_spm_scrub_ce_count`` out, uncorrectable words
+       reported and entered in the table, and the next read possible when
+       there is nothing to write back
+T+5    ``tad_spm_scrub_ue_count`` and ``tad_spm_scrub_ue_addr`` out
+=====  ==========================================================================
+
+So a row with nothing to write costs 4 cycles, and a row whose write-back
+is granted at once costs 5 (write-back at T+4, next read at T+5).
+
+The write-back registers hold the corrected code word of each word of the
+row (the decoder's ``dec_code``, with the stored folded check bits), a word
+mask, and the line ``tad_spm_scrub_wb_line``. The scrub writes only the
+masked words, through the per-word write enables of the pair, and never
+through the encoders, so an armed injection never applies to it. A word is
+dropped from the mask by any write to it granted after the read (DMA, WB or
+corrected write-back). A write granted in cycle W is in the pair's
+``tad_spm_pair_we_s1`` and ``tad_spm_pair_line_s1`` in W+1, and the scrub
+compares those with its row in every cycle from T+1 on. Writes granted in
+T+1 and T+2 are collected before the decode, a write in T+3 clears its word
+at T+4, and a later one clears it the cycle after its grant. No write can
+slip in between, because the scrub's write-back and a port write on the
+same pair are never granted in one cycle.
+
+SCRUB_CE counts every single-bit word of the read at its decode, whether it
+is written back or cancelled. An uncorrectable word is reported (counted in
+``tad_spm_scrub_ue_count``, lowest word in ``tad_spm_scrub_ue_addr``)
+unless a write to it was granted after the read (checked up to T+3), it is
+in the table, ``tad_spm_cwb`` holds a live corrected write-back of it
+(``tad_spm_cwb_held``), or it is the injected word. A port correction pushed
+in the cycle of the scrub's decode cannot be of the scrub's row, because
+the port read behind it was granted in cycle T on another pair. The
+checker asserts this.
+
+The table holds ``TAD_SCRUB_UE_ENTRIES`` (8) word addresses with valid bits.
+It is looked up at T+3. At T+4 each reported word takes the free entry of
+its rank among the reported words of the row, so two reported words take
+the two lowest free entries. A word reported with no free entry is not
+entered and is reported again at the next sweep. A DMA or WB write granted
+to a word clears its entry a cycle later. Corrected and scrub write-backs
+do not clear entries. ``tad_spm_scrub_full`` is high while every entry is in
+use. For example, with six entries in use and a row that holds three
+uncorrectable words, the first two are entered, all three are reported,
+and FULL rises.
+
+When a scratchpad injection is taken, the scrub records that word and
+leaves it alone (no write-back, no count, no report) until a port read (DMA,
+A or B) or port write (DMA or WB) is granted on it. The record is cleared
+from the port's s1 registers, a cycle after that grant, and the write that
+took the injection does not clear it.
+
+A self-test, the zero-fill or a cleared ENABLE only stop new reads. The read
+in flight and its write-back finish, and the walk resumes at NEXT.
 
 DMA
 ---

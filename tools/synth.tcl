@@ -69,7 +69,7 @@ set units {tad_csr tad_cmd tad_dma tad_spm tad_opf tad_array tad_acc tad_ppu
 if {$top eq "tad_top"} {
   set_keep_hierarchy {*}$units
 }
-set safety_pattern {^(tad_res\w*|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$}
+set safety_pattern {^(tad_res\w*|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*|tad_spm_scrub)$}
 set users [dict create]
 foreach source $sources {
   set source_file [open $source r]

@@ -15,8 +15,9 @@ UNITS = [
 # tad_safe_* module counts without an edit here. tools/synth.tcl keeps the
 # same names. tad_safe holds the alarm logic, the delayed lockstep copies with
 # their comparators and the burst tracker, and tad_res the residue alarm
-# collector and the self-test, so each unit counts as a whole.
-SAFETY = re.compile(r"^(tad_res\w*|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*)$")
+# collector and the self-test, so each unit counts as a whole. The background
+# scrub of tad_spm is counted whole as well.
+SAFETY = re.compile(r"^(tad_res\w*|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*|tad_spm_scrub)$")
 MACRO = re.compile(r"^(fakeram|fakeregfile)")
 FLOP = re.compile(r"^\s+((?:DFF|SDF|DHL|DLL)\w*)\s+(\\\S+|\S+)\s*\(")
 REGS = Path(__file__).resolve().parent.parent / "syn" / "safety_regs.txt"

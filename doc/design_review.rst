@@ -469,9 +469,11 @@ documents alone, after the RTL of these changes had been written.
        interface now gives ``TAD_ARRAY_OUT + TAD_CHANNELS + 7``, 106 rows
        large and 90 small, plus one row for each weight read that loses its
        bank pair during the reload. The accounting also showed that the hold
-       timer frees a B half one cycle later than it needs to. Freeing it
-       earlier is deferred to a later release, because this release's
-       sign-off figures were measured with the current timer.
+       timer freed a B half one cycle later than it needed to. Release 1.0
+       kept that timer because its sign-off figures were measured with it.
+       The release after it frees the half in the cycle its last row leaves
+       the array, which brings the figure back to
+       ``TAD_ARRAY_OUT + TAD_CHANNELS + 6``, 105 rows large and 89 small.
      - ``dwconv_short_pass`` (passes of the full-rate length, one row short
        and six rows short, against a longer reference, with the lost B
        grants counted by the testbench)
@@ -566,3 +568,82 @@ result check a cycle after the lane output. Nor did we find one in the split
 of a B loaded once and the two-cycle STORE address step, apart from the
 condition in T8. The parity on the PPU row address held in every case we
 worked, including word-select faults and multi-entry rows.
+
+Scrubbing review
+----------------
+
+The plan for background scrubbing was reviewed in the same way before its
+RTL was written. The reviewers worked through a scrub that meets port
+traffic, injections, queued corrections and faults in its own control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - The scrub reads row 0x100 with a correctable word, and a flipped bit
+       of the scrub's carried address sends its write-back to row 0x140 with
+       a valid code word, so later reads of row 0x140 return wrong data with
+       no alarm.
+     - high as the plan read
+     - none needed in the design. Both RAM codes fold the word address into
+       the check bits, and every address difference decodes as
+       uncorrectable, so the misdirected word reports ECC_UE at its next
+       read. The interface (Background scrubbing) says what a fault in the
+       scrub's control can and cannot do. The scrub never writes an
+       uncorrectable word, so no pattern of its own can become a valid code
+       word at another address.
+     - ``scrub_misdirect`` (the scrub's write-back line forced to another
+       line, then a job reading that row ends with ECC_UE)
+   * - S2
+     - An uncorrectable word in a free region that no job rewrites is
+       reported on every sweep (every 16,384 cycles on the small build at
+       interval 1), so the interrupt and ``alarm_ue`` never stay cleared and
+       hide a new word, and the counter counts sweeps.
+     - medium
+     - each word is reported once until it is rewritten. We chose a table
+       of 8 reported words, cleared entry by entry by a port write, over a
+       poison pattern, because a poison code word written to a wrong
+       address could decode there as a valid word. A word found while the
+       table is full is reported on every sweep, and SCRUB_UE.FULL shows it.
+     - ``scrub_ue_once`` (one report over several sweeps, a second word, a
+       rewritten word that goes bad again, a job reading the word ends with
+       ECC_UE and the engine runs the next job), ``scrub_ue_table_full``,
+       ``tb_scrub`` test ``ue_table``
+   * - S3
+     - Software injects a one-bit error at X and a later job reads X, but
+       the scrub has corrected X in between, so the port sees no error and
+       the path under test looks dead (and a two-bit injection is reported
+       twice).
+     - medium
+     - the word the last injection was taken on is left alone by the scrub
+       until a port reads or writes it.
+     - every injection test rerun with the scrub at interval 1 and the same
+       expected events (the ``+scrub`` entries of the test list),
+       ``tb_scrub`` test ``injected``
+   * - S4
+     - The scrub checks for four free entries of the ports' corrected
+       write-back queue when it reads, but port reads already in flight
+       push their corrections first, so a scrub correction is dropped or the
+       queue overflows.
+     - low to medium
+     - the scrub keeps its corrections in write-back registers of its own,
+       under the cancel rule, and reads no further row until they are
+       written or cancelled.
+     - ``tb_scrub`` tests ``corrections`` (port corrections filling the
+       queue while the scrub corrects) and ``newer_write``,
+       ``scrub_ce_resident`` (single-bit errors in resident weights)
+   * - S5
+     - A port read queues a correction of X, a second upset hits X before
+       the write-back, and the scrub reports X as uncorrectable although the
+       queued write-back then repairs it: a false ``alarm_ue``.
+     - low
+     - a word with a live entry in the corrected write-back queue is not
+       reported.
+     - ``tb_scrub`` test ``double_queued``
+

@@ -35,7 +35,7 @@ test: test-sw test-unit test-top
 test-sw:
 	$(PYTHON) sw/check_regs.py
 
-UNITS := spm dma mac opf elem
+UNITS := spm scrub dma mac opf elem
 # Known unit failures as unit:test, with the error each one is known for
 UNIT_KNOWN := mac:fp_cancel
 KNOWN_ERROR_fp_cancel := steps from the exactly rounded sum

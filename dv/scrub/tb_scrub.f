@@ -1,0 +1,3 @@
+dv/checkers/tad_spm_checker.sv
+dv/tb/tb_spm_backdoor.sv
+dv/scrub/tb_scrub.sv

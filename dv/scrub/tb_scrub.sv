@@ -21,10 +21,13 @@ module tb_scrub;
   localparam NEWER_GAP = 10;
   localparam NEWER_HOLD = NEWER_GAP + 24;
 
-  // The interface fixes no latency from a scrub read to its SCRUB_CE count or
-  // report. We tie each one to a read at most this many cycles before it, and
-  // require the latency to be the same for every read.
-  localparam DECODE_BOUND = 8;
+  // Scrub pipeline, counted from the read grant: the SCRUB_CE count and the
+  // report come out at fixed lags, and a port write to an uncorrectable word
+  // up to CANCEL_LAST cycles after the read cancels its report
+  localparam CE_LAG = 4;
+  localparam REPORT_LAG = 5;
+  localparam CANCEL_LAST = 3;
+  localparam SCRUB_DRAIN = 24;
 
   // Port ids
   localparam P_DMA = 0;
@@ -274,6 +277,8 @@ module tb_scrub;
   bit ue_table[int];
   bit mark_valid = 1'b0;
   int mark_word = 0;
+  longint last_write[int];
+  longint filled_at = 0;
   bit inj_used = 1'b0;
   int inj_taken = 0;
   int inj_dones = 0;
@@ -334,8 +339,6 @@ module tb_scrub;
   report_t ue_log[$];
   read_log_t read_log[$];
   longint sweep_log[$];
-  int ce_latency = -1;
-  int ue_latency = -1;
   int scrub_ce_total = 0;
   int scrub_ue_total = 0;
 
@@ -410,7 +413,8 @@ module tb_scrub;
           for (int p = 0; p < P_NUM; p++)
           if (pair_req[p])
             check(gnt[p] == (pick == p), $sformatf(
-                  "pair %0d grant of port %0d is %0b, the port order picks %0d", pr, p, gnt[p], pick));
+                  "pair %0d grant of port %0d is %0b, the port order picks %0d", pr, p, gnt[p], pick
+                  ));
         end
       end
       for (int p = 0; p < P_NUM; p++) begin
@@ -436,8 +440,11 @@ module tb_scrub;
     if (a_gnt) row_read(int'(a_addr), a_exp);
     if (b_gnt) row_read(int'(b_addr), b_exp);
     if (dma_gnt && !dma_we) beat_read(int'(dma_addr));
-    if (dma_gnt && dma_we) for (int w = 0; w < 2; w++) write_word(int'(dma_addr) * 2 + w, dma_wdata[64*w+:64]);
-    if (wb_gnt) for (int w = 0; w < 4; w++) if (wb_mask[w]) write_word(int'(wb_addr) * 4 + w, wb_data[64*w+:64]);
+    if (dma_gnt && dma_we)
+      for (int w = 0; w < 2; w++) write_word(int'(dma_addr) * 2 + w, dma_wdata[64*w+:64]);
+    if (wb_gnt)
+      for (int w = 0; w < 4; w++)
+        if (wb_mask[w]) write_word(int'(wb_addr) * 4 + w, wb_data[64*w+:64]);
 
     // Read returns
     check_return(a_rvalid, a_rdata, a_rres, a_rerr, 4, a_exp, "A");
@@ -451,15 +458,22 @@ module tb_scrub;
       ue_seen.push_back('{cycle, int'(scrub_ue_count), int'(scrub_ue_addr)});
       ue_log.push_back('{cycle, int'(scrub_ue_count), int'(scrub_ue_addr)});
     end
-    while (pending.size() > 0 && pending[0].cycle + DECODE_BOUND <= cycle) finish_read(pending.pop_front());
-    while (ce_seen.size() > 0 && ce_seen[0].cycle + DECODE_BOUND < cycle) begin
-      check(1'b0, $sformatf("SCRUB_CE count %0d in cycle %0d belongs to no scrub read", ce_seen[0].count,
-                            ce_seen[0].cycle));
+    while (pending.size() > 0 && pending[0].cycle + REPORT_LAG <= cycle)
+      finish_read(pending.pop_front());
+    while (ce_seen.size() > 0 && ce_seen[0].cycle + REPORT_LAG < cycle) begin
+      check(1'b0, $sformatf(
+            "SCRUB_CE count %0d in cycle %0d belongs to no scrub read",
+            ce_seen[0].count,
+            ce_seen[0].cycle
+            ));
       void'(ce_seen.pop_front());
     end
-    while (ue_seen.size() > 0 && ue_seen[0].cycle + DECODE_BOUND < cycle) begin
-      check(1'b0, $sformatf("scrub report of word %0d in cycle %0d belongs to no scrub read",
-                            ue_seen[0].addr, ue_seen[0].cycle));
+    while (ue_seen.size() > 0 && ue_seen[0].cycle + REPORT_LAG < cycle) begin
+      check(1'b0, $sformatf(
+            "scrub report of word %0d in cycle %0d belongs to no scrub read",
+            ue_seen[0].addr,
+            ue_seen[0].cycle
+            ));
       void'(ue_seen.pop_front());
     end
 
@@ -472,7 +486,8 @@ module tb_scrub;
     if (spm_ce || spm_ue) begin
       events.push_back('{cycle, spm_ce, spm_ue, int'(err_addr), err_syn});
       if (trace_run >= 0)
-        event_trace[trace_run].push_back('{cycle - trace_t0, spm_ce, spm_ue, int'(err_addr), err_syn});
+        event_trace[trace_run].push_back('{cycle - trace_t0, spm_ce, spm_ue, int'(err_addr), err_syn
+                                         });
     end
 
     prev_filled = filled;
@@ -492,14 +507,23 @@ module tb_scrub;
       int row = prev_row;
       longint grant = cycle - 1;
       check(prev_filled && prev_en && !prev_busy, $sformatf(
-            "scrub read of row %0d granted with filled %0b, enable %0b, self-test busy %0b", row,
-            prev_filled, prev_en, prev_busy));
-      check(row == expected_row, $sformatf("scrub read row %0d, next in order is %0d", row,
-                                           expected_row));
+            "scrub read of row %0d granted with filled %0b, enable %0b, self-test busy %0b",
+            row,
+            prev_filled,
+            prev_en,
+            prev_busy
+            ));
+      check(row == expected_row, $sformatf(
+            "scrub read row %0d, next in order is %0d", row, expected_row));
       for (int p = 0; p < P_NUM; p++)
-        check(!(prev_req[p] && prev_pair[p] == pair_of(row)), $sformatf(
-              "scrub read of row %0d granted on pair %0d while port %0d asks for it", row,
-              pair_of(row), p));
+      check(!(prev_req[p] && prev_pair[p] == pair_of(row)), $sformatf(
+            "scrub read of row %0d granted on pair %0d while port %0d asks for it",
+            row,
+            pair_of(
+                row
+            ),
+            p
+            ));
       if (last_read >= 0) begin
         check(grant - last_read >= TAD_SCRUB_TURN, $sformatf(
               "scrub reads %0d cycles apart", grant - last_read));
@@ -536,7 +560,8 @@ module tb_scrub;
       if (ones == 0 || (mark_valid && mark_word == word)) continue;
       if (ones == 1) begin
         check(!port_fix.exists(word), $sformatf(
-              "stimulus: scrub read of word %0d while a port correction of it may be pending", word));
+              "stimulus: scrub read of word %0d while a port correction of it may be pending", word
+              ));
         rec.ce++;
         fault.delete(word);
       end else if (!port_fix.exists(word) && !ue_table.exists(word)) begin
@@ -551,38 +576,33 @@ module tb_scrub;
     int count = 0;
     int lowest = -1;
     for (int w = 0; w < 4; w++)
-    if (rec.ue_live[w]) begin
-      count++;
-      if (lowest < 0) lowest = rec.ue_word[w];
-    end
-    if (rec.ce > 0) match_report(rec, ce_seen, ce_latency, rec.ce, -1, "SCRUB_CE count");
-    if (count > 0) match_report(rec, ue_seen, ue_latency, count, lowest, "scrub report");
+      if (rec.ue_live[w]) begin
+        count++;
+        if (lowest < 0) lowest = rec.ue_word[w];
+      end
+    if (rec.ce > 0) match_report(rec, ce_seen, CE_LAG, rec.ce, -1, "SCRUB_CE count");
+    if (count > 0) match_report(rec, ue_seen, REPORT_LAG, count, lowest, "scrub report");
     scrub_ce_total += rec.ce;
     scrub_ue_total += count;
   endtask
 
-  task automatic match_report(input scrub_rec_t rec, ref report_t seen[$], ref int latency,
+  task automatic match_report(input scrub_rec_t rec, ref report_t seen[$], input int lag,
                               input int count, input int addr, input string what);
-    longint lag;
-    if (seen.size() == 0) begin
-      check(1'b0, $sformatf("no %s for the scrub read of row %0d (expected %0d)", what, rec.row, count));
+    if (seen.size() == 0 || seen[0].cycle != rec.cycle + lag) begin
+      check(1'b0, $sformatf(
+            "no %s %0d cycles after the scrub read of row %0d (expected %0d)",
+            what,
+            lag,
+            rec.row,
+            count
+            ));
       return;
     end
-    lag = seen[0].cycle - rec.cycle;
-    if (lag < 1 || (latency >= 0 && lag != latency)) begin
-      check(1'b0, $sformatf("no %s for the scrub read of row %0d in cycle %0d (expected %0d)", what,
-                            rec.row, rec.cycle, count));
-      return;
-    end
-    if (latency < 0) begin
-      latency = int'(lag);
-      $display("tb_scrub: %s %0d cycles after the scrub read", what, latency);
-    end
-    check(seen[0].count == count, $sformatf("%s of row %0d is %0d, the model has %0d", what, rec.row,
-                                            seen[0].count, count));
+    check(seen[0].count == count, $sformatf(
+          "%s of row %0d is %0d, the model has %0d", what, rec.row, seen[0].count, count));
     if (addr >= 0)
-      check(seen[0].addr == addr, $sformatf("%s of row %0d names word %0d, the model has %0d", what,
-                                            rec.row, seen[0].addr, addr));
+      check(seen[0].addr == addr, $sformatf(
+            "%s of row %0d names word %0d, the model has %0d", what, rec.row, seen[0].addr, addr));
     void'(seen.pop_front());
   endtask
 
@@ -623,19 +643,15 @@ module tb_scrub;
   // its mark, and may take the armed injection
   task automatic write_word(input int word, input logic [63:0] value);
     ref_mem[word] = value;
+    last_write[word] = cycle;
     fault.delete(word);
     port_fix.delete(word);
     ue_table.delete(word);
     if (mark_valid && mark_word == word) mark_valid = 1'b0;
     foreach (pending[i])
-    for (int w = 0; w < 4; w++)
-    if (pending[i].ue_live[w] && pending[i].ue_word[w] == word) begin
-      if (cycle - pending[i].cycle == 1) pending[i].ue_live[w] = 1'b0;
-      else
-        check(1'b0, $sformatf(
-              "stimulus: word %0d written %0d cycles after its scrub read, inside the decode bound",
-              word, cycle - pending[i].cycle));
-    end
+      for (int w = 0; w < 4; w++)
+        if (pending[i].ue_word[w] == word && cycle - pending[i].cycle <= CANCEL_LAST)
+          pending[i].ue_live[w] = 1'b0;
     if (inj_arm && !inj_target && !inj_used && word == int'(inj_addr[31:3]) % WORDS) begin
       fault[word] = pattern_of(inj_double, inj_bit0, inj_bit1);
       inj_used = 1'b1;
@@ -676,8 +692,16 @@ module tb_scrub;
     port_fix.delete();
   endfunction
 
-  // Backdoor access
+  // Backdoor access. A port write reaches the RAM array some cycles after its
+  // grant, so the backdoor waits that long after the last write to the word
+  // to avoid being overwritten by it.
+  task automatic backdoor_wait(input int word);
+    while (last_write.exists(word) && cycle < last_write[word] + TAD_SPM_RD_LAT) idle(1);
+    while (cycle < filled_at + TAD_SPM_RD_LAT) idle(1);
+  endtask
+
   task automatic flip_bit(input int word, input int bit_index);
+    backdoor_wait(word);
     spm_backdoor.flip(word, bit_index);
     if (!fault.exists(word)) fault[word] = '0;
     fault[word][bit_index] = ~fault[word][bit_index];
@@ -686,11 +710,12 @@ module tb_scrub;
   task automatic check_word(input int word, input string what);
     logic [71:0] code;
     logic [71:0] expected;
+    backdoor_wait(word);
     spm_backdoor.peek(word, code);
     expected = encode(word, ref_mem[word]);
     if (fault.exists(word)) expected ^= fault[word];
-    check(code === expected, $sformatf("%s: word %0d holds %h, the model has %h", what, word, code,
-                                       expected));
+    check(code === expected, $sformatf(
+          "%s: word %0d holds %h, the model has %h", what, word, code, expected));
   endtask
 
   // Port requests, each held until its grant
@@ -774,7 +799,8 @@ module tb_scrub;
   initial
     forever begin
       if (dma_mode == M_RANDOM && $urandom_range(99) < rate)
-        dma_access(1'($urandom_range(1)), random_row() * 2 + $urandom_range(1), {random64(), random64()});
+        dma_access(1'($urandom_range(1)), random_row() * 2 + $urandom_range(1), {
+                   random64(), random64()});
       else idle(1);
     end
 
@@ -826,8 +852,12 @@ module tb_scrub;
       endcase
       if (script_exact)
         check(cycle == script_t0 + ops[i].start, $sformatf(
-              "port %0d request %0d granted in script cycle %0d, not %0d", port, i, cycle - script_t0,
-              ops[i].start));
+              "port %0d request %0d granted in script cycle %0d, not %0d",
+              port,
+              i,
+              cycle - script_t0,
+              ops[i].start
+              ));
     end
   endtask
 
@@ -884,7 +914,7 @@ module tb_scrub;
   // Scrub control
   task automatic scrub_stop();
     scrub_en = 1'b0;
-    idle(3 * DECODE_BOUND);
+    idle(SCRUB_DRAIN);
   endtask
 
   task automatic scrub_through(input int row);
@@ -897,7 +927,7 @@ module tb_scrub;
     end while (!(scrub_read && int'(scrub_row) == (row + 1) % ROWS) && n <= limit);
     check(n <= limit, $sformatf("scrub did not reach row %0d in %0d cycles", row, limit));
     scrub_en = 1'b0;
-    idle(3 * DECODE_BOUND);
+    idle(SCRUB_DRAIN);
   endtask
 
   task automatic wait_reads(input int count);
@@ -913,7 +943,8 @@ module tb_scrub;
   endtask
 
   function automatic longint read_cycle_of(input int row, input longint after);
-    foreach (read_log[i]) if (read_log[i].row == row && read_log[i].cycle > after) return read_log[i].cycle;
+    foreach (read_log[i])
+    if (read_log[i].row == row && read_log[i].cycle > after) return read_log[i].cycle;
     return -1;
   endfunction
 
@@ -923,7 +954,6 @@ module tb_scrub;
   endtask
 
   int fill_words[6] = '{0, 1, 5, 1234, WORDS / 2 + 77, WORDS - 1};
-  longint filled_at = 0;
 
   // Reset and zero-fill, with the scrub enable held as given
   task automatic reset_dut(input bit enable, input int interval);
@@ -947,6 +977,7 @@ module tb_scrub;
     fault.delete();
     port_fix.delete();
     ue_table.delete();
+    last_write.delete();
     mark_valid = 1'b0;
     inj_used = 1'b0;
     expected_row = 0;
@@ -994,8 +1025,11 @@ module tb_scrub;
   // Exact read rate of an idle scratchpad, and the length of a first sweep
   task automatic test_rate();
     int values[9] = '{0, 2, 3, 4, 5, 6, 9, 17, 100};
+    int changes[5] = '{100, 5, 3, 65535, 1};
     longint start = cycle;
     longint first;
+    int base;
+    int row;
     reset_dut(1'b1, 1);
     arb_check = 1'b1;
     wait_reads(1);
@@ -1003,23 +1037,64 @@ module tb_scrub;
     check(read_log[0].row == 0, "first read after reset is row 0");
     while (sweep_log.size() == 0 && cycle < first + longint'(ROWS) * TAD_SCRUB_TURN + 100) idle(1);
     check(sweep_log.size() == 1 && sweep_log[0] - first == longint'(ROWS - 1) * TAD_SCRUB_TURN,
-          $sformatf("first sweep at INTERVAL 1 took %0d cycles from its first read",
-                    sweep_log.size() ? sweep_log[0] - first : -1));
+          $sformatf(
+          "first sweep at INTERVAL 1 took %0d cycles from its first read",
+          sweep_log.size() ? sweep_log[0] - first : -1
+          ));
     for (int i = 1; i < read_log.size(); i++)
       check(read_log[i].cycle - read_log[i-1].cycle == TAD_SCRUB_TURN, $sformatf(
             "reads %0d cycles apart at INTERVAL 1", read_log[i].cycle - read_log[i-1].cycle));
     foreach (values[v]) begin
-      int base;
       int count = (values[v] > 20) ? 3 : 8;
       scrub_interval = TAD_SCRUB_INTERVAL_BITS'(values[v]);
       wait_reads(2);
       base = read_log.size();
       wait_reads(count);
       for (int i = base; i < read_log.size(); i++)
-        check(read_log[i].cycle - read_log[i-1].cycle == period_of(values[v]),
-              $sformatf("reads %0d cycles apart at INTERVAL %0d", read_log[i].cycle - read_log[i-1].cycle,
-                        values[v]));
+      check(read_log[i].cycle - read_log[i-1].cycle == period_of(values[v]), $sformatf(
+            "reads %0d cycles apart at INTERVAL %0d",
+            read_log[i].cycle - read_log[i-1].cycle,
+            values[v]
+            ));
     end
+
+    // A new INTERVAL applies to the read that waits
+    scrub_interval = 1;
+    wait_reads(2);
+    foreach (changes[i]) begin
+      longint last;
+      @(negedge clk);
+      while (!scrub_read) @(negedge clk);
+      scrub_interval = TAD_SCRUB_INTERVAL_BITS'(changes[i]);
+      idle(1);
+      last = read_log[read_log.size()-1].cycle;
+      wait_reads(1);
+      check(read_log[read_log.size()-1].cycle - last == period_of(changes[i]), $sformatf(
+            "read %0d cycles after the change to INTERVAL %0d",
+            read_log[read_log.size()-1].cycle - last,
+            changes[i]
+            ));
+    end
+
+    // A row with a write-back holds the next read one cycle
+    scrub_interval = 1;
+    wait_reads(2);
+    scrub_stop();
+    row = expected_row;
+    flip_bit(((row + 2) % ROWS) * 4 + 1, 30);
+    base = read_log.size();
+    scrub_en = 1'b1;
+    wait_reads(5);
+    for (int i = base + 1; i < read_log.size(); i++)
+      check(
+          read_log[i].cycle - read_log[i-1].cycle
+            == TAD_SCRUB_TURN + (read_log[i-1].row == (row + 2) % ROWS),
+          $sformatf(
+          "read of row %0d %0d cycles after row %0d",
+          read_log[i].row,
+          read_log[i].cycle - read_log[i-1].cycle,
+          read_log[i-1].row
+          ));
     scrub_stop();
     end_test("rate", start);
   endtask
@@ -1040,8 +1115,9 @@ module tb_scrub;
     @(negedge clk);
     while (!scrub_read) @(negedge clk);
     st_busy = 1'b1;
-    row = expected_row;
-    last = cycle;
+    idle(1);
+    row  = expected_row;
+    last = read_log[read_log.size()-1].cycle;
     idle(40);
     @(negedge clk);
     st_busy = 1'b0;
@@ -1051,7 +1127,8 @@ module tb_scrub;
     wait_reads(1);
     check(read_log[read_log.size()-1].row == row, "scrub resumes at NEXT after the self-test");
     check(read_log[read_log.size()-1].cycle - resume < TAD_SCRUB_TURN, $sformatf(
-          "scrub resumed %0d cycles after the self-test", read_log[read_log.size()-1].cycle - resume));
+          "scrub resumed %0d cycles after the self-test", read_log[read_log.size()-1].cycle - resume
+          ));
 
     // Self-test busy for the one cycle in which the next read is due
     wait_reads(1);
@@ -1061,7 +1138,8 @@ module tb_scrub;
     idle(1);
     st_busy = 1'b0;
     wait_reads(1);
-    check(read_log[read_log.size()-1].cycle > last + TAD_SCRUB_TURN, "no scrub read in the busy cycle");
+    check(read_log[read_log.size()-1].cycle > last + TAD_SCRUB_TURN,
+          "no scrub read in the busy cycle");
 
     // Disable in the cycle after a read of four correctable words
     scrub_stop();
@@ -1078,7 +1156,21 @@ module tb_scrub;
     scrub_en = 1'b1;
     wait_reads(2);
     check(read_log[read_log.size()-2].row == (row + 1) % ROWS, "scrub resumes at NEXT");
+
+    // A pause longer than the largest INTERVAL leaves the next read due
     scrub_stop();
+    scrub_interval = '1;
+    idle(1 << TAD_SCRUB_INTERVAL_BITS);
+    last = cycle + 1;
+    scrub_en = 1'b1;
+    idle(TAD_SCRUB_TURN);
+    check(read_log[read_log.size()-1].cycle >= last, $sformatf(
+          "read within %0d cycles of the enable after a pause of %0d cycles",
+          TAD_SCRUB_TURN,
+          1 << TAD_SCRUB_INTERVAL_BITS
+          ));
+    scrub_stop();
+    scrub_interval = 1;
     end_test("pause", start);
   endtask
 
@@ -1132,12 +1224,13 @@ module tb_scrub;
       used[row] = 1'b1;
     end
     for (int g = 0; g < 4; g++)
-    for (int k = 0; k < 4; k++) begin
-      int row = ROWS / 2 + 128 * g + 9 * k + g;
-      port_words.push_back(row * 4 + (k + g) % 4);
-      used[row] = 1'b1;
-    end
-    for (int row = 0; row < 128; row++) if (!used.exists(row)) clean_rows[pair_of(row)].push_back(row);
+      for (int k = 0; k < 4; k++) begin
+        int row = ROWS / 2 + 128 * g + 9 * k + g;
+        port_words.push_back(row * 4 + (k + g) % 4);
+        used[row] = 1'b1;
+      end
+    for (int row = 0; row < 128; row++)
+      if (!used.exists(row)) clean_rows[pair_of(row)].push_back(row);
     for (int row = ROWS / 2; row < ROWS / 2 + 512; row++)
       if (!used.exists(row)) clean_rows[pair_of(row)].push_back(row);
 
@@ -1154,7 +1247,8 @@ module tb_scrub;
       if ($urandom_range(99) < 35) script_b.push_back(read_op(t, pick_row(group)));
       if ($urandom_range(99) < 35) begin
         int row = ($urandom_range(9) == 0) ? scrub_words[$urandom_range(31)] / 4 : pick_row(group);
-        if ($urandom_range(1)) script_dma.push_back(write_op(t, row * 2 + $urandom_range(1), 4'b0000));
+        if ($urandom_range(1))
+          script_dma.push_back(write_op(t, row * 2 + $urandom_range(1), 4'b0000));
         else if (!used.exists(row)) script_dma.push_back(read_op(t, row * 2 + $urandom_range(1)));
       end
       if ($urandom_range(99) < 35) begin
@@ -1168,7 +1262,7 @@ module tb_scrub;
   function automatic int pick_row(input int group);
     int pair = $urandom_range(7);
     if (group >= 0) pair = pair_of(port_words[4*group+$urandom_range(3)] / 4);
-    return clean_rows[pair][$urandom_range(clean_rows[pair].size() - 1)];
+    return clean_rows[pair][$urandom_range(clean_rows[pair].size()-1)];
   endfunction
 
   task automatic corrections_run(input int run);
@@ -1181,7 +1275,7 @@ module tb_scrub;
     grant_trace[run*P_NUM+P_B].delete();
     grant_trace[run*P_NUM+P_WB].delete();
     event_trace[run].delete();
-    trace_t0 = cycle + 1;
+    trace_t0  = cycle + 1;
     trace_run = run;
     run_scripts(1'b0);
     idle(SETTLE);
@@ -1206,24 +1300,37 @@ module tb_scrub;
     corrections_run(1);
     for (int p = 0; p < P_NUM; p++) begin
       check(grant_trace[p].size() == grant_trace[P_NUM+p].size(), $sformatf(
-            "port %0d has %0d grants without the scrub and %0d with it", p, grant_trace[p].size(),
-            grant_trace[P_NUM+p].size()));
+            "port %0d has %0d grants without the scrub and %0d with it",
+            p,
+            grant_trace[p].size(),
+            grant_trace[P_NUM+p].size()
+            ));
       for (int i = 0; i < grant_trace[p].size() && i < grant_trace[P_NUM+p].size(); i++) begin
         if (grant_trace[p][i] != grant_trace[P_NUM+p][i]) begin
-          check(1'b0, $sformatf("port %0d grant %0d in cycle %0d without the scrub, %0d with it", p, i,
-                                grant_trace[p][i], grant_trace[P_NUM+p][i]));
+          check(1'b0, $sformatf(
+                "port %0d grant %0d in cycle %0d without the scrub, %0d with it",
+                p,
+                i,
+                grant_trace[p][i],
+                grant_trace[P_NUM+p][i]
+                ));
           break;
         end
       end
     end
     check(event_trace[0].size() == event_trace[1].size(), $sformatf(
-          "%0d port ECC events without the scrub, %0d with it", event_trace[0].size(),
-          event_trace[1].size()));
+          "%0d port ECC events without the scrub, %0d with it",
+          event_trace[0].size(),
+          event_trace[1].size()
+          ));
     for (int i = 0; i < event_trace[0].size() && i < event_trace[1].size(); i++) begin
-      check(event_trace[0][i].cycle == event_trace[1][i].cycle && event_trace[0][i].ce == event_trace[1][i].ce
-            && event_trace[0][i].ue == event_trace[1][i].ue && event_trace[0][i].addr == event_trace[1][i].addr
-            && event_trace[0][i].syn == event_trace[1][i].syn, $sformatf(
-            "port ECC event %0d differs with the scrub", i));
+      check(
+          event_trace[0][i].cycle == event_trace[1][i].cycle
+            && event_trace[0][i].ce == event_trace[1][i].ce
+            && event_trace[0][i].ue == event_trace[1][i].ue
+            && event_trace[0][i].addr == event_trace[1][i].addr
+            && event_trace[0][i].syn == event_trace[1][i].syn,
+          $sformatf("port ECC event %0d differs with the scrub", i));
       if (event_trace[0][i].ce) port_events++;
     end
     check(port_events == port_words.size(), $sformatf(
@@ -1266,12 +1373,14 @@ module tb_scrub;
     for (int t = 0; t < 3; t++) script_a.push_back(read_op(t, y[t] / 4));
     for (int t = 3; t < 80; t++) script_a.push_back(read_op(t, row_in_pair(busy_pair, 100 + t)));
     for (int t = 0; t < 80; t++) script_b.push_back(read_op(t, row_in_pair(busy_pair, 180 + t)));
-    for (int t = 0; t < 80; t++) script_wb.push_back(write_op(t, row_in_pair(busy_pair, 260 + t), 4'b1111));
+    for (int t = 0; t < 80; t++)
+      script_wb.push_back(write_op(t, row_in_pair(busy_pair, 260 + t), 4'b1111));
     for (int t = 0; t < 9; t++)
       script_dma.push_back(read_op(t, (t == 3) ? x / 2 : row_in_pair(pair, 300 + t) * 2));
-    for (int t = 9; t < 80; t++) script_dma.push_back(read_op(t, row_in_pair(busy_pair, 340 + t) * 2));
+    for (int t = 9; t < 80; t++)
+      script_dma.push_back(read_op(t, row_in_pair(busy_pair, 340 + t) * 2));
     scrub_en = 1'b1;
-    t_read = cycle + 1 + 9;
+    t_read   = cycle + 1 + 9;
     fork
       run_scripts(1'b0);
       begin
@@ -1283,15 +1392,24 @@ module tb_scrub;
     scrub_stop();
     settle_model();
     check(read_cycle_of(row, start) == t_read, $sformatf(
-          "scrub read of row %0d in cycle %0d, its pair is free from cycle %0d", row,
-          read_cycle_of(row, start), t_read));
-    check(ue_log.size() == 0, $sformatf("%0d scrub reports, the good data was queued", ue_log.size()));
-    check(events.size() == 4, $sformatf("%0d port ECC events, four corrected reads", events.size()));
+          "scrub read of row %0d in cycle %0d, its pair is free from cycle %0d",
+          row,
+          read_cycle_of(
+              row, start
+          ),
+          t_read
+          ));
+    check(ue_log.size() == 0, $sformatf("%0d scrub reports, the good data was queued", ue_log.size()
+          ));
+    check(events.size() == 4, $sformatf("%0d port ECC events, four corrected reads", events.size()
+          ));
     for (int k = 0; k < 4 && k < events.size(); k++) begin
       int word = (k < 3) ? y[k] : x;
       int bit_index = (k < 3) ? 5 + k : 20;
-      check(events[k].ce && !events[k].ue && events[k].addr == word && events[k].syn == h_col[bit_index],
-            $sformatf("port event %0d is the correction of word %0d", k, word));
+      check(
+          events[k].ce && !events[k].ue && events[k].addr == word
+            && events[k].syn == h_col[bit_index],
+          $sformatf("port event %0d is the correction of word %0d", k, word));
     end
     check_word(x, "queued correction over a second flip");
     check_word(x2, "scrub correction beside it");
@@ -1302,15 +1420,31 @@ module tb_scrub;
   // A port write between a scrub read and its write-back. B holds the pair
   // every cycle but two: the scrub read takes the first gap and the port
   // write the second, so the scrub write-back can come only after the hold.
-  int newer_ports[10] = '{P_WB, P_DMA, P_WB, P_DMA, P_WB, P_DMA, P_WB, P_DMA, P_WB, P_WB};
+  // A second correctable word in the row keeps the write-back needed, unless
+  // the case is alone. The scrub can also be disabled or paused in the cycle
+  // after its read.
+  localparam NEWER_BOTH = 0;
+  localparam NEWER_ALONE = 1;
+  localparam NEWER_STOP = 2;
+  localparam NEWER_BUSY = 3;
+
+  int newer_ports [10] = '{P_WB, P_DMA, P_WB, P_DMA, P_WB, P_DMA, P_WB, P_DMA, P_WB, P_WB};
   int newer_delays[10] = '{1, 1, 2, 3, 4, 5, 6, 8, 12, 14};
 
-  task automatic newer_case(input int port, input int delay, input bit uncorrectable);
+  function automatic longint read_after(input longint after);
+    foreach (read_log[i]) if (read_log[i].cycle > after) return read_log[i].cycle;
+    return -1;
+  endfunction
+
+  task automatic newer_case(input int port, input int delay, input bit uncorrectable,
+                            input int mode);
     int row;
     int pair;
     int x;
     int x2;
     longint t0;
+    longint gap;
+    longint next;
     scrub_stop();
     row = expected_row;
     pair = pair_of(row);
@@ -1322,20 +1456,66 @@ module tb_scrub;
     end else begin
       flip_bit(x, 17 + delay);
     end
-    flip_bit(x2, 66);
+    if (mode != NEWER_ALONE) flip_bit(x2, 66);
     clear_scripts();
     for (int t = 0; t < NEWER_HOLD; t++)
-      if (t != NEWER_GAP && t != NEWER_GAP + delay) script_b.push_back(read_op(t, row_in_pair(pair, 100 + t % 16)));
+      if (t != NEWER_GAP && t != NEWER_GAP + delay)
+        script_b.push_back(read_op(t, row_in_pair(pair, 100 + t % 16)));
     if (port == P_WB) script_wb.push_back(write_op(NEWER_GAP + delay, row, 4'b0001 << (x % 4)));
     else script_dma.push_back(write_op(NEWER_GAP + delay, x / 2, 4'b0000));
     scrub_en = 1'b1;
     t0 = cycle + 1;
-    run_scripts(1'b1);
+    gap = t0 + NEWER_GAP;
+    fork
+      run_scripts(1'b1);
+      if (mode == NEWER_STOP || mode == NEWER_BUSY) begin
+        while (cycle + 1 < gap + 1) idle(1);
+        if (mode == NEWER_STOP) scrub_en = 1'b0;
+        else st_busy = 1'b1;
+        while (cycle + 1 < t0 + NEWER_HOLD + 8) idle(1);
+        st_busy = 1'b0;
+      end
+    join
     idle(SETTLE);
     scrub_stop();
-    check(read_cycle_of(row, t0 - 1) == t0 + NEWER_GAP, $sformatf(
-          "scrub read of row %0d in script cycle %0d, the gap is cycle %0d", row,
-          read_cycle_of(row, t0 - 1) - t0, NEWER_GAP));
+    check(read_cycle_of(row, t0 - 1) == gap, $sformatf(
+          "scrub read of row %0d in script cycle %0d, the gap is cycle %0d",
+          row,
+          read_cycle_of(
+              row, t0 - 1
+          ) - t0,
+          NEWER_GAP
+          ));
+
+    // The next read waits for the write-back, which the hold delays
+    next = read_after(gap);
+    case (mode)
+      NEWER_BOTH:
+      check(next == t0 + NEWER_HOLD + 1, $sformatf(
+            "next read in script cycle %0d, the write-back is free in cycle %0d",
+            next - t0,
+            NEWER_HOLD
+            ));
+      NEWER_ALONE:
+      if (pair_of((row + 1) % ROWS) != pair) begin
+        if (delay == 1)
+          check(next == gap + TAD_SCRUB_TURN, $sformatf(
+                "next read %0d cycles after a read left with nothing to write", next - gap));
+        else
+          check(next > gap + delay && next < t0 + NEWER_HOLD, $sformatf(
+                "next read %0d cycles after a read whose write-back was cancelled in cycle %0d",
+                next - gap,
+                delay
+                ));
+      end
+      NEWER_STOP: check(next < 0, "no read after the read in flight while disabled");
+      default:
+      check(next >= t0 + NEWER_HOLD + 8 && next < t0 + NEWER_HOLD + 8 + TAD_SCRUB_TURN, $sformatf(
+            "next read in script cycle %0d, the self-test ends in cycle %0d",
+            next - t0,
+            NEWER_HOLD + 8
+            ));
+    endcase
     check_word(x, $sformatf("newer data, port %0d %0d cycles after the scrub read", port, delay));
     check_word(x ^ 1, "other word of the write");
     check_word(x2, "scrub correction beside the newer write");
@@ -1346,17 +1526,23 @@ module tb_scrub;
     int ue_before;
     reset_dut(1'b1, 1);
     wait_reads(4);
-    foreach (newer_delays[i]) newer_case(newer_ports[i], newer_delays[i], 1'b0);
+    foreach (newer_delays[i]) newer_case(newer_ports[i], newer_delays[i], 1'b0, NEWER_BOTH);
+    newer_case(P_WB, 1, 1'b0, NEWER_ALONE);
+    newer_case(P_DMA, 6, 1'b0, NEWER_ALONE);
+    newer_case(P_WB, 5, 1'b0, NEWER_STOP);
+    newer_case(P_DMA, 3, 1'b0, NEWER_BUSY);
 
-    // Uncorrectable words: a write right after the read cancels the report,
-    // and a write well after it removes the entry
+    // Uncorrectable words: a write up to the decode cancels the report, and a
+    // later one removes the entry
     ue_before = ue_log.size();
-    newer_case(P_WB, 1, 1'b1);
-    newer_case(P_DMA, 1, 1'b1);
-    check(ue_log.size() == ue_before, "write right after the read cancels the report");
-    newer_case(P_WB, 14, 1'b1);
-    check(ue_log.size() == ue_before + 1, "report before a later write");
-    check(ue_table.num() == 0, "the later write removed the entry");
+    newer_case(P_WB, 1, 1'b1, NEWER_BOTH);
+    newer_case(P_DMA, 2, 1'b1, NEWER_BOTH);
+    newer_case(P_WB, CANCEL_LAST, 1'b1, NEWER_BOTH);
+    check(ue_log.size() == ue_before, "writes up to the decode cancel the report");
+    newer_case(P_DMA, CANCEL_LAST + 1, 1'b1, NEWER_BOTH);
+    newer_case(P_WB, 14, 1'b1, NEWER_BOTH);
+    check(ue_log.size() == ue_before + 2, "reports stand before later writes");
+    check(ue_table.num() == 0, "the later writes removed their entries");
     check_full("after the newer writes");
     end_test("newer_write", start);
   endtask
@@ -1373,7 +1559,7 @@ module tb_scrub;
     scrub_stop();
 
     // Marked word, with a DMA read of the other beat of its row
-    row = expected_row;
+    row  = expected_row;
     word = row * 4 + 1;
     arm(word, 1'b0, 9, 0);
     dma_access(1'b1, word / 2, {random64(), random64()});
@@ -1385,7 +1571,7 @@ module tb_scrub;
     check(faulty_bits(word) == 1, "model keeps the injected flip");
 
     // Marked double flip: no report
-    row = expected_row;
+    row  = expected_row;
     word = row * 4 + 2;
     arm(word, 1'b1, 3, 60);
     wb_word(word, random64());
@@ -1395,7 +1581,7 @@ module tb_scrub;
     check_word(word, "injected double flip left alone");
 
     // An A read ends the mark
-    row = expected_row;
+    row  = expected_row;
     word = row * 4;
     arm(word, 1'b0, 40, 0);
     wb_word(word, random64());
@@ -1410,8 +1596,21 @@ module tb_scrub;
     scrub_through(row);
     check_word(word, "scrub corrects the word after an A read");
 
+    // A B read ends the mark
+    row  = expected_row;
+    word = row * 4 + 1;
+    arm(word, 1'b0, 22, 0);
+    wb_word(word, random64());
+    disarm();
+    b_read(row);
+    idle(SETTLE);
+    settle_model();
+    flip_bit(word, 23);
+    scrub_through(row);
+    check_word(word, "scrub corrects the word after a B read");
+
     // A WB write ends the mark
-    row = expected_row;
+    row  = expected_row;
     word = row * 4 + 3;
     arm(word, 1'b0, 70, 0);
     dma_access(1'b1, word / 2, {random64(), random64()});
@@ -1422,7 +1621,7 @@ module tb_scrub;
     check_word(word, "scrub corrects the word after a WB write");
 
     // A DMA read ends the mark
-    row = expected_row;
+    row  = expected_row;
     word = row * 4 + 1;
     arm(word, 1'b0, 64, 0);
     dma_access(1'b1, word / 2, {random64(), random64()});
@@ -1435,7 +1634,7 @@ module tb_scrub;
     check_word(word, "scrub corrects the word after a DMA read");
 
     // A scrub write-back never takes the armed injection
-    row = expected_row;
+    row  = expected_row;
     word = row * 4 + 2;
     flip_bit(word, 11);
     arm(word, 1'b0, 2, 0);
@@ -1458,26 +1657,26 @@ module tb_scrub;
     int reports;
     reset_dut(1'b0, 1);
 
-    // Words 0 and 1 share a row, so their read reports two words at once
-    bad[0] = base * 4;
-    bad[1] = base * 4 + 2;
-    for (int k = 2; k < 9; k++) bad[k] = (base + 3 * k) * 4 + k % 4;
-    bad[9] = (base + 40) * 4 + 1;
+    // Six words in rows of their own, then three in one row
+    for (int k = 0; k < 6; k++) bad[k] = (base + 3 * k) * 4 + k % 4;
+    bad[6] = (base + 20) * 4;
+    bad[7] = (base + 20) * 4 + 1;
+    bad[8] = (base + 20) * 4 + 3;
+    bad[9] = (base + 40) * 4 + 2;
     for (int k = 0; k < 9; k++) begin
       flip_bit(bad[k], k);
       flip_bit(bad[k], 30 + k);
     end
 
-    // First pass: seven words, then the eighth fills the table
-    scrub_through(bad[6] / 4);
-    check(ue_log.size() == 6 && ue_log[0].count == 2 && ue_log[0].addr == bad[0], $sformatf(
-          "%0d reports for seven words in six rows, two at once first", ue_log.size()));
-    check_full("seven entries");
-    scrub_through(bad[7] / 4);
-    check(scrub_full, "FULL with eight entries");
+    // First pass: six entries, then a row of three takes the last two
+    scrub_through(bad[5] / 4);
+    check(ue_log.size() == 6, $sformatf("%0d reports for six words", ue_log.size()));
+    check_full("six entries");
     scrub_through(bad[8] / 4);
-    check(ue_log.size() == 8 && ue_log[7].addr == bad[8], "ninth word reported with the table full");
-    check(scrub_full && !ue_table.exists(bad[8]), "ninth word not entered");
+    check(ue_log.size() == 7 && ue_log[6].count == 3 && ue_log[6].addr == bad[6],
+          "three words of one row reported at once, lowest first");
+    check(scrub_full && ue_table.exists(bad[7]) && !ue_table.exists(bad[8]),
+          "the first two take the last entries and FULL rises");
 
     // A write frees an entry, and that word goes bad again later
     wb_word(bad[3], random64());
@@ -1488,14 +1687,15 @@ module tb_scrub;
     flip_bit(bad[9], 4);
     flip_bit(bad[9], 44);
     scrub_through(bad[9] / 4);
-    check(ue_log.size() == 9 && ue_log[8].addr == bad[9], "new word reported");
+    check(ue_log.size() == 8 && ue_log[7].addr == bad[9], "new word reported");
     check(scrub_full, "the new word fills the table again");
 
     // A port read of a reported word still reports ECC_UE
     events.delete();
     a_read(bad[4] / 4);
     idle(SETTLE);
-    check(events.size() == 1 && events[0].ue && events[0].addr == bad[4], "port read of a reported word");
+    check(events.size() == 1 && events[0].ue && events[0].addr == bad[4],
+          "port read of a reported word");
 
     // Second sweep, idle and with no correction, so of exact length
     reports = ue_log.size();
@@ -1505,11 +1705,16 @@ module tb_scrub;
     check(sweep_log.size() == sweep_start + 2, "two sweep pulses");
     if (sweep_log.size() == sweep_start + 2)
       check(sweep_log[sweep_start+1] - sweep_log[sweep_start] == longint'(ROWS) * TAD_SCRUB_TURN,
-            $sformatf("sweep of %0d rows took %0d cycles", ROWS,
-                      sweep_log[sweep_start+1] - sweep_log[sweep_start]));
+            $sformatf(
+            "sweep of %0d rows took %0d cycles",
+            ROWS,
+            sweep_log[sweep_start+1] - sweep_log[sweep_start]
+            ));
     scrub_stop();
-    check(ue_log.size() == reports + 2 && ue_log[reports].addr == bad[3] && ue_log[reports+1].addr == bad[8],
-          "second sweep reports only the two words left out of the full table");
+    check(
+        ue_log.size() == reports + 2 && ue_log[reports].addr == bad[3]
+          && ue_log[reports+1].addr == bad[8] && ue_log[reports+1].count == 1,
+        "second sweep reports only the two words left out of the full table");
 
     // Free an entry, and the next bad word in row order takes it
     wb_word(bad[0], random64());

@@ -1254,8 +1254,10 @@ the word that the last scratchpad     nothing, until a port reads or writes that
 injection was taken on
 ====================================  ========================================================
 
-A port write granted to a word after the scrub has read it cancels the
-scrub's write-back or report of that word, so newer data always stays. The
+A port write granted to a word after the scrub has read it, and before the
+scrub's write-back of it is granted or its report is made, cancels that
+write-back or report, so newer data always stays. The report of a row read
+in cycle T is made in cycle T + 4, so writes granted up to T + 3 cancel it. The
 table holds 8 words, and a port write to a word removes it from the table,
 so a word that is written and later goes bad again is reported again. A
 reset empties the table, so the words still bad after a reset are reported

@@ -110,13 +110,14 @@ $(OUT)/coverage/%/obj/Vtb_top: $(COV_SOURCES) rtl/tad_%.f
 
 # Mutants: every row of the table runs against its test, and every row that
 # waivers.tsv marks proved is proved again in the same run
-MUTANT_TESTS := unit-spm-large unit-dma-large unit-opf-large unit-mac-large \
+MUTANT_TESTS := unit-spm-large unit-scrub-large unit-dma-large unit-opf-large unit-mac-large \
 	top:gemm_dram_bp top:gemm_groups top:gemm_ragged top:desc_checks top:ecc_ue_midjob \
 	top:axi_err_read top:abort_midjob top:err_overflow top:reset_midjob top:fatal_burst_drain \
 	top:selftest top:lockstep_mismatch top:addr_fault_a top:addr_fault_b top:addr_fault_issue \
 	top:addr_fault_pix top:addr_fault_wb top:eltwise top:gemm_fp_random \
 	top:desc_req_job_open_upset top:cmdq_c_base_fault top:eltwise_lane_bus_fault top:stage_valid_fault \
-	top:skew_bsel_fault top:addr_fault_acc_wr_en top:ppu_row_addr_fault top:axi_w_early
+	top:skew_bsel_fault top:addr_fault_acc_wr_en top:ppu_row_addr_fault top:axi_w_early \
+	top:ecc_inj_write_race top:ecc_ce_corrected
 # Simulations at once, one per core when empty
 MUTANT_JOBS ?=
 

@@ -131,7 +131,22 @@ def changed_lines(rev):
         if hunk and unit:
             start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
             keys |= {f"{unit}:{n}" for n in range(start, start + count)}
-    return keys
+    # A line whose text was already somewhere in rtl/ at rev has only moved
+    files = subprocess.run(["git", "ls-tree", "-r", "--name-only", rev, "rtl/"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    old = set()
+    for name in files:
+        if name.endswith(".v"):
+            text = subprocess.run(["git", "show", f"{rev}:{name}"], cwd=ROOT, capture_output=True,
+                                  text=True, check=True).stdout
+            old |= {line.strip() for line in text.splitlines()}
+    moved = set()
+    for key in keys:
+        unit, number = key.split(":")
+        lines = (ROOT / "rtl" / f"{unit}.v").read_text().splitlines()
+        if lines[int(number) - 1].strip() in old:
+            moved.add(key)
+    return keys - moved
 
 
 def add_changed_rows(rev, control_count, data_count, seed):

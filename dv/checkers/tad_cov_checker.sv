@@ -12,7 +12,7 @@ module tad_cov_checker (
     input logic [  4:0] tad_safe_log_cause,
     input logic         tad_csr_abort,
     input logic         tad_safe_abort_req,
-    input logic [ 14:0] tad_safe_alarm,
+    input logic [ 15:0] tad_safe_alarm,
     input logic         tad_spm_ce,
     input logic         tad_spm_ue,
     input logic         tad_acc_ce,
@@ -173,6 +173,7 @@ module tad_cov_checker (
     burst_point: coverpoint tad_safe_burst_mismatch {bins fired = {1'b1};}
     selftest_point: coverpoint tad_res_st_fail {bins fired = {1'b1};}
     watchdog_point: coverpoint tad_safe_alarm[TAD_ALM_WATCHDOG] {bins fired = {1'b1};}
+    scrub_ue_point: coverpoint tad_safe_alarm[TAD_ALM_SCRUB_UE] {bins fired = {1'b1};}
   endgroup
 
   // Scratchpad grants while all four ports request

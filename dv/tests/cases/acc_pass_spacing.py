@@ -13,7 +13,7 @@ PASSES = 6
 # and wrong seeds would show in the output or as an ECC_UE of the stale
 # generation. A shorter pass waits 71 - P cycles at each boundary. The second
 # pass finds its B half loaded and waits on the spacing alone, but later
-# passes under the full-rate length (106 rows large, 90 small) also wait for
+# passes under the full-rate length (105 rows large, 89 small) also wait for
 # their B half, and that wait may hide the spacing one, so only the range is
 # checked.
 def build(t):

@@ -9,8 +9,8 @@ from dw_common import dw_case  # noqa: E402
 
 SEED = 1050
 
-# Rows of a full-rate pass, TAD_ARRAY_OUT + TAD_CHANNELS + 7 with L = 8
-FULL_RATE = {"large": 106, "small": 90}
+# Rows of a full-rate pass, TAD_ARRAY_OUT + TAD_CHANNELS + 6 with L = 8
+FULL_RATE = {"large": 105, "small": 89}
 PASSES = 9
 
 
@@ -57,7 +57,7 @@ def build(t):
     t.run_jobs(*case["post"])
     t.expect(*case["expect"])
 
-    # one row and six rows short (a tile of 100 pixels on the large build)
+    # one row and six rows short (a tile of 99 pixels on the large build)
     for number, short in enumerate((1, 6)):
         case = run(t, full - short, 0x1052 + number)
         t.act("BLOST", 1, 0, tm.NO_LIMIT, note="lost B grants %d rows short" % short)

@@ -1898,6 +1898,119 @@ class Test:
         return records
 
 
+# Scrub reruns of the release tests
+class ScrubEngine(Engine):
+    """Follows the scratchpad words that the scrub may find bad. The scrub
+    leaves alone only the word that the last injection was taken on, and only
+    until a port reads or writes it."""
+
+    def __init__(self, build):
+        super().__init__(build)
+        self.flipped = set()
+        self.protected = None
+        self.exposed_seen = False
+
+    def exposed(self):
+        return (self.flipped | self.spm_poison) - {self.protected}
+
+    def _touch(self, first, last):
+        self.flipped = {word for word in self.flipped if not first <= word <= last}
+        if self.protected is not None and first <= self.protected <= last:
+            self.protected = None
+
+    def _spm_written(self, addr, nbytes):
+        first, last = addr >> 3, (addr + nbytes - 1) >> 3
+        inj = self.inj
+        word = inj["addr"] >> 3 if inj and not inj["target"] else None
+        self._touch(first, last)
+        super()._spm_written(addr, nbytes)
+        if word is not None and first <= word <= last:
+            if not inj["double"]:
+                self.flipped.add(word)
+            self.protected = word
+        self.exposed_seen |= bool(self.exposed())
+
+    # Every word of the regions counts as read, also behind the word that
+    # fails the job, so a bad word is taken as exposed rather than missed.
+    def _ue_check(self, regions):
+        for addr, size in regions:
+            self._touch(addr >> 3, (addr + size - 1) >> 3)
+        self.exposed_seen |= bool(self.exposed())
+        return super()._ue_check(regions)
+
+
+class ScrubRerun(Test):
+    """A case run with the scrub enabled at INTERVAL 1 from bring-up, with the
+    events and results of the plain case. While a bad word other than the
+    one just injected is in the scratchpad, the scrub could correct or
+    report it first, so the scrub is paused from the doorbell of the job
+    that leaves such a word until the interrupt after it is gone."""
+
+    def __init__(self, name, build, seed):
+        super().__init__(name, build, seed)
+        self.engine = ScrubEngine(build)
+        self.engine.rows_issued = 0
+        self.scrub_on = False
+        self.scrub_paused = False
+        self.scrub_pauses = 0
+
+    def setup(self, *args, **kwargs):
+        super().setup(*args, **kwargs)
+        self.scrub(enable=1, interval=1)
+        self.scrub_on = True
+        self.scrub_paused = False
+
+    def reset(self, *args, **kwargs):
+        super().reset(*args, **kwargs)
+        self.engine.flipped.clear()
+        self.engine.protected = None
+        self.scrub_on = False
+        self.scrub_paused = False
+
+    def advance(self, outcomes=None):
+        trigger = len(self.actions) - 1
+        e = self.engine
+        e.exposed_seen = bool(e.exposed())
+        super().advance(outcomes)
+        if self.scrub_on and not self.scrub_paused and e.exposed_seen:
+            # the pause goes in ahead of the doorbell or CTRL write that started these jobs
+            mark = len(self.actions)
+            self.scrub(enable=0, interval=1)
+            pause = self.actions[mark:]
+            del self.actions[mark:]
+            self.actions[trigger:trigger] = pause
+            self.scrub_paused = True
+            self.scrub_pauses += 1
+
+    def wait_irq(self, *args, **kwargs):
+        super().wait_irq(*args, **kwargs)
+        if self.scrub_paused and not self.engine.exposed():
+            self.scrub(enable=1, interval=1)
+            self.scrub_paused = False
+
+    def close(self):
+        """Checks that the scrub ran and reported nothing, ahead of the final END."""
+        ends = [number for number, action in enumerate(self.actions) if action[2] == "END"]
+        if not ends:
+            raise ValueError("the case has no END action")
+        if self.scrub_pauses and any(action[2] == "SKIPIF" for action in self.actions):
+            raise ValueError("a scrub pause would shift the actions that SKIPIF counts")
+        tail = self.actions[ends[-1]:]
+        del self.actions[ends[-1]:]
+        if self.scrub_paused and not self.engine.exposed():
+            self.scrub(enable=1, interval=1)
+            self.scrub_paused = False
+        if self.scrub_on and not self.scrub_paused:
+            self.wait(64)
+            self.rd("SCRUB_CTRL", 1 | 1 << 16, note="scrub still enabled")
+            self.counter("SCRUB_READS", 1)
+        else:
+            self.rd("SCRUB_CTRL", 1 << 16 if self.scrub_on else 0, note="scrub stopped")
+        self.counter("SCRUB_UE", 0, 0)
+        self.rd("SCRUB_UE", 0, 1 << 31, note="no scrub report")
+        self.actions += tail
+
+
 def write_image(path, image):
     beats = image.reshape(-1, BEAT)
     nonzero = np.flatnonzero(beats.any(axis=1))
@@ -1918,10 +2031,21 @@ def load_case(name, casedir):
     return module
 
 
+# A listed name is a case followed by variants, as in ecc_ce_corrected+scrub
+VARIANTS = {"scrub": ScrubRerun}
+
+
 def generate(name, build, outdir, casedir):
-    case = load_case(name, casedir)
-    test = Test(name, build, case.SEED)
+    case_name, *variants = name.split("+")
+    unknown = [variant for variant in variants if variant not in VARIANTS]
+    if unknown or len(variants) > 1:
+        raise ValueError("variants %s: one of %s expected" % ("+".join(variants),
+                                                              ", ".join(sorted(VARIANTS))))
+    case = load_case(case_name, casedir)
+    test = (VARIANTS[variants[0]] if variants else Test)(name, build, case.SEED)
     case.build(test)
+    if variants:
+        test.close()
     records = test.write(outdir)
     return test, records
 

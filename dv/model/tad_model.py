@@ -2107,7 +2107,7 @@ class ScrubEngine(Engine):
         self.exposed_seen = False
 
     def exposed(self):
-        return (self.flipped | self.spm_poison) - {self.protected}
+        return (self.flipped | self.spm_poison | set(self.spm_flips)) - {self.protected}
 
     def _touch(self, first, last):
         self.flipped = {word for word in self.flipped if not first <= word <= last}

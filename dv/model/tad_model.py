@@ -2171,7 +2171,7 @@ class ScrubRerun(Test):
         if self.scrub_on and not self.scrub_paused and e.exposed_seen:
             # the pause goes in ahead of the doorbell or CTRL write that started these jobs
             mark = len(self.actions)
-            self.scrub(enable=0, interval=1)
+            self.scrub(enable=0, interval=1, note="scrub paused, a bad word can be found")
             pause = self.actions[mark:]
             del self.actions[mark:]
             self.actions[trigger:trigger] = pause
@@ -2181,7 +2181,7 @@ class ScrubRerun(Test):
     def wait_irq(self, *args, **kwargs):
         super().wait_irq(*args, **kwargs)
         if self.scrub_paused and not self.engine.exposed():
-            self.scrub(enable=1, interval=1)
+            self.scrub(enable=1, interval=1, note="scrub resumed")
             self.scrub_paused = False
 
     def close(self):
@@ -2194,7 +2194,7 @@ class ScrubRerun(Test):
         tail = self.actions[ends[-1]:]
         del self.actions[ends[-1]:]
         if self.scrub_paused and not self.engine.exposed():
-            self.scrub(enable=1, interval=1)
+            self.scrub(enable=1, interval=1, note="scrub resumed")
             self.scrub_paused = False
         if self.scrub_on and not self.scrub_paused:
             self.wait(64)

@@ -242,9 +242,7 @@ module tb_top;
 
   tb_faults faults (.clk(clk));
 
-`ifdef TB_SPM_BACKDOOR
   tb_spm_backdoor spm_backdoor ();
-`endif
 
   // Register upsets of the upset campaign, set up by NOTE actions
   tb_upsets upsets (.clk(clk));
@@ -606,6 +604,8 @@ module tb_top;
     longint unsigned target = mark_cycle + d;
     logic [31:0] data;
     logic [31:0] rise;
+    logic [31:0] low;
+    logic [31:0] high;
     int unsigned edges;
     string when;
 
@@ -629,6 +629,9 @@ module tb_top;
     end
 
     rise = (data - kept_csr[slot]) & modulus_mask;
+    // bit 28 takes the bounds of a rise as offsets from the value kept in slot a[27:25]
+    low  = a[28] ? b + kept_csr[a[27:25]] : b;
+    high = a[28] ? c + kept_csr[a[27:25]] : c;
     case (mode)
       RDAT_EXACT:
       check((data & c) == (b & c), $sformatf(
@@ -641,30 +644,25 @@ module tb_top;
         $display("action %0d: CSR %03h %s = %0d, %0d over slot %0d", action, addr, when, data, rise,
                  slot);
         // a value counted modulo 2^n is also below 2^n
-        check(rise >= b && rise <= c && (data & ~modulus_mask) == 0, $sformatf(
+        check(rise >= low && rise <= high && (data & ~modulus_mask) == 0, $sformatf(
               "action %0d: CSR %03h %s = %0d, %0d over slot %0d (%0d), expected %0d to %0d below 2^%0d",
-              action, addr, when, data, rise, slot, kept_csr[slot], b, c, modulus_bits));
+              action, addr, when, data, rise, slot, kept_csr[slot], low, high, modulus_bits));
       end
       default: $display("action %0d: CSR %03h %s = %0d, kept", action, addr, when, data);
     endcase
-    if (a[15]) kept_csr[slot] = data;
+    if (a[15]) kept_csr[slot] = a[24] ? rise : data;
   endtask
 
   // Code bits of the scratchpad, flipped and read in the RAM model between jobs
   task automatic spm_flip(input logic [31:0] a, input logic [31:0] b, input logic [31:0] c);
-`ifdef TB_SPM_BACKDOOR
     spm_backdoor.flip(a >> 3, b);
     if (c[31]) spm_backdoor.flip(a >> 3, c[30:0]);
     $display("scratchpad word %05h: code bit %0d%s flipped at cycle %0d", a, b,
              c[31] ? $sformatf(" and %0d", c[30:0]) : "", cycle);
-`else
-    check(0, $sformatf("scratchpad word %05h: no backdoor in this testbench to flip it", a));
-`endif
   endtask
 
   task automatic spm_peek(input int action, input logic [31:0] a, input logic [31:0] b,
                           input logic [31:0] c, input logic [31:0] d);
-`ifdef TB_SPM_BACKDOOR
     logic [71:0] code;
     spm_backdoor.peek(a >> 3, code);
     check(code[63:0] === {c, b}, $sformatf(
@@ -674,10 +672,6 @@ module tb_top;
       check(code[71:64] === d[7:0], $sformatf(
             "action %0d: scratchpad word %05h holds check bits %02h, expected %02h", action, a,
             code[71:64], d[7:0]));
-`else
-    check(0, $sformatf("action %0d: scratchpad word %05h: no backdoor in this testbench", action,
-                       a));
-`endif
   endtask
 
   task automatic run_actions();

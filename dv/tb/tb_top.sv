@@ -247,9 +247,6 @@ module tb_top;
   // Register upsets of the upset campaign, set up by NOTE actions
   tb_upsets upsets (.clk(clk));
 
-  // Scratchpad RAM backdoor
-  tb_spm_backdoor spm_backdoor ();
-
   // Counts of tb_cover_watch
   bit cover_watched = 0;
   longint unsigned cover_aborts[8] = '{default: 0};

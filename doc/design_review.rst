@@ -625,7 +625,12 @@ traffic, injections, queued corrections and faults in its own control.
        until a port reads or writes it.
      - every injection test rerun with the scrub at interval 1 and the same
        expected events (the ``+scrub`` entries of the test list),
-       ``tb_scrub`` test ``injected``
+       ``tb_scrub`` test ``injected``. The rule protects one word only, so
+       the reruns pause the scrub while any other bad word is in the
+       scratchpad: from the job that reads a two-bit word to the job that
+       rewrites it, and while more than one injected word waits for its
+       read. That is most of ``end_hold_alarm`` and the loads and job of
+       each ``spm_contention_ecc`` round.
    * - S4
      - The scrub checks for four free entries of the ports' corrected
        write-back queue when it reads, but port reads already in flight

@@ -66,14 +66,17 @@ CSR = {
     "IRQ_ENABLE": 0x028, "LAST_JOB": 0x02C, "ERR_INFO": 0x030,
     "ERR_ADDR_LO": 0x034, "ERR_ADDR_HI": 0x038, "ERR_DETAIL": 0x03C,
     "ALARM": 0x040, "LAST_CAUSE": 0x044, "SELFTEST_FIRED": 0x048, "INJ_CTRL": 0x050,
-    "INJ_ADDR": 0x054, "CNT_BASE": 0x100,
+    "INJ_ADDR": 0x054, "SCRUB_CTRL": 0x058, "SCRUB_ROW": 0x05C, "SCRUB_SWEEPS": 0x060,
+    "SCRUB_UE": 0x064, "CNT_BASE": 0x100,
 }
 CTRL_ENABLE, CTRL_ABORT, CTRL_RESUME, CTRL_SKIP, CTRL_SELFTEST, CTRL_CNTCLR = 1, 2, 4, 8, 16, 32
 ST_IDLE, ST_BUSY, ST_HALTED, ST_FATAL, ST_FILLED = 1, 2, 4, 8, 16
 ST_STDONE, ST_STPASS, ST_ABORTING, ST_DRAINED = 32, 64, 128, 256
 IRQ_DONE, IRQ_ERROR, IRQ_ALARM_CE, IRQ_ALARM_UE, IRQ_FATAL, IRQ_STDONE = 1, 2, 4, 8, 16, 32
+IRQ_SCRUB_UE = 64
 ALM_CE, ALM_UE, ALM_ECC_CE, ALM_ECC_UE = 1 << 0, 1 << 1, 1 << 8, 1 << 9
 ALM_RESIDUE, ALM_TRANSPORT, ALM_LOCKSTEP, ALM_SELFTEST, ALM_WATCHDOG = (1 << b for b in range(10, 15))
+ALM_SCRUB_UE = 1 << 15
 ERRI_VALID, ERRI_OVERFLOW = 1 << 8, 1 << 9
 
 # SELFTEST_FIRED bits, and those the self-test reaches in this release
@@ -85,7 +88,14 @@ COUNTERS = [
     "BUSY", "ROWS", "MAC_ACTIVE", "STALL_A", "STALL_B", "STALL_PARAM",
     "STALL_SPACING", "STALL_CREDIT", "DMA_RD_BYTES", "DMA_WR_BYTES", "JOBS",
     "ECC_CE", "ECC_UE", "RESIDUE", "TRANSPORT", "LOCKSTEP",
+    "SCRUB_READS", "SCRUB_CE", "SCRUB_UE",
 ]
+
+# Background scrub
+BUILD_SCRUB = 1 << 28
+SCRUB_TURN = 4
+SCRUB_UE_ENTRIES = 8
+SCRUB_UE_FULL, SCRUB_UE_VALID = 1 << 30, 1 << 31
 
 # Testbench actions: opcode and up to four 32-bit arguments
 ACTIONS = {
@@ -97,6 +107,7 @@ ACTIONS = {
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
     "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46, "COVER": 47, "BLOST": 48,
+    "MARK": 49, "RDAT": 50, "SPMFLIP": 51, "SPMPEEK": 52,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -134,6 +145,27 @@ CAUSE_ALARMS = {
     "LOCKSTEP": ALM_LOCKSTEP, "WATCHDOG": ALM_WATCHDOG,
 }
 NO_LIMIT = 0xFFFFFFFF
+
+
+# Scratchpad (72,64) code: data columns, then the address fold of each word address bit.
+# We read "lexicographic order" as the order of the bit-index triples (0,1,2),
+# (0,1,3), ... and the eight rotations of 0x1F as rotations to the left.
+SPM_DATA_COLUMNS = [(1 << i) | (1 << j) | (1 << k)
+                    for i in range(8) for j in range(i + 1, 8) for k in range(j + 1, 8)]
+SPM_DATA_COLUMNS += [((0x1F << r) | (0x1F >> (8 - r))) & 0xFF for r in range(8)]
+SPM_FOLD_COLUMNS = [c for c in range(0x80, 0x100) if bin(c).count("1") == 4]
+
+
+def spm_check_bits(data, word):
+    """Check bits 71:64 of a clean code word holding data at a word address."""
+    check = 0
+    for bit, column in enumerate(SPM_DATA_COLUMNS):
+        if data >> bit & 1:
+            check ^= column
+    for bit, column in enumerate(SPM_FOLD_COLUMNS):
+        if word >> bit & 1:
+            check ^= column
+    return check
 
 
 def ceil_div(a, b):
@@ -327,6 +359,9 @@ class Engine:
         self.wr_errors = []
         self.inj = None
         self.events = []
+        # code bits flipped by the testbench, and the scrub's table of reported words
+        self.spm_flips = {}
+        self.scrub_table = []
 
     # memory access
     def _space(self, addr, resident, nbytes):
@@ -361,6 +396,10 @@ class Engine:
         for word in list(self.spm_poison):
             if first <= word <= last:
                 self.spm_poison.discard(word)
+        for word in list(self.spm_flips):
+            if first <= word <= last:
+                del self.spm_flips[word]
+        self.scrub_table = [word for word in self.scrub_table if not first <= word <= last]
         inj = self.inj
         if inj and not inj["target"] and first <= inj["addr"] >> 3 <= last:
             if inj["double"]:
@@ -1287,6 +1326,7 @@ class Test:
         self.rows = 0
         self.snapshots = 0
         self.fatal = False
+        self.scrub_init()
 
     # actions
     def act(self, op, *args, note=""):
@@ -1594,7 +1634,7 @@ class Test:
         if check_id:
             self.rd("ID", ID_VALUE)
             spm_kib = self.spm_bytes // 1024
-            self.rd("BUILD", self.channels | spm_kib << 8 | STAGE_LATENCY << 24, 0x0FFFFFFF)
+            self.rd("BUILD", self.channels | spm_kib << 8 | STAGE_LATENCY << 24 | BUILD_SCRUB)
         self.act("POLL", CSR["STATUS"], ST_FILLED, ST_FILLED, 20000, note="zero-fill")
         self.wr("RING_BASE_LO", self.ring_base & 0xFFFFFF80)
         self.wr("RING_BASE_HI", (self.ring_base >> 32) & 0xFF)
@@ -1759,7 +1799,7 @@ class Test:
         self.advance(outcomes)
 
     def check_alarms(self):
-        self.rd("ALARM", self.alarm, 0x7F03)
+        self.rd("ALARM", self.alarm, 0xFF03)
         self.act("ALARMS", 1 if self.alarm & ALM_CE else 0, 1 if self.alarm & ALM_UE else 0)
 
     def clear_alarms(self):
@@ -1805,9 +1845,183 @@ class Test:
         self.irq_enable = IRQ_DONE | IRQ_ERROR | IRQ_ALARM_UE | IRQ_FATAL
         for reg in ("CTRL", "RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "RING_HEAD",
                     "RING_TAIL", "IRQ_STATUS", "IRQ_ENABLE", "LAST_JOB", "ERR_INFO",
-                    "ALARM", "LAST_CAUSE", "INJ_CTRL"):
+                    "ALARM", "LAST_CAUSE", "INJ_CTRL", "SCRUB_CTRL", "SCRUB_ROW",
+                    "SCRUB_SWEEPS", "SCRUB_UE"):
             self.rd(reg, 0)
         self.act("ALARMS", 0, 0)
+        self.scrub_init()
+
+    # background scrub
+    def scrub_init(self):
+        """Scrub state after reset. The zero-fill rewrites every word, so the
+        flips and the table of reported words are gone too."""
+        self.scrub_rows = self.spm_bytes // 32
+        self.scrub_enabled = False
+        self.scrub_interval = 0
+        self.scrub_sweeps = 0
+        self.scrub_ue_reg = 0
+        self.scrub_ce_count = 0
+        self.scrub_ue_count = 0
+        self.engine.spm_flips.clear()
+        self.engine.scrub_table.clear()
+
+    def scrub(self, enable=1, interval=1, note=""):
+        """Writes SCRUB_CTRL and returns the cycles from one scrub read to the next."""
+        self.wr("SCRUB_CTRL", (1 if enable else 0) | (interval & 0xFFFF) << 16,
+                note=note or "scrub %s, interval %d" % ("on" if enable else "off", interval))
+        self.scrub_enabled = bool(enable)
+        self.scrub_interval = interval & 0xFFFF
+        return self.scrub_period()
+
+    def scrub_period(self, interval=None):
+        interval = self.scrub_interval if interval is None else interval
+        return max(interval or 1, SCRUB_TURN)
+
+    def scrub_sweep_cycles(self, interval=None):
+        return self.scrub_rows * self.scrub_period(interval)
+
+    def spm_flip(self, byte_addr, bit0, bit1=None):
+        """Flips code bits of the 64-bit word at byte_addr in the RAM itself,
+        between jobs (data 63:0, check bits 71:64). One flipped bit leaves
+        the word correctable and two make it uncorrectable, so a job that
+        reads it expects ECC_UE. A job that reads a word with one flipped bit
+        finds a corrected error, which the test expects itself."""
+        word = (byte_addr % self.spm_bytes) >> 3
+        bits = {bit0} ^ ({bit1} if bit1 is not None else set())
+        self.act("SPMFLIP", word << 3, bit0, bit1 | 1 << 31 if bit1 is not None else 0,
+                 note="flip word %05x bits %s" % (word << 3, sorted(bits)))
+        flips = self.engine.spm_flips.get(word, set()) ^ bits
+        if flips:
+            self.engine.spm_flips[word] = flips
+        else:
+            self.engine.spm_flips.pop(word, None)
+        if len(flips) > 2:
+            raise ValueError("more than two flipped bits in word %05x" % (word << 3))
+        if len(flips) == 2:
+            self.engine.spm_poison.add(word)
+        else:
+            self.engine.spm_poison.discard(word)
+
+    def spm_code(self, byte_addr, data=None):
+        """The clean 72-bit code word that the model expects at byte_addr."""
+        word = (byte_addr % self.spm_bytes) >> 3
+        if data is None:
+            data = int.from_bytes(bytes(self.engine.spm[word * 8:word * 8 + 8]), "little")
+        return data | spm_check_bits(data, word) << 64
+
+    def spm_peek(self, byte_addr, expect_code=None, expect_data=None, note=""):
+        """Checks a stored word through the backdoor: its data bits against
+        expect_data (the model's data by default), and all 72 code bits when
+        expect_code is given (spm_code gives the clean one)."""
+        word = (byte_addr % self.spm_bytes) >> 3
+        if expect_data is None:
+            if expect_code is not None:
+                expect_data = expect_code & (1 << 64) - 1
+            else:
+                if self.engine.spm_undef[word * 8:word * 8 + 8].any():
+                    raise ValueError("peek of word %05x, which the model does not know" % (word << 3))
+                expect_data = int.from_bytes(bytes(self.engine.spm[word * 8:word * 8 + 8]), "little")
+        check = 0 if expect_code is None else (expect_code >> 64 & 0xFF) | 1 << 8
+        self.act("SPMPEEK", word << 3, expect_data & 0xFFFFFFFF, expect_data >> 32 & 0xFFFFFFFF,
+                 check, note=note or "peek word %05x" % (word << 3))
+
+    def scrub_sweep(self, start_row=0):
+        """Expected effect of one sweep from start_row on the flipped words:
+        single flips are corrected and counted, double flips are reported
+        once and entered in the table while it has room."""
+        rows = self.scrub_rows
+        words = sorted(self.engine.spm_flips, key=lambda w: (((w >> 2) - start_row) % rows, w))
+        for word in words:
+            bits = self.engine.spm_flips[word]
+            if len(bits) == 1:
+                self.scrub_ce_count += 1
+                del self.engine.spm_flips[word]
+            elif word not in self.engine.scrub_table:
+                self.scrub_ue_count += 1
+                if not self.scrub_ue_reg & SCRUB_UE_VALID:
+                    self.scrub_ue_reg = (self.scrub_ue_reg & SCRUB_UE_FULL) | SCRUB_UE_VALID | word << 3
+                if len(self.engine.scrub_table) < SCRUB_UE_ENTRIES:
+                    self.engine.scrub_table.append(word)
+                self.irq_status |= IRQ_SCRUB_UE | IRQ_ALARM_UE
+                self.alarm |= ALM_UE | ALM_SCRUB_UE
+        if len(self.engine.scrub_table) == SCRUB_UE_ENTRIES:
+            self.scrub_ue_reg |= SCRUB_UE_FULL
+        else:
+            self.scrub_ue_reg &= ~SCRUB_UE_FULL
+        self.scrub_sweeps += 1
+
+    def scrub_clear_ue(self):
+        """Clears SCRUB_UE.VALID, which leaves ADDR as it was."""
+        self.wr("SCRUB_UE", SCRUB_UE_VALID, note="clear SCRUB_UE.VALID")
+        self.scrub_ue_reg &= ~SCRUB_UE_VALID
+
+    def check_scrub(self, counters=True):
+        """SWEEPS, SCRUB_UE and the scrub counters against the model. The
+        scrub must be idle or stopped for the counters to hold still."""
+        self.rd("SCRUB_SWEEPS", self.scrub_sweeps & 0xFFFFFFFF)
+        self.rd("SCRUB_UE", self.scrub_ue_reg)
+        if counters:
+            self.counter("SCRUB_CE", self.scrub_ce_count, self.scrub_ce_count)
+            self.counter("SCRUB_UE", self.scrub_ue_count, self.scrub_ue_count)
+
+    # exact-time CSR reads
+    def mark(self, note=""):
+        """Marks the current cycle for rd_at."""
+        self.act("MARK", note=note or "mark")
+
+    def rd_at(self, cycles, reg, expect=None, mask=0xFFFFFFFF, low=None, high=None,
+              since=None, modulo=None, keep=None, keep_rise=False, offset_from=None, note=""):
+        """Reads a CSR with its AR handshake exactly cycles after the mark
+        (or at once with cycles None) and checks it in one of three ways:
+        equal to expect under mask; within low to high; or, with since (a
+        slot), its rise over the value kept in that slot, modulo a power of
+        two (2^32 by default), within low to high, with the value itself below
+        the modulus. keep stores the value read
+        in a slot (0 to 7) for a later since, and a read may only keep.
+        keep_rise keeps the rise over since instead, and offset_from (a slot)
+        makes low and high of a rise offsets from the value kept there, so
+        two rises can be compared."""
+        addr = CSR[reg] if isinstance(reg, str) else reg
+        if since is not None:
+            mode, slot = 2, since
+            if keep is not None and keep != since:
+                raise ValueError("since and keep name one slot")
+            if low is None:
+                if not keep_rise:
+                    raise ValueError("rd_at checks nothing")
+                mode, low = 3, 0
+            b, c = low, low if high is None else high
+        elif low is not None:
+            mode, slot = 1, keep or 0
+            b, c = low, high
+        elif expect is not None:
+            mode, slot = 0, keep or 0
+            b, c = expect, mask
+        elif keep is not None:
+            mode, slot, b, c = 3, keep, 0, 0
+        else:
+            raise ValueError("rd_at checks nothing")
+        bits = 0
+        if modulo is not None:
+            bits = modulo.bit_length() - 1
+            if modulo != 1 << bits or not 0 < bits < 32:
+                raise ValueError("modulo must be a power of two below 2^32")
+        flags = slot << 12 | (1 << 15 if keep is not None else 0) | mode << 16 | bits << 18
+        flags |= 1 << 23 if cycles is None else 0
+        if keep_rise:
+            if since is None:
+                raise ValueError("keep_rise needs since")
+            flags |= 1 << 15 | 1 << 24
+        if offset_from is not None:
+            if since is None:
+                raise ValueError("offset_from needs since")
+            flags |= offset_from << 25 | 1 << 28
+            b, c = b & 0xFFFFFFFF, c & 0xFFFFFFFF
+        self.act("RDAT", addr | flags, b, c, cycles or 0, note=note or str(reg))
+
+    def counter_addr(self, name):
+        """Low word of a counter, for rd_at."""
+        return CSR["CNT_BASE"] + 8 * COUNTERS.index(name)
 
     # faults and safety events
     def fault(self, site, bit=0, cycles=1, mode="upset", note="", trigger=None, delay=0):
@@ -1898,6 +2112,119 @@ class Test:
         return records
 
 
+# Scrub reruns of the release tests
+class ScrubEngine(Engine):
+    """Follows the scratchpad words that the scrub may find bad. The scrub
+    leaves alone only the word that the last injection was taken on, and only
+    until a port reads or writes it."""
+
+    def __init__(self, build):
+        super().__init__(build)
+        self.flipped = set()
+        self.protected = None
+        self.exposed_seen = False
+
+    def exposed(self):
+        return (self.flipped | self.spm_poison | set(self.spm_flips)) - {self.protected}
+
+    def _touch(self, first, last):
+        self.flipped = {word for word in self.flipped if not first <= word <= last}
+        if self.protected is not None and first <= self.protected <= last:
+            self.protected = None
+
+    def _spm_written(self, addr, nbytes):
+        first, last = addr >> 3, (addr + nbytes - 1) >> 3
+        inj = self.inj
+        word = inj["addr"] >> 3 if inj and not inj["target"] else None
+        self._touch(first, last)
+        super()._spm_written(addr, nbytes)
+        if word is not None and first <= word <= last:
+            if not inj["double"]:
+                self.flipped.add(word)
+            self.protected = word
+        self.exposed_seen |= bool(self.exposed())
+
+    # Every word of the regions counts as read, also behind the word that
+    # fails the job, so a bad word is taken as exposed rather than missed.
+    def _ue_check(self, regions):
+        for addr, size in regions:
+            self._touch(addr >> 3, (addr + size - 1) >> 3)
+        self.exposed_seen |= bool(self.exposed())
+        return super()._ue_check(regions)
+
+
+class ScrubRerun(Test):
+    """A case run with the scrub enabled at INTERVAL 1 from bring-up, with the
+    events and results of the plain case. While a bad word other than the
+    one just injected is in the scratchpad, the scrub could correct or
+    report it first, so the scrub is paused from the doorbell of the job
+    that leaves such a word until the interrupt after it is gone."""
+
+    def __init__(self, name, build, seed):
+        super().__init__(name, build, seed)
+        self.engine = ScrubEngine(build)
+        self.engine.rows_issued = 0
+        self.scrub_on = False
+        self.scrub_paused = False
+        self.scrub_pauses = 0
+
+    def setup(self, *args, **kwargs):
+        super().setup(*args, **kwargs)
+        self.scrub(enable=1, interval=1)
+        self.scrub_on = True
+        self.scrub_paused = False
+
+    def reset(self, *args, **kwargs):
+        super().reset(*args, **kwargs)
+        self.engine.flipped.clear()
+        self.engine.protected = None
+        self.scrub_on = False
+        self.scrub_paused = False
+
+    def advance(self, outcomes=None):
+        trigger = len(self.actions) - 1
+        e = self.engine
+        e.exposed_seen = bool(e.exposed())
+        super().advance(outcomes)
+        if self.scrub_on and not self.scrub_paused and e.exposed_seen:
+            # the pause goes in ahead of the doorbell or CTRL write that started these jobs
+            mark = len(self.actions)
+            self.scrub(enable=0, interval=1, note="scrub paused, a bad word can be found")
+            pause = self.actions[mark:]
+            del self.actions[mark:]
+            self.actions[trigger:trigger] = pause
+            self.scrub_paused = True
+            self.scrub_pauses += 1
+
+    def wait_irq(self, *args, **kwargs):
+        super().wait_irq(*args, **kwargs)
+        if self.scrub_paused and not self.engine.exposed():
+            self.scrub(enable=1, interval=1, note="scrub resumed")
+            self.scrub_paused = False
+
+    def close(self):
+        """Checks that the scrub ran and reported nothing, ahead of the final END."""
+        ends = [number for number, action in enumerate(self.actions) if action[2] == "END"]
+        if not ends:
+            raise ValueError("the case has no END action")
+        if self.scrub_pauses and any(action[2] == "SKIPIF" for action in self.actions):
+            raise ValueError("a scrub pause would shift the actions that SKIPIF counts")
+        tail = self.actions[ends[-1]:]
+        del self.actions[ends[-1]:]
+        if self.scrub_paused and not self.engine.exposed():
+            self.scrub(enable=1, interval=1, note="scrub resumed")
+            self.scrub_paused = False
+        if self.scrub_on and not self.scrub_paused:
+            self.wait(64)
+            self.rd("SCRUB_CTRL", 1 | 1 << 16, note="scrub still enabled")
+            self.counter("SCRUB_READS", 1)
+        else:
+            self.rd("SCRUB_CTRL", 1 << 16 if self.scrub_on else 0, note="scrub stopped")
+        self.counter("SCRUB_UE", 0, 0)
+        self.rd("SCRUB_UE", 0, 1 << 31, note="no scrub report")
+        self.actions += tail
+
+
 def write_image(path, image):
     beats = image.reshape(-1, BEAT)
     nonzero = np.flatnonzero(beats.any(axis=1))
@@ -1918,10 +2245,21 @@ def load_case(name, casedir):
     return module
 
 
+# A listed name is a case followed by variants, as in ecc_ce_corrected+scrub
+VARIANTS = {"scrub": ScrubRerun}
+
+
 def generate(name, build, outdir, casedir):
-    case = load_case(name, casedir)
-    test = Test(name, build, case.SEED)
+    case_name, *variants = name.split("+")
+    unknown = [variant for variant in variants if variant not in VARIANTS]
+    if unknown or len(variants) > 1:
+        raise ValueError("variants %s: one of %s expected" % ("+".join(variants),
+                                                              ", ".join(sorted(VARIANTS))))
+    case = load_case(case_name, casedir)
+    test = (VARIANTS[variants[0]] if variants else Test)(name, build, case.SEED)
     case.build(test)
+    if variants:
+        test.close()
     records = test.write(outdir)
     return test, records
 

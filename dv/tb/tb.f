@@ -23,5 +23,4 @@ dv/tb/tb_upsets.sv
 dv/tb/tb_spm_backdoor.sv
 dv/tb/tb_cover_watch.sv
 dv/tb/tb_b_grant_watch.sv
-dv/tb/tb_spm_backdoor.sv
 dv/tb/tb_top.sv

@@ -1271,12 +1271,14 @@ reporting ECC_UE until the word is written.
 
 The scrub pauses during the zero-fill and while a self-test runs, and then
 resumes at SCRUB_ROW.NEXT, so the zero-fill and the self-test keep their
-exact timing and scratchpad use. Clearing ENABLE lets the read in flight and
-its write-back finish and stops the scrub there, and setting it again
-resumes at SCRUB_ROW.NEXT. A new INTERVAL applies from the next read. The
-scrub runs through jobs, aborts, the halted state and the fatal state.
-Reset puts SCRUB_ROW.NEXT, SCRUB_SWEEPS and SCRUB_UE at zero and disables
-the scrub.
+exact timing and scratchpad use. With ENABLE set during the zero-fill, one
+read can still be granted in the cycle between the end of the zero-fill and
+the start of the start-up self-test, so NEXT can read 1 while that self-test
+runs. Clearing ENABLE lets the read in flight and its write-back finish and
+stops the scrub there, and setting it again resumes at SCRUB_ROW.NEXT. A new
+INTERVAL applies from the next read. The scrub runs through jobs, aborts,
+the halted state and the fatal state. Reset puts SCRUB_ROW.NEXT,
+SCRUB_SWEEPS and SCRUB_UE at zero and disables the scrub.
 
 The scrub control is not duplicated. A fault in it can stop the scrub,
 make it skip or repeat rows, report a word that is good or miss a bad one,

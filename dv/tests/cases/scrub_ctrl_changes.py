@@ -105,18 +105,22 @@ def build(t):
     t.rd_at(40 + 30 * period, "SCRUB_ROW", since=0, low=30, modulo=rows)
 
     # enabled from the start of the zero-fill, the scrub waits for it and
-    # for the start-up self-test
+    # for the start-up self-test, but for the one cycle between the two
     t.reset(cycles=4, first_read="SCRUB_CTRL", first_expect=0)
     t.scrub(enable=1, interval=1, note="scrub on in the zero-fill")
     t.rd("STATUS", tm.ST_IDLE, note="zero-fill running")
     t.rd("SCRUB_ROW", 0, note="no reads in the zero-fill")
     t.act("POLL", tm.CSR["STATUS"], tm.ST_FILLED, tm.ST_FILLED, 20000, note="zero-fill")
     t.rd("STATUS", tm.ST_FILLED, tm.ST_FILLED | tm.ST_STDONE, note="start-up self-test running")
-    t.rd("SCRUB_ROW", 0, note="no reads in the self-test")
+    t.rd_at(None, "SCRUB_ROW", low=0, high=1, keep=0, note="at most the read before the self-test")
+    t.wait(300)
+    t.rd("STATUS", tm.ST_FILLED, tm.ST_FILLED | tm.ST_STDONE, note="start-up self-test running")
+    t.rd_at(None, "SCRUB_ROW", since=0, low=0, modulo=rows, keep=0, note="no reads in the self-test")
     t.act("POLL", tm.CSR["STATUS"], tm.ST_STDONE, tm.ST_STDONE, 20000, note="start-up self-test")
     t.mark()
     low, high = start_bounds(40, period)
-    t.rd_at(40, "SCRUB_ROW", low=low, high=high + 2, keep=0, note="from row 0 after the self-test")
+    t.rd_at(40, "SCRUB_ROW", since=0, low=low, high=high + 2, modulo=rows, keep=0,
+            note="on from NEXT after the self-test")
     t.rd_at(40 + 30 * period, "SCRUB_ROW", since=0, low=30, modulo=rows)
     t.check_alarms()
     t.finish()

@@ -1,26 +1,13 @@
 # Scrub stopped, restarted and retimed mid-sweep, counters cleared, reset mid-sweep
+import os
+import sys
+
 import tad_model as tm
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from scrub_common import rate, start_bounds  # noqa: E402
+
 SEED = 3102
-
-# The first read after ENABLE has no specified latency, so the rows reached
-# soon after it are only bounded. Every rate check after it is exact.
-START_SLACK = 16
-
-
-def start_bounds(cycles, period):
-    return max(cycles - START_SLACK, 0) // period, (cycles + START_SLACK) // period + 1
-
-
-def rate(t, period, steps=(3, 20), first=30, note=""):
-    """NEXT rises by exactly one row per period between exact-time reads."""
-    t.mark()
-    t.rd_at(first, "SCRUB_ROW", keep=0, note="rate check from here" + note)
-    at = first
-    for count in steps:
-        at += count * period
-        t.rd_at(at, "SCRUB_ROW", since=0, low=count, modulo=t.scrub_rows, keep=0,
-                note="%d rows in %d cycles%s" % (count, count * period, note))
 
 
 def build(t):
@@ -30,7 +17,7 @@ def build(t):
 
     period = t.scrub(enable=1, interval=1)
     t.wait(300)
-    rate(t, period)
+    rate(t, period, note=", INTERVAL 1")
 
     # ENABLE cleared: the read in flight may still land, then NEXT holds
     t.mark()
@@ -51,10 +38,7 @@ def build(t):
     low, high = start_bounds(40, period)
     t.rd_at(40, "SCRUB_ROW", since=0, low=low, high=high, modulo=rows, keep=0,
             note="resumed at NEXT")
-    at = 40
-    for count in (2, 25):
-        at += count * period
-        t.rd_at(at, "SCRUB_ROW", since=0, low=count, modulo=rows, keep=0)
+    rate(t, period, note=", resumed")
 
     # INTERVAL changed while running; the first read under a new value may
     # still follow the old spacing, so each check starts later than that

@@ -1,15 +1,13 @@
 # Scrub rate at INTERVAL 1 and 6, one whole sweep, SWEEPS and SCRUB_READS
+import os
+import sys
+
 import tad_model as tm
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from scrub_common import START_SLACK, rate, start_bounds  # noqa: E402
+
 SEED = 3101
-
-# The first read after ENABLE has no specified latency, so the row reached
-# soon after it is only bounded. Every rate check after it is exact.
-START_SLACK = 16
-
-
-def start_bounds(t, cycles, period):
-    return max(cycles - START_SLACK, 0) // period, (cycles + START_SLACK) // period + 1
 
 
 def build(t):
@@ -25,41 +23,36 @@ def build(t):
     # INTERVAL 1: one row every four cycles
     period = t.scrub(enable=1, interval=1)
     t.mark()
-    low, high = start_bounds(t, 40, period)
-    t.rd_at(40, "SCRUB_ROW", low=low, high=high, keep=0, note="first rows")
-    at = 40
-    for steps in (2, 3, 16, 250):
-        at += steps * period
-        t.rd_at(at, "SCRUB_ROW", since=0, low=steps, modulo=rows, keep=0,
-                note="%d rows in %d cycles" % (steps, steps * period))
+    low, high = start_bounds(40, period)
+    t.rd_at(40, "SCRUB_ROW", low=low, high=high, note="first rows")
+    t.rd_at(48, "SCRUB_SWEEPS", 0)
 
-    # NEXT wraps to row 0 once a sweep time after the start, two rows per read
+    # from four start cycles, one in each phase of the period, the scrub is
+    # at the same row exactly one sweep time later and SWEEPS has risen by one
     sweep = t.scrub_sweep_cycles()
-    last = at + 8
-    t.rd_at(last, "SCRUB_SWEEPS", 0, keep=1)
-    t.rd_at(last + 8, "SCRUB_ROW", keep=2)
+    starts = [120 + phase * (2 * period + 1) for phase in range(period)]
+    for slot, at in enumerate(starts):
+        t.rd_at(at, "SCRUB_ROW", keep=slot, note="phase %d" % slot)
+    t.rd_at(starts[-1] + 8, "SCRUB_SWEEPS", 0, keep=4)
+
+    # NEXT stays below the row count through the wrap, two rows per read
     wrap = sweep - 12 * 2 * period
-    t.rd_at(wrap, "SCRUB_ROW", low=rows - 24 - START_SLACK // period, high=rows - 1, keep=0,
+    t.rd_at(wrap, "SCRUB_ROW", low=rows - 24 - START_SLACK // period, high=rows - 1, keep=5,
             note="rows before the wrap")
     for step in range(1, 25):
-        t.rd_at(wrap + 2 * period * step, "SCRUB_ROW", since=0, low=2, modulo=rows, keep=0)
+        t.rd_at(wrap + 2 * period * step, "SCRUB_ROW", since=5, low=2, modulo=rows, keep=5)
     t.rd_at(wrap + 2 * period * 24 + 8, "SCRUB_SWEEPS", 1, note="first sweep ended")
 
-    # and one sweep time after a read, the scrub is at the same row
-    t.rd_at(last + sweep, "SCRUB_SWEEPS", since=1, low=1, keep=1, note="one sweep")
-    t.rd_at(last + 8 + sweep, "SCRUB_ROW", since=2, low=0, modulo=rows, keep=2,
-            note="same row one sweep later")
+    for slot, at in enumerate(starts):
+        t.rd_at(at + sweep, "SCRUB_ROW", since=slot, low=0, modulo=rows,
+                note="same row one sweep later, phase %d" % slot)
+    t.rd_at(starts[-1] + 8 + sweep, "SCRUB_SWEEPS", since=4, low=1, note="one sweep")
     t.scrub_sweep()
 
-    # INTERVAL 6 from the next read
+    # INTERVAL 1 and then 6, both from the next read
+    rate(t, period, note=", INTERVAL 1")
     period = t.scrub(enable=1, interval=6)
-    t.mark()
-    t.rd_at(30, "SCRUB_ROW", keep=0)
-    at = 30
-    for steps in (2, 5, 40):
-        at += steps * period
-        t.rd_at(at, "SCRUB_ROW", since=0, low=steps, modulo=rows, keep=0,
-                note="%d rows in %d cycles" % (steps, steps * period))
+    rate(t, period, first=40, note=", INTERVAL 6")
 
     # stopped, SCRUB_READS holds every row read since reset
     t.scrub(enable=0, interval=6)

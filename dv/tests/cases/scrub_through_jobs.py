@@ -1,18 +1,16 @@
 # Scrub at INTERVAL 1 through a resident GEMM, an abort, the halted ring and a self-test
+import os
+import sys
+
 import tad_model as tm
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from scrub_common import rate  # noqa: E402
 
 SEED = 3103
 
 # Self-test from the CTRL.SELFTEST write to the rise of irq (interface, Self-test)
 SELFTEST_CYCLES = {"large": 1053, "small": 991}
-
-
-def rate(t, period, note):
-    """NEXT rises by exactly one row per period between exact-time reads."""
-    t.mark()
-    t.rd_at(20, "SCRUB_ROW", keep=0, note=note)
-    t.rd_at(20 + 3 * period, "SCRUB_ROW", since=0, low=3, modulo=t.scrub_rows, keep=0)
-    t.rd_at(20 + 40 * period, "SCRUB_ROW", since=0, low=37, modulo=t.scrub_rows, keep=0)
 
 
 def build(t):
@@ -34,7 +32,7 @@ def build(t):
 
     # the same job with the scrub at its fastest takes exactly as long
     period = t.scrub(enable=1, interval=1)
-    rate(t, period, "scrub running")
+    rate(t, period, note=", scrub running")
     again = t.gemm(256, ch, 64, (case["job"].a_addr, 1), (case["job"].b_addr, 1),
                    (case["job"].c_addr, 0), tile=128, tag=0x3101)
     t.run_jobs(again)
@@ -60,7 +58,7 @@ def build(t):
 
     # halted after the failed job, the scrub keeps its full rate
     t.rd("STATUS", tm.ST_HALTED, tm.ST_HALTED | tm.ST_BUSY)
-    rate(t, period, "halted")
+    rate(t, period, note=", halted")
     t.clear_err()
     t.clear_alarms()
 
@@ -86,7 +84,7 @@ def build(t):
     t.rd("IRQ_STATUS", tm.IRQ_STDONE)
     t.wr("IRQ_STATUS", tm.IRQ_STDONE, note="clear IRQ_STATUS")
     t.wr("IRQ_ENABLE", t.irq_enable)
-    rate(t, period, "after the self-test")
+    rate(t, period, note=", after the self-test")
 
     # nothing found, nothing counted
     t.check_alarms()

@@ -242,6 +242,8 @@ module tb_top;
 
   tb_faults faults (.clk(clk));
 
+  tb_spm_backdoor spm_backdoor ();
+
   // Register upsets of the upset campaign, set up by NOTE actions
   tb_upsets upsets (.clk(clk));
 

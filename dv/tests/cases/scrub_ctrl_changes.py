@@ -1,26 +1,13 @@
 # Scrub stopped, restarted and retimed mid-sweep, counters cleared, reset mid-sweep
+import os
+import sys
+
 import tad_model as tm
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from scrub_common import rate, start_bounds  # noqa: E402
+
 SEED = 3102
-
-# The first read after ENABLE has no specified latency, so the rows reached
-# soon after it are only bounded. Every rate check after it is exact.
-START_SLACK = 16
-
-
-def start_bounds(cycles, period):
-    return max(cycles - START_SLACK, 0) // period, (cycles + START_SLACK) // period + 1
-
-
-def rate(t, period, steps=(3, 20), first=30, note=""):
-    """NEXT rises by exactly one row per period between exact-time reads."""
-    t.mark()
-    t.rd_at(first, "SCRUB_ROW", keep=0, note="rate check from here" + note)
-    at = first
-    for count in steps:
-        at += count * period
-        t.rd_at(at, "SCRUB_ROW", since=0, low=count, modulo=t.scrub_rows, keep=0,
-                note="%d rows in %d cycles%s" % (count, count * period, note))
 
 
 def build(t):
@@ -30,7 +17,7 @@ def build(t):
 
     period = t.scrub(enable=1, interval=1)
     t.wait(300)
-    rate(t, period)
+    rate(t, period, note=", INTERVAL 1")
 
     # ENABLE cleared: the read in flight may still land, then NEXT holds
     t.mark()
@@ -51,10 +38,7 @@ def build(t):
     low, high = start_bounds(40, period)
     t.rd_at(40, "SCRUB_ROW", since=0, low=low, high=high, modulo=rows, keep=0,
             note="resumed at NEXT")
-    at = 40
-    for count in (2, 25):
-        at += count * period
-        t.rd_at(at, "SCRUB_ROW", since=0, low=count, modulo=rows, keep=0)
+    rate(t, period, note=", resumed")
 
     # INTERVAL changed while running; the first read under a new value may
     # still follow the old spacing, so each check starts later than that
@@ -105,18 +89,22 @@ def build(t):
     t.rd_at(40 + 30 * period, "SCRUB_ROW", since=0, low=30, modulo=rows)
 
     # enabled from the start of the zero-fill, the scrub waits for it and
-    # for the start-up self-test
+    # for the start-up self-test, but for the one cycle between the two
     t.reset(cycles=4, first_read="SCRUB_CTRL", first_expect=0)
     t.scrub(enable=1, interval=1, note="scrub on in the zero-fill")
     t.rd("STATUS", tm.ST_IDLE, note="zero-fill running")
     t.rd("SCRUB_ROW", 0, note="no reads in the zero-fill")
     t.act("POLL", tm.CSR["STATUS"], tm.ST_FILLED, tm.ST_FILLED, 20000, note="zero-fill")
     t.rd("STATUS", tm.ST_FILLED, tm.ST_FILLED | tm.ST_STDONE, note="start-up self-test running")
-    t.rd("SCRUB_ROW", 0, note="no reads in the self-test")
+    t.rd_at(None, "SCRUB_ROW", low=0, high=1, keep=0, note="at most the read before the self-test")
+    t.wait(300)
+    t.rd("STATUS", tm.ST_FILLED, tm.ST_FILLED | tm.ST_STDONE, note="start-up self-test running")
+    t.rd_at(None, "SCRUB_ROW", since=0, low=0, modulo=rows, keep=0, note="no reads in the self-test")
     t.act("POLL", tm.CSR["STATUS"], tm.ST_STDONE, tm.ST_STDONE, 20000, note="start-up self-test")
     t.mark()
     low, high = start_bounds(40, period)
-    t.rd_at(40, "SCRUB_ROW", low=low, high=high + 2, keep=0, note="from row 0 after the self-test")
+    t.rd_at(40, "SCRUB_ROW", since=0, low=low, high=high + 2, modulo=rows, keep=0,
+            note="on from NEXT after the self-test")
     t.rd_at(40 + 30 * period, "SCRUB_ROW", since=0, low=30, modulo=rows)
     t.check_alarms()
     t.finish()

@@ -380,6 +380,36 @@ module tad_spm_scrub #(
     end
   end
 
+  // Table insert a cycle after the report, so the write check of the report
+  // cycle does not reach the table. A write granted in the report cycle shows
+  // in the s1 registers now and keeps its word out, as the entry clear would.
+  reg [LINE_WORDS-1:0] tad_spm_scrub_report_s5;
+  reg [TAD_SPM_ROW_AW-1:0] tad_spm_scrub_report_row_s5;
+  reg [LINE_WORDS-1:0] tad_spm_scrub_insert;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_spm_scrub_report_s5 <= {LINE_WORDS{1'b0}};
+    end else begin
+      tad_spm_scrub_report_s5 <= tad_spm_scrub_report;
+    end
+  end
+
+  // The next read can be granted in the report cycle, so the row is kept
+  always @(posedge clk) begin
+    tad_spm_scrub_report_row_s5 <= tad_spm_scrub_rd_row;
+  end
+
+  always @(*) begin
+    for (index = 0; index < LINE_WORDS; index = index + 1) begin
+      tad_spm_scrub_insert[index] = tad_spm_scrub_report_s5[index]
+          & ~(tad_spm_dma_wr_s1
+              & (tad_spm_dma_beat_s1 == {tad_spm_scrub_report_row_s5, index[1]}))
+          & ~(tad_spm_wb_wr_s1 & (tad_spm_wb_row_s1 == tad_spm_scrub_report_row_s5)
+              & tad_spm_wb_mask_s1[index]);
+    end
+  end
+
   // Free entries in order, from the registered valid bits alone
   reg [ENTRIES-1:0] tad_spm_scrub_free_rank[0:LINE_WORDS-1];
   reg [ENTRIES-1:0] tad_spm_scrub_free_left;
@@ -397,15 +427,15 @@ module tad_spm_scrub #(
     end
   end
 
-  // Each reported word takes the free entry of its rank among the reported words
+  // Each inserted word takes the free entry of its rank among the inserted words
   always @(*) begin
     tad_spm_scrub_entry_set = {ENTRIES{1'b0}};
     tad_spm_scrub_before = 2'd0;
     for (index = 0; index < LINE_WORDS; index = index + 1) begin
       tad_spm_scrub_take[index] = tad_spm_scrub_free_rank[tad_spm_scrub_before]
-                                & {ENTRIES{tad_spm_scrub_report[index]}};
+                                & {ENTRIES{tad_spm_scrub_insert[index]}};
       tad_spm_scrub_entry_set = tad_spm_scrub_entry_set | tad_spm_scrub_take[index];
-      tad_spm_scrub_before = tad_spm_scrub_before + {1'b0, tad_spm_scrub_report[index]};
+      tad_spm_scrub_before = tad_spm_scrub_before + {1'b0, tad_spm_scrub_insert[index]};
     end
   end
 
@@ -441,7 +471,7 @@ module tad_spm_scrub #(
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       for (index = 0; index < LINE_WORDS; index = index + 1) begin
         if (tad_spm_scrub_take[index][entry]) begin
-          tad_spm_scrub_entry_word[entry] <= {tad_spm_scrub_rd_row, index[1:0]};
+          tad_spm_scrub_entry_word[entry] <= {tad_spm_scrub_report_row_s5, index[1:0]};
         end
       end
     end

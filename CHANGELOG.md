@@ -1,5 +1,33 @@
 # Changelog
 
+## 1.1.0
+
+- Background scrubbing of the scratchpad. A scrub engine in `tad_spm`
+  (`tad_spm_scrub`) reads one 32-byte row at a time as the lowest-priority
+  requester of its bank pair, granted only in cycles in which no port asks
+  for that pair, decodes the row on its own return path and writes every
+  correctable word back from registers of its own under the cancel rule.
+  Uncorrectable words are reported once each through a table of 8 reported
+  words, with `alarm_ue`, an interrupt cause and a log of the first address,
+  and no job is aborted. The word of the last injection is left alone until
+  a port reads or writes it. New registers SCRUB_CTRL (reset value
+  disabled), SCRUB_ROW, SCRUB_SWEEPS and SCRUB_UE, counters SCRUB_READS,
+  SCRUB_CE and SCRUB_UE, IRQ_STATUS.SCRUB_UE, ALARM.SCRUB_UE and
+  BUILD.SCRUB. An idle sweep takes exactly rows x max(INTERVAL, 4) cycles
+  (interface specification, Background scrubbing).
+- The lockstep copies, their comparators, the burst tracker and the alarm
+  aggregation now sit in `tad_safe`, and the residue alarm collector and the
+  start-up self-test in a new unit `tad_res`. `tad_top` holds only the unit
+  instances, the reset synchronizer wrapper and wiring.
+- The B hold timer frees a weight half in the cycle in which its last row
+  leaves the array, so the minimum full-rate pass length is
+  `TAD_ARRAY_OUT + TAD_CHANNELS + 6` rows (105 large, 89 small), plus one
+  per lost weight read grant.
+- An INJ_CTRL write in the cycle in which an injection is taken, or in the
+  cycle after it, now wins for both targets, and a re-armed scratchpad
+  injection is taken by the next write to its word. `ecc_inj_write_race`
+  passes and is no longer a known failure.
+
 ## 1.0.0
 
 - Two builds from one source, large (32 channels, `rtl/tad_large.f`) and

@@ -21,11 +21,13 @@ ports and registers, and the microarchitecture document
           +--------+    abort          +-------+    |   +-------+
           |tad_safe|<----------------->|tad_opf|<-------|tad_spm|<--+
           +--------+                   +-------+  A, B  +-------+   |
-           lockstep,                A words |  B words              |
-           self-test                        v                       |
-              |   +---------+        +-------+      +-------+  write-back
-              +---|tad_array|------->|tad_acc|----->|tad_ppu|------+
-                  +---------+        +-------+      +-------+
+           lockstep,                A words |  B words   scrub      |
+           alarms                           v                       |
+          +-------+   +---------+    +-------+      +-------+  write-back
+          |tad_res|---|tad_array|--->|tad_acc|----->|tad_ppu|------+
+          +-------+   +---------+    +-------+      +-------+
+           residue alarms,
+           self-test
 ```
 
 ## Layout
@@ -33,7 +35,7 @@ ports and registers, and the microarchitecture document
 | folder | contents |
 |---|---|
 | `rtl/` | the design, with the file lists of the two builds (`tad_large.f`, `tad_small.f`), the shared localparams (`include/`) and the behavioural models of the RAM macros (`macros/`) |
-| `dv/` | reference model (`model/tad_model.py`, with the float stage and conversions in `model/tad_fp.py`), top-level testbench and tests, unit testbenches of `tad_spm`, `tad_dma`, `tad_mac`, `tad_opf` and the element lanes, assertion checkers, mutants (`mutants/`), the Verilator coverage run (`coverage/`), the stuck-at fault grade (`faultgrade/`) and the upset campaign (`upsets/`) |
+| `dv/` | reference model (`model/tad_model.py`, with the float stage and conversions in `model/tad_fp.py`), top-level testbench and tests, unit testbenches of `tad_spm` (and of its background scrub, `scrub/`), `tad_dma`, `tad_mac`, `tad_opf` and the element lanes, assertion checkers, mutants (`mutants/`), the Verilator coverage run (`coverage/`), the stuck-at fault grade (`faultgrade/`) and the upset campaign (`upsets/`) |
 | `doc/` | the interface specification (`interface.rst`), the microarchitecture document (`architecture.rst`) and the design review (`design_review.rst`) |
 | `sw/` | `tad_regs.h`, the register and descriptor header, and its check against the RTL |
 | `model/` | Murphi models of the slot semaphores and the pass pipeline |
@@ -103,6 +105,10 @@ Each feature below is exercised by at least one top-level test of `make test`.
   - SECDED on the scratchpad and the accumulator. The accumulator folds its
     word address and a pass generation into the check bits and checks a row
     parity at its write port.
+  - Background scrubbing of the scratchpad in cycles that no port wants: one
+    32-byte row per read at a programmable interval, correctable words
+    written back, each uncorrectable word reported once with `alarm_ue`, an
+    interrupt cause and its address, without aborting the running job.
   - A parity on the row address from the PPU pixel counters to the output
     buffer.
   - Mod-3 residue checks of the integer stage sum, every float significand
@@ -117,15 +123,16 @@ Each feature below is exercised by at least one top-level test of `make test`.
     accumulator.
   - Delayed lockstep copies of `tad_cmd`, `tad_dma_ctrl`, the A address
     generator, row issue control and B loader of `tad_opf`, and the pixel
-    address counters and write-back control of `tad_ppu`.
+    address counters and write-back control of `tad_ppu`, with their
+    comparators, in `tad_safe`.
   - The job open and fetch owed flags of `tad_cmd` kept twice and voted with
     the job state, a parity over the descriptor check's held results, a
     parity per reader over each entry of the `tad_opf` command queue, and
     check bits on the lane bus and the lane weight bus.
   - A burst tracker at `m_axi` that completes accepted bursts in the fatal
     state and reports when the engine can be reset alone.
-  - A start-up self-test that makes every residue checker (every element
-    lane check included) and lockstep comparator fire.
+  - A start-up self-test in `tad_res` that makes every residue checker
+    (every element lane check included) and lockstep comparator fire.
   - Alarms, error log, abort, halt, resume and skip, an abort watchdog that
     makes the engine fatal when an abort does not end, and performance and
     safety counters.

@@ -266,6 +266,13 @@ at T+4, and a later one clears it the cycle after its grant. No write can
 slip in between, because the scrub's write-back and a port write on the
 same pair are never granted in one cycle.
 
+The code registers have no reset and keep the words of earlier rows, so a
+second copy of the mask (``tad_spm_scrub_wb_held``), set and cleared with
+it, must agree before a word is written. An upset of either copy alone
+then writes nothing, where an upset of a single mask could write a
+power-up word that decodes as correctable at the target, or an old
+corrected word back over newer data of its own address.
+
 SCRUB_CE counts every single-bit word of the read at its decode, whether it
 is written back or cancelled. An uncorrectable word is reported (counted in
 ``tad_spm_scrub_ue_count``, lowest word in ``tad_spm_scrub_ue_addr``)
@@ -277,9 +284,12 @@ the port read behind it was granted in cycle T on another pair. The
 checker asserts this.
 
 The table holds ``TAD_SCRUB_UE_ENTRIES`` (8) word addresses with valid bits.
-It is looked up at T+3. At T+4 each reported word takes the free entry of
-its rank among the reported words of the row, so two reported words take
-the two lowest free entries. A word reported with no free entry is not
+It is looked up at T+3. The report is made at T+4, and at T+5 each
+reported word takes the free entry of its rank among the reported words of
+the row, so two reported words take the two lowest free entries. The
+insert waits a cycle to keep the write check of the report cycle off the
+table's allocation path, and a DMA or WB write granted at T+4 keeps its
+word out of the table as the entry clear would. A word reported with no free entry is not
 entered and is reported again at the next sweep. A DMA or WB write granted
 to a word clears its entry a cycle later. Corrected and scrub write-backs
 do not clear entries. ``tad_spm_scrub_full`` is high while every entry is in

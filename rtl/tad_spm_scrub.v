@@ -285,18 +285,26 @@ module tad_spm_scrub #(
   reg [LINE_WORDS-1:0] tad_spm_scrub_wb_mask;
   reg [LINE_AW-1:0] tad_spm_scrub_wb_line;
   reg [LINE_CODE-1:0] tad_spm_scrub_wb_code;
+  reg [LINE_WORDS-1:0] tad_spm_scrub_wb_held;
   wire [LINE_WORDS-1:0] tad_spm_scrub_wb_live;
   wire tad_spm_scrub_wb_owed;
 
-  assign tad_spm_scrub_wb_live = tad_spm_scrub_wb_mask & ~tad_spm_scrub_hit;
+  // The held bits repeat the mask, and a word is written only with both set.
+  // The code registers have no reset and keep old words, so one upset of the
+  // mask must not be able to write a stale or power-up code word.
+  assign tad_spm_scrub_wb_live = tad_spm_scrub_wb_mask & tad_spm_scrub_wb_held & ~tad_spm_scrub_hit;
   assign tad_spm_scrub_wb_owed = |tad_spm_scrub_wb_mask;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_spm_scrub_wb_mask <= {LINE_WORDS{1'b0}};
+      tad_spm_scrub_wb_held <= {LINE_WORDS{1'b0}};
     end else begin
       tad_spm_scrub_wb_mask <= tad_spm_scrub_fix_s3
                              | (tad_spm_scrub_wb_live & ~{LINE_WORDS{tad_spm_scrub_wb_gnt}});
+      tad_spm_scrub_wb_held <= tad_spm_scrub_fix_s3
+                             | (tad_spm_scrub_wb_held & ~tad_spm_scrub_hit
+                                & ~{LINE_WORDS{tad_spm_scrub_wb_gnt}});
     end
   end
 

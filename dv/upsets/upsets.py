@@ -1,16 +1,18 @@
 #!/usr/bin/env python3
 """Random single-upset campaign on the small build.
 
-Lists the registers of tad_cmd, tad_opf, tad_array, tad_acc and tad_ppu from
-the design, builds the testbench once with a table that flips any bit of
-them, and runs one upset per run in a short job of each type, sorting every
-run as masked, detected, silent, hung or one of the other outcomes.
+Lists the registers of tad_cmd, tad_opf, tad_array, tad_acc, tad_ppu and the
+scratchpad scrub from the design, builds the testbench once with a table that
+flips any bit of them, and runs one upset per run in a short job of each type
+with the scrub running, sorting every run as masked, detected, silent, hung or
+one of the other outcomes.
 """
 
 import argparse
 import collections
 import concurrent.futures
 import json
+import math
 import os
 import re
 import shlex
@@ -30,7 +32,7 @@ sys.dont_write_bytecode = True
 import tad_model as tm  # noqa: E402
 import upset_common  # noqa: E402
 
-UNITS = ["u_cmd", "u_opf", "u_array", "u_acc", "u_ppu"]
+UNITS = ["u_cmd", "u_opf", "u_array", "u_acc", "u_ppu", "u_spm.u_scrub"]
 JOBS = list(upset_common.JOBS)
 SITE_TABLE = os.path.join(ROOT, "dv", "tb", "tb_upset_sites.svh")
 
@@ -130,6 +132,14 @@ def read_registers(path):
     return result
 
 
+def unit_of(name):
+    """The campaign unit that holds a register, or its top instance."""
+    for unit in UNITS:
+        if name.startswith(unit + "."):
+            return unit
+    return name.split(".")[0]
+
+
 def scope_and_leaf(name):
     base = re.sub(r"\[\d+\]$", "", name)
     if "." in base:
@@ -211,7 +221,7 @@ def list_sites(out, yosys, run_yosys=True):
             text.write("%-80s %4d  %s\n" % (register["name"], len(register["bits"]),
                                             reason or "candidate"))
             if reason:
-                left_out[(register["name"].split(".")[0], reason)] += len(register["bits"])
+                left_out[(unit_of(register["name"]), reason)] += len(register["bits"])
             else:
                 sites.append(register)
     with open(os.path.join(out, "sites.json"), "w") as handle:
@@ -338,6 +348,18 @@ def simulate(binary, casedir, name, timeout):
     return output, code, time.time() - start
 
 
+def scrub_rows(output):
+    """Rows the scrub read from the doorbell to the decision, from the
+    SCRUB_ROW and SCRUB_SWEEPS reads on either side, or None."""
+    before = re.search(r"^UPSET scrub at the doorbell row (\d+) sweeps (\d+)", output, re.M)
+    after = re.search(r"^UPSET scrub at the decision row (\d+) sweeps (\d+)", output, re.M)
+    if not (before and after):
+        return None
+    rows = tm.BUILDS["small"]["spm_bytes"] // 32
+    return (int(after.group(2)) - int(before.group(2))) * rows \
+        + int(after.group(1)) - int(before.group(1))
+
+
 def classify(output, code, name):
     """(category, detail), or (None, reason) for a run that can't be sorted."""
     if re.search(r"^ERROR: watchdog", output, re.M):
@@ -362,9 +384,9 @@ def classify(output, code, name):
                 if re.search(r"Assertion failed|%Error.*checker", line)]
     failed_job = (cause & 0x1F) != 0 or status & tm.ST_HALTED
     alarmed = alarm & (tm.ALM_UE | 0x7E00) or outcome.group(8) == "1"
-    detail = "status %04x alarm %04x cause %s wrong %d recovery %s" % (
+    detail = "status %04x alarm %04x cause %s wrong %d recovery %s scrub rows %s" % (
         status, alarm, tm.CAUSES[cause & 0x1F] if (cause & 0x1F) < len(tm.CAUSES) else cause,
-        wrong, recovery)
+        wrong, recovery, scrub_rows(output))
     if not failed_job and not alarmed:
         category = "masked" if wrong == 0 else "silent"
     elif not failed_job:
@@ -390,26 +412,33 @@ def calibrate(binary, out, timeout):
         window = re.search(r"^UPSET irq at cycle (\d+), (\d+) after the doorbell", output, re.M)
         total = re.search(r"^UPSET end: decided 1, output wrong bytes 0, cycle (\d+)", output, re.M)
         passed = re.search(r"^PASS upset_%s: " % job, output, re.M)
+        rows = scrub_rows(output)
         if not (window and total and passed and code == 0):
             raise SystemExit("upsets: the %s job without an upset fails, log %s"
                              % (job, os.path.join(casedir, "sim.log")))
+        if not rows or rows < 0:
+            raise SystemExit("upsets: the scrub did not run in the %s job, log %s"
+                             % (job, os.path.join(casedir, "sim.log")))
         windows[job] = (int(window.group(2)), int(total.group(1)))
-        print("upsets: %-14s %5d cycles from doorbell to interrupt, %6d in all, %.1f s"
-              % (job, windows[job][0], windows[job][1], seconds))
+        print("upsets: %-14s %5d cycles from doorbell to interrupt, %6d in all, %5d rows "
+              "scrubbed to the decision, %.1f s"
+              % (job, windows[job][0], windows[job][1], rows, seconds))
     return windows
 
 
 def draw_runs(sites, windows, count, seed):
-    """Runs spread evenly over the five jobs and the five units; the bit is
-    drawn among the unit's candidate bits and the cycle within the job."""
+    """Runs go round the units, and the jobs are shifted by one after every
+    common multiple of the two counts, so each job and unit pair comes up
+    equally often. The bit is drawn among the unit's candidate bits and the
+    cycle within the job."""
     rng = np.random.default_rng(seed)
     by_unit = {unit: [(index, bit) for index, s in enumerate(sites)
                       if s["name"].startswith(unit + ".") for bit in s["bits"]]
                for unit in UNITS}
     runs = []
     for number in range(count):
-        job = JOBS[number % len(JOBS)]
-        unit = UNITS[(number // len(JOBS) + number) % len(UNITS)]
+        job = JOBS[(number + number // math.lcm(len(JOBS), len(UNITS))) % len(JOBS)]
+        unit = UNITS[number % len(UNITS)]
         index, bit = by_unit[unit][int(rng.integers(len(by_unit[unit])))]
         delay = int(rng.integers(windows[job][0]))
         runs.append({"run": number, "job": job, "unit": unit, "site": index,

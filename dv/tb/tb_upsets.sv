@@ -24,6 +24,9 @@ module tb_upsets (
   localparam logic [11:0] CSR_ALARM = 12'h040;
   localparam logic [11:0] CSR_LAST_CAUSE = 12'h044;
   localparam logic [11:0] CSR_DECIDE = 12'h048;
+  localparam logic [11:0] CSR_SCRUB_ROW = 12'h05c;
+  localparam logic [11:0] CSR_SCRUB_SWEEPS = 12'h060;
+  localparam logic [11:0] CSR_SCRUB_UE = 12'h064;
   localparam logic [31:0] ST_FATAL = 32'h8;
   localparam logic [31:0] ALM_LOCKSTEP = 32'h1000;
   localparam logic [31:0] ALM_WATCHDOG = 32'h4000;
@@ -120,6 +123,8 @@ module tb_upsets (
         csr(CSR_STATUS), csr(CSR_ALARM), csr(CSR_LAST_CAUSE), csr(CSR_ERR_INFO), csr(CSR_RING_HEAD
         ), csr(CSR_LAST_JOB), tb_top.alarm_ce, tb_top.alarm_ue, output_wrong(), recovery,
         tb_top.cycle);
+    $display("UPSET scrub at the decision row %0d sweeps %0d scrub_ue %08h", csr(CSR_SCRUB_ROW),
+             csr(CSR_SCRUB_SWEEPS), csr(CSR_SCRUB_UE));
     drop_branch(reset_needed ? NOTE_RESUME : NOTE_RESET);
   endtask
 
@@ -142,6 +147,9 @@ module tb_upsets (
       else $assertoff(0, tb_top.dut.u_array);
       "u_acc":   if (on) $asserton(0, tb_top.dut.u_acc); else $assertoff(0, tb_top.dut.u_acc);
       "u_ppu":   if (on) $asserton(0, tb_top.dut.u_ppu); else $assertoff(0, tb_top.dut.u_ppu);
+      // The scrub's properties sit in the scratchpad checker, so a scrub site
+      // turns off the whole scratchpad scope.
+      "u_spm":   if (on) $asserton(0, tb_top.dut.u_spm); else $assertoff(0, tb_top.dut.u_spm);
       default: begin
         errors++;
         $display("ERROR: upset site in unit %s, which has no checker switch", unit);
@@ -188,6 +196,8 @@ module tb_upsets (
         armed = 1;
         armed_cycle = last_doorbell;
         $display("UPSET armed at cycle %0d", armed_cycle);
+        $display("UPSET scrub at the doorbell row %0d sweeps %0d", csr(CSR_SCRUB_ROW),
+                 csr(CSR_SCRUB_SWEEPS));
         if (site >= 0)
           fork
             begin

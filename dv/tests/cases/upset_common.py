@@ -24,6 +24,11 @@ NO_SITE = 0xFFFFFFFF
 # Long enough that only the cycle watchdog ends a hang
 FOREVER = 0x7FFFFFFF
 
+# Scrub registers, at their fastest rate so the scrub's flops stay live
+SCRUB_CTRL, SCRUB_ROW, SCRUB_SWEEPS, SCRUB_UE = 0x058, 0x05C, 0x060, 0x064
+SCRUB_FASTEST = 1 | 1 << 16
+SCRUB_UE_VALID = 1 << 31
+
 SITE_TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tb",
                           "tb_upset_sites.svh")
 
@@ -74,6 +79,19 @@ def settle(t, note):
     t.act("POLL", tm.CSR["STATUS"], tm.ST_BUSY | tm.ST_ABORTING, 0, FOREVER, note=note)
 
 
+def scrub_on(t):
+    t.wr(SCRUB_CTRL, SCRUB_FASTEST, note="scrub on, INTERVAL 1")
+
+
+def staging_to_bottom(d):
+    """Moves the job's staging regions down to scratchpad address 0. The scrub
+    starts at row 0 when it is turned on just before the job, so it then reads
+    the rows that hold the job's operands and outputs while the job runs."""
+    low = min(getattr(d, part + "_stg") for part in "abc")
+    for part in "abc":
+        d.set(part + "_stg", getattr(d, part + "_stg") - low)
+
+
 def beats(region):
     addr, nbytes = region
     first = (addr - tm.DRAM_BASE) // tm.BEAT
@@ -91,10 +109,12 @@ def build(t, job, site=None, bit=0, delay=0, limit=0):
     t.setup()
     t.memcfg(latency=40, seed=77)
     t.act("POLL", tm.CSR["STATUS"], tm.ST_STDONE, tm.ST_STDONE, 20000, note="start-up self-test")
+    scrub_on(t)
     case = JOBS[job](t, 0x7700)
     if case["pre"] or case["post"]:
         raise ValueError("job %s needs copies; the campaign keeps every tensor in DRAM" % job)
     first = case["job"]
+    staging_to_bottom(first)
     size = case["expect"][1]
     second = tm.Descriptor(**dict(first.f, tag=0x7701))
     second.set("c_addr", t.alloc(size))
@@ -106,12 +126,15 @@ def build(t, job, site=None, bit=0, delay=0, limit=0):
     t.act("NOTE", NOTE_OUTPUT, *beats(case["expect"]), note="output beats")
     # a fatal engine completes accepted bursts with zero strobes
     t.act("ZEROSTRB", 1)
+    t.rd(SCRUB_ROW, 0, 0, note="scrub at the doorbell")
+    t.rd(SCRUB_SWEEPS, 0, 0, note="scrub at the doorbell")
     t.submit(first)
     t.doorbell()
     t.act("WAITIRQ", FOREVER)
     settle(t, "job ended")
     t.wait(200)
-    for reg in ("STATUS", "ALARM", "LAST_CAUSE", "ERR_INFO", "RING_HEAD", "LAST_JOB"):
+    for reg in ("STATUS", "ALARM", "LAST_CAUSE", "ERR_INFO", "RING_HEAD", "LAST_JOB", SCRUB_ROW,
+                SCRUB_SWEEPS, SCRUB_UE):
         t.rd(reg, 0, 0, note="outcome")
     t.rd("SELFTEST_FIRED", 0, 0, note="outcome decided")
     t.wait(8)
@@ -119,8 +142,9 @@ def build(t, job, site=None, bit=0, delay=0, limit=0):
 
     # a resume after a job error, which runs the failed job again
     t.act("NOTE", NOTE_RESUME, note="resume branch")
-    t.wr("IRQ_STATUS", 0x3F, note="clear IRQ_STATUS")
-    t.wr("ALARM", 0x7F03, note="clear alarms")
+    t.wr("IRQ_STATUS", 0x7F, note="clear IRQ_STATUS")
+    t.wr("ALARM", 0xFF03, note="clear alarms")
+    t.wr(SCRUB_UE, SCRUB_UE_VALID, note="clear the scrub report")
     t.wr("ERR_INFO", tm.ERRI_VALID, note="clear error log")
     t.wr("CTRL", tm.CTRL_ENABLE | tm.CTRL_RESUME, note="resume")
     t.wait(50)
@@ -136,6 +160,7 @@ def build(t, job, site=None, bit=0, delay=0, limit=0):
     t.setup()
     t.memcfg(latency=40, seed=78)
     t.act("POLL", tm.CSR["STATUS"], tm.ST_STDONE, tm.ST_STDONE, 20000, note="start-up self-test")
+    scrub_on(t)
     t.submit(first, second)
     t.doorbell()
     t.act("WAITIRQ", FOREVER)
@@ -148,7 +173,7 @@ def build(t, job, site=None, bit=0, delay=0, limit=0):
     t.rd("LAST_CAUSE", 0, 0x1F)
     t.rd("LAST_JOB", 1 | 0x7701 << 16)
     t.rd("RING_HEAD", 2)
-    t.rd("ALARM", 0, 0x7F03)
+    t.rd("ALARM", 0, 0xFF03)
     t.act("ALARMS", 0, 0)
     t.expect(*case["expect"])
     t.expect(second.c_addr, size)

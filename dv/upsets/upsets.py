@@ -426,19 +426,23 @@ def calibrate(binary, out, timeout):
     return windows
 
 
-def draw_runs(sites, windows, count, seed):
+def draw_runs(sites, windows, count, seed, only=None):
     """Runs go round the units, and the jobs are shifted by one after every
     common multiple of the two counts, so each job and unit pair comes up
     equally often. The bit is drawn among the unit's candidate bits and the
     cycle within the job."""
     rng = np.random.default_rng(seed)
     by_unit = {unit: [(index, bit) for index, s in enumerate(sites)
-                      if s["name"].startswith(unit + ".") for bit in s["bits"]]
+                      if s["name"].startswith(unit + ".")
+                      and (only is None or re.search(only, s["name"])) for bit in s["bits"]]
                for unit in UNITS}
+    units = [unit for unit in UNITS if by_unit[unit]]
+    if not units:
+        raise SystemExit("upsets: no candidate bit matches %s" % only)
     runs = []
     for number in range(count):
-        job = JOBS[(number + number // math.lcm(len(JOBS), len(UNITS))) % len(JOBS)]
-        unit = UNITS[number % len(UNITS)]
+        job = JOBS[(number + number // math.lcm(len(JOBS), len(units))) % len(JOBS)]
+        unit = units[number % len(units)]
         index, bit = by_unit[unit][int(rng.integers(len(by_unit[unit])))]
         delay = int(rng.integers(windows[job][0]))
         runs.append({"run": number, "job": job, "unit": unit, "site": index,
@@ -477,7 +481,7 @@ def run_campaign(binary, out, sites, windows, runs, jobs, timeout):
     return results
 
 
-def summary(out, results, seed, seconds, sites, rechecked=None):
+def summary(out, results, seed, seconds, sites, rechecked=None, only=None):
     counts = collections.Counter(r["category"] for r in results)
     if rechecked is None:
         lines = ["Upset campaign on the small build, seed %d, %d runs in %.0f s" % (
@@ -485,6 +489,8 @@ def summary(out, results, seed, seconds, sites, rechecked=None):
     else:
         lines = ["Upset campaign on the small build, seed %d, %d runs, of which %d were run "
                  "again by --recheck in %.0f s" % (seed, len(results), rechecked, seconds), ""]
+    if only:
+        lines += ["Drawn only among the registers that match %s" % only, ""]
     lines.append("Candidate bits: " + ", ".join(
         "%s %d" % (unit, sum(len(s["bits"]) for s in sites if s["name"].startswith(unit + ".")))
         for unit in UNITS))
@@ -551,6 +557,8 @@ def main():
     parser.add_argument("--recheck", action="store_true",
                         help="run again, on cases made afresh, the runs of the last campaign in "
                              "--out that were neither masked nor detected")
+    parser.add_argument("--only", metavar="REGEX",
+                        help="draw only among the candidate registers whose name matches REGEX")
     parser.add_argument("--reproduce", nargs=2, action="append", metavar=("RUN", "TEST"),
                         help="write run RUN of the last campaign as the case TEST")
     args = parser.parse_args()
@@ -596,10 +604,10 @@ def main():
         return 0
     shutil.rmtree(os.path.join(out, "runs"), ignore_errors=True)
     windows = calibrate(binary, out, args.timeout)
-    runs = draw_runs(sites, windows, args.runs, args.seed)
+    runs = draw_runs(sites, windows, args.runs, args.seed, args.only)
     campaign_start = time.time()
     results = run_campaign(binary, out, sites, windows, runs, args.jobs, args.timeout)
-    counts = summary(out, results, args.seed, time.time() - start, sites)
+    counts = summary(out, results, args.seed, time.time() - start, sites, only=args.only)
     print("upsets: %d runs in %.0f s (%.0f s of runs), summary %s" % (
         len(results), time.time() - start, time.time() - campaign_start,
         os.path.join(out, "summary.txt")))

@@ -5,6 +5,7 @@
     known = 1;
     case (site)
       0: begin name = "u_cmd.u_check.tad_cmd_chk_c_line"; tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line = tb_top.dut.u_cmd.u_check.tad_cmd_chk_c_line ^ (1024'd1 << bit_index); end
+      1: begin name = "u_ppu.g_elem[3].u_elem.tad_ppu_elem_kind_s2"; tb_top.dut.u_ppu.g_elem[3].u_elem.tad_ppu_elem_kind_s2 = tb_top.dut.u_ppu.g_elem[3].u_elem.tad_ppu_elem_kind_s2 ^ (1024'd1 << bit_index); end
       default: begin
         known = 0;
         name = "";

@@ -147,9 +147,20 @@ module tad_spm_pair (
   end
 
   // Word RAMs
+  // Each RAM gets an address register of its own. The macro address pins of
+  // one word load its net heavily, and the cancel and scrub compares that
+  // read tad_spm_pair_line_s1 must not hang on that slow net.
   genvar ram;
   generate
     for (ram = 0; ram < LINE_WORDS; ram = ram + 1) begin : g_ram
+      reg [LINE_AW-1:0] tad_spm_pair_addr_s1;
+
+      always @(posedge clk) begin
+        if (|tad_spm_pair_ce) begin
+          tad_spm_pair_addr_s1 <= tad_spm_pair_line;
+        end
+      end
+
       tad_ram_sp #(
           .DEPTH(TAD_SPM_DEPTH),
           .WIDTH(TAD_SPM_CODE)
@@ -157,7 +168,7 @@ module tad_spm_pair (
           .clk          (clk),
           .tad_ram_ce   (tad_spm_pair_ce_s1[ram]),
           .tad_ram_we   (tad_spm_pair_we_s1[ram]),
-          .tad_ram_addr (tad_spm_pair_line_s1),
+          .tad_ram_addr (tad_spm_pair_addr_s1),
           .tad_ram_wdata(tad_spm_pair_wdata_s1[ram*TAD_SPM_CODE+:TAD_SPM_CODE]),
           .tad_ram_rdata(tad_spm_pair_rdata[ram*TAD_SPM_CODE+:TAD_SPM_CODE])
       );

@@ -883,12 +883,19 @@ module tb_spm;
       b_read(row_read);
     end else begin
       fold_line = row_got >> 3;
-      force dut.g_pair[1].u_pair.tad_spm_pair_line_s1 = (TAD_SPM_ROW_AW - 3)'(fold_line);
+      // every word RAM of the pair has its own address register
+      force dut.g_pair[1].u_pair.g_ram[0].tad_spm_pair_addr_s1 = (TAD_SPM_ROW_AW - 3)'(fold_line);
+      force dut.g_pair[1].u_pair.g_ram[1].tad_spm_pair_addr_s1 = (TAD_SPM_ROW_AW - 3)'(fold_line);
+      force dut.g_pair[1].u_pair.g_ram[2].tad_spm_pair_addr_s1 = (TAD_SPM_ROW_AW - 3)'(fold_line);
+      force dut.g_pair[1].u_pair.g_ram[3].tad_spm_pair_addr_s1 = (TAD_SPM_ROW_AW - 3)'(fold_line);
       a_read(row_read);
     end
     idle(SETTLE);
     release dut.tad_spm_b_pair_s2;
-    release dut.g_pair[1].u_pair.tad_spm_pair_line_s1;
+    release dut.g_pair[1].u_pair.g_ram[0].tad_spm_pair_addr_s1;
+    release dut.g_pair[1].u_pair.g_ram[1].tad_spm_pair_addr_s1;
+    release dut.g_pair[1].u_pair.g_ram[2].tad_spm_pair_addr_s1;
+    release dut.g_pair[1].u_pair.g_ram[3].tad_spm_pair_addr_s1;
     check(events.size() == 1 && event_is(0, 1'b0, 1'b1, row_read * 4,
                                          fold_of(row_read * 4) ^ fold_of(row_got * 4)),
           $sformatf("%s: uncorrectable with the fold syndrome", what));

@@ -124,7 +124,8 @@ MUTANT_JOBS ?=
 # Rows proved equivalent, as id:top (a harness of formal/mutants where the module alone is not enough)
 EQUIV_ROWS := m02:tad_cmd_store_env m35:tad_mac_fp_env m36:tad_mac_fp_env m50:tad_res_fp_env m51:tad_res_fp_env m70:tad_safe_lock_issue m89:tad_safe_array_valid m93:tad_safe_skew \
 	m92:tad_opf_skew_env m94:tad_opf_skew_env m95:tad_res_bhalf_env m96:tad_res_bhalf_env \
-	m99:tad_safe_acc_env m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env
+	m99:tad_safe_acc_env m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env \
+	m112:tad_spm_scrub
 EQUIV_BUILD ?= large
 
 # The run and the proofs go on past a failure, and the summary then fails the target

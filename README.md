@@ -171,26 +171,30 @@ These figures have no stated target:
 
 ## Known issues
 
-- Full-rate pass length: the interface gave 105 rows (large) and 89
-  (small), one row short. It now gives `TAD_ARRAY_OUT + TAD_CHANNELS + 7`
-  (106 and 90), plus one row for each weight read that loses its bank pair
-  during the reload, from a term-by-term accounting of the B reload
-  (microarchitecture document, Minimum full-rate pass length). The hold
-  timer frees a B half one cycle later than it needs to. Shortening it is
-  deferred, because this release's synthesis, layout, equivalence,
-  gate-level, upset and coverage figures were all measured with the current
-  timer. `dwconv_short_pass` passes on both builds (`make test`): passes of
-  the full-rate length stall no more than the lost B grants that the
-  testbench counts, and passes one and six rows short stall at least 4 and
-  24 cycles more than a long pass.
-- ECC error injection race: `ecc_inj_write_race` fails on both builds and
-  is listed known (`make test`). An INJ_CTRL write that lands in the cycle
-  in which an armed injection is taken loses the ARM it wrote, for both
-  targets, where the interface specification (Concurrent requests) says
-  that the write wins. A scratchpad re-arm that lands one cycle later reads
-  back armed but is never taken until software writes ARM to 0. Only the
-  injection of test errors is affected, and no data or job outcome. The RTL
-  was frozen for this release, so the fix is left to the next one.
+- Element lane operation kind: `upset_dw_elem_kind` fails on the small
+  build and is listed known (`make test`). An upset of the operation kind
+  that an element lane carries from stage to stage (240 bits on the small
+  build) changes the lane's result and its residue prediction alike, so a
+  depthwise job ends as a success with one wrong byte. The upset campaign
+  found it (`dv/upsets/README.rst`). A parity on the kind, or a check of
+  it against the job's configuration, is not built yet.
+- Scrub reruns of the injection tests: the `+scrub` entries of the test
+  list run each injection test with the scrub at INTERVAL 1 and expect the
+  events of the plain test. The model pauses the scrub from the doorbell of
+  a job that leaves a bad word behind (other than the protected word of the
+  last injection) until that word is gone, because it does not predict the
+  scrub's own reports of such words. `end_hold_alarm+scrub` and
+  `spm_contention_ecc+scrub` therefore run with the scrub paused for most
+  of their jobs.
+- Scrub report table: it holds 8 words, and an uncorrectable word found
+  while it is full is reported again on every sweep (interface
+  specification, Background scrubbing). The case of a word whose correction
+  is queued (design review row S5) is tested only in the scrub's unit
+  testbench (`tb_scrub`, test `double_queued`), because its timing cannot be
+  placed from the top. The latency from a SCRUB_CTRL write to the first
+  scrub read is not specified, so `scrub_ctrl_changes` checks the row
+  reached soon after an enable only within 16 cycles; every rate and sweep
+  check after that is exact.
 - Float rounding bound: `mac_fp_cancel` (`make test`, targets
   `known-mac-fp_cancel-*`) fails on the example of the interface
   specification (Floating-point stage) and on the random stage vectors that

@@ -297,6 +297,17 @@ module tad_ppu_elem (
   assign tad_ppu_elem_m_part2 = {1'b0, tad_ppu_elem_prod_s4[M_TOP_LSB-1:M_THIRD_LSB]};
   assign tad_ppu_elem_m_part3 = tad_ppu_elem_prod_s4[M_BITS-1:M_TOP_LSB];
 
+  // Both operands of the two low parts are unsigned, and an unsigned
+  // 14 x 7 multiplier is shorter than the signed 15 x 8 one that the sign
+  // bits would build.
+  wire [SEED_LOW_BITS+M_PART_BITS-1:0] tad_ppu_elem_low_by_part0;
+  wire [SEED_LOW_BITS+M_PART_BITS-1:0] tad_ppu_elem_low_by_part1;
+
+  assign tad_ppu_elem_low_by_part0 = tad_ppu_elem_seed_s4[SEED_LOW_BITS-1:0]
+                                   * tad_ppu_elem_prod_s4[M_PART_BITS-1:0];
+  assign tad_ppu_elem_low_by_part1 = tad_ppu_elem_seed_s4[SEED_LOW_BITS-1:0]
+                                   * tad_ppu_elem_prod_s4[M_THIRD_LSB-1:M_PART_BITS];
+
   reg [31:0] tad_ppu_elem_result_s5;
   reg [31:0] tad_ppu_elem_sum_s5;
   reg signed [PART_LOW_BITS-1:0] tad_ppu_elem_part0_s5;
@@ -319,8 +330,8 @@ module tad_ppu_elem (
     tad_ppu_elem_addend_top_s5 <= tad_ppu_elem_seed_addend_s4[SUM_BITS-1:31];
     tad_ppu_elem_m_sign_s5 <= tad_ppu_elem_m[31];
     tad_ppu_elem_minus_s5 <= tad_ppu_elem_minus_s4;
-    tad_ppu_elem_part0_s5 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_part0;
-    tad_ppu_elem_part1_s5 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_part1;
+    tad_ppu_elem_part0_s5 <= $signed({2'b00, tad_ppu_elem_low_by_part0});
+    tad_ppu_elem_part1_s5 <= $signed({2'b00, tad_ppu_elem_low_by_part1});
     tad_ppu_elem_part2_s5 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_part2;
     tad_ppu_elem_part3_s5 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_part3;
     tad_ppu_elem_part4_s5 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_part0;

@@ -1282,12 +1282,14 @@ INTERVAL applies from the next read. The scrub runs through jobs, aborts,
 the halted state and the fatal state. Reset puts SCRUB_ROW.NEXT,
 SCRUB_SWEEPS and SCRUB_UE at zero and disables the scrub.
 
-The scrub control is not duplicated. A fault in it can stop the scrub,
-make it skip or repeat rows, report a word that is good or miss a bad one,
-or write a code word to another word than the one it read. It cannot make a
-port read return wrong data without an alarm, because the check bits of
-both RAM codes fold in the word address and a code word written to another
-address decodes there as uncorrectable.
+The scrub control is not duplicated, except for the mask of words to write
+back, which is kept twice and written only where both copies agree. A
+single fault in the control can stop the scrub, make it skip or repeat
+rows, report a word that is good or miss a bad one, or write a corrected
+code word to another word than the one it read. It cannot make a port read
+return wrong data without an alarm, because the check bits of both RAM
+codes fold in the word address and a code word written to another address
+decodes there as uncorrectable.
 
 ECC error injection
 -------------------

@@ -1,4 +1,6 @@
-# A write-back address bit flipped for 64 cycles in the last pass of a tile
+# A write-back address bit flipped for 96 cycles in the last pass of a tile.
+# The fault must still be held when the abort starts, which 64 cycles no
+# longer gave on the large build once the passes ran closer together.
 import os
 import sys
 
@@ -12,5 +14,5 @@ WB_BIT = 0
 
 
 def build(t):
-    address_common.run(t, "wb_addr", WB_BIT, rows_before=200, cycles=64, tag=0x3103,
+    address_common.run(t, "wb_addr", WB_BIT, rows_before=200, cycles=96, tag=0x3103,
                        reset_before_retry=True, fatal=True)

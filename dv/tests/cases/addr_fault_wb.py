@@ -1,6 +1,6 @@
 # A write-back address bit flipped for 96 cycles in the last pass of a tile.
 # The fault must still be held when the abort starts, which 64 cycles no
-# longer gave on the large build once the passes ran closer together.
+# longer gave on the large build with this release's timing.
 import os
 import sys
 

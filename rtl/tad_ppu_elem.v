@@ -247,22 +247,11 @@ module tad_ppu_elem (
   reg [SUM_BITS-1:0] tad_ppu_elem_seed_addend_s4;
   reg tad_ppu_elem_minus_s4;
 
-  // The partial products of the element-wise multiply take copies of m and
-  // the seed, because the fanout of the registers that the sum, the compare
-  // and the result read put their multiplier past the cycle.
-  wire [PROD_BITS-1:0] tad_ppu_elem_prod;
-  reg [M_BITS-1:0] tad_ppu_elem_mul_m_s4;
-  reg [SEED_BITS-1:0] tad_ppu_elem_mul_seed_s4;
-
-  assign tad_ppu_elem_prod = {
-    {(PROD_BITS - HALF_LOW_BITS) {tad_ppu_elem_half_low_s3[HALF_LOW_BITS-1]}},
-    tad_ppu_elem_half_low_s3
-  } + {tad_ppu_elem_half_high_s3, {D_LOW_BITS{1'b0}}};
-
   always @(posedge clk) begin
-    tad_ppu_elem_prod_s4 <= tad_ppu_elem_prod;
-    tad_ppu_elem_mul_m_s4 <= tad_ppu_elem_prod[M_BITS-1:0];
-    tad_ppu_elem_mul_seed_s4 <= tad_ppu_elem_seed_s3[SEED_BITS-1:0];
+    tad_ppu_elem_prod_s4 <= {
+      {(PROD_BITS - HALF_LOW_BITS) {tad_ppu_elem_half_low_s3[HALF_LOW_BITS-1]}},
+      tad_ppu_elem_half_low_s3
+    } + {tad_ppu_elem_half_high_s3, {D_LOW_BITS{1'b0}}};
     tad_ppu_elem_kind_s4 <= tad_ppu_elem_kind_s3;
     tad_ppu_elem_seed_s4 <= tad_ppu_elem_seed_s3;
     tad_ppu_elem_seed_addend_s4 <= tad_ppu_elem_seed_addend_s3;
@@ -301,23 +290,12 @@ module tad_ppu_elem (
   // whole product miss its prediction. The seed is split into halves and m
   // into quarters of 7, 7, 6 and 6 bits, unsigned but for the top part,
   // which keeps every multiplier near 14 x 7 bits and its carry chain short.
-  assign tad_ppu_elem_seed_low = {1'b0, tad_ppu_elem_mul_seed_s4[SEED_LOW_BITS-1:0]};
-  assign tad_ppu_elem_seed_high = tad_ppu_elem_mul_seed_s4[SEED_BITS-1:SEED_LOW_BITS];
-  assign tad_ppu_elem_m_part0 = {1'b0, tad_ppu_elem_mul_m_s4[M_PART_BITS-1:0]};
-  assign tad_ppu_elem_m_part1 = {1'b0, tad_ppu_elem_mul_m_s4[M_THIRD_LSB-1:M_PART_BITS]};
-  assign tad_ppu_elem_m_part2 = {1'b0, tad_ppu_elem_mul_m_s4[M_TOP_LSB-1:M_THIRD_LSB]};
-  assign tad_ppu_elem_m_part3 = tad_ppu_elem_mul_m_s4[M_BITS-1:M_TOP_LSB];
-
-  // Both operands of the two low parts are unsigned, and an unsigned
-  // 14 x 7 multiplier is shorter than the signed 15 x 8 one that the sign
-  // bits would build.
-  wire [SEED_LOW_BITS+M_PART_BITS-1:0] tad_ppu_elem_low_by_part0;
-  wire [SEED_LOW_BITS+M_PART_BITS-1:0] tad_ppu_elem_low_by_part1;
-
-  assign tad_ppu_elem_low_by_part0 = tad_ppu_elem_mul_seed_s4[SEED_LOW_BITS-1:0]
-                                   * tad_ppu_elem_mul_m_s4[M_PART_BITS-1:0];
-  assign tad_ppu_elem_low_by_part1 = tad_ppu_elem_mul_seed_s4[SEED_LOW_BITS-1:0]
-                                   * tad_ppu_elem_mul_m_s4[M_THIRD_LSB-1:M_PART_BITS];
+  assign tad_ppu_elem_seed_low = {1'b0, tad_ppu_elem_seed_s4[SEED_LOW_BITS-1:0]};
+  assign tad_ppu_elem_seed_high = tad_ppu_elem_seed_s4[SEED_BITS-1:SEED_LOW_BITS];
+  assign tad_ppu_elem_m_part0 = {1'b0, tad_ppu_elem_prod_s4[M_PART_BITS-1:0]};
+  assign tad_ppu_elem_m_part1 = {1'b0, tad_ppu_elem_prod_s4[M_THIRD_LSB-1:M_PART_BITS]};
+  assign tad_ppu_elem_m_part2 = {1'b0, tad_ppu_elem_prod_s4[M_TOP_LSB-1:M_THIRD_LSB]};
+  assign tad_ppu_elem_m_part3 = tad_ppu_elem_prod_s4[M_BITS-1:M_TOP_LSB];
 
   reg [31:0] tad_ppu_elem_result_s5;
   reg [31:0] tad_ppu_elem_sum_s5;
@@ -341,8 +319,8 @@ module tad_ppu_elem (
     tad_ppu_elem_addend_top_s5 <= tad_ppu_elem_seed_addend_s4[SUM_BITS-1:31];
     tad_ppu_elem_m_sign_s5 <= tad_ppu_elem_m[31];
     tad_ppu_elem_minus_s5 <= tad_ppu_elem_minus_s4;
-    tad_ppu_elem_part0_s5 <= $signed({2'b00, tad_ppu_elem_low_by_part0});
-    tad_ppu_elem_part1_s5 <= $signed({2'b00, tad_ppu_elem_low_by_part1});
+    tad_ppu_elem_part0_s5 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_part0;
+    tad_ppu_elem_part1_s5 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_part1;
     tad_ppu_elem_part2_s5 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_part2;
     tad_ppu_elem_part3_s5 <= tad_ppu_elem_seed_low * tad_ppu_elem_m_part3;
     tad_ppu_elem_part4_s5 <= tad_ppu_elem_seed_high * tad_ppu_elem_m_part0;

@@ -156,7 +156,7 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | routed netlist against RTL | proved for the nine units of the small build (`tad_acc` at both densities) and for `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` of the large build | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist, with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
-| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in the register copies of m and the seed that feed the element lanes' partial products | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
+| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in how two partial products of the element lanes are written, which gives the same function | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
 | lint, elaboration, tests and mutants, both builds | pass in `.ci/run` on a clean clone of 35bb7ca with an empty HOME (this release differs from it in documents only): lint and elaboration of both builds, 592 register header checks, the unit tests (`mac` fp_cancel known), 283 top-level runs passed with 0 failed and 2 known (`ecc_inj_write_race`), `mutants: 108 rows, 90 killed, 16 proved, 2 waived, 0 known, 0 failed`, and the 7 control proofs in 38 s; 2,747 s on a machine that was running the coverage tests beside it | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
 
 These figures have no stated target:

@@ -46,10 +46,10 @@ export REMOVE_ABC_BUFFERS = 1
 TAD_RUN := $(notdir $(WORK_HOME))
 
 # The large tad_opf has 11,196 port bits, and at every second track the die's
-# edge holds only 8,076 of them, so its pins take every track. The small
-# tad_res has 1,047 port bits round a die of 19 um, whose edge holds 728 at
+# edge holds only 8,076 of them, so its pins take every track. tad_res has
+# 1,047 port bits (1,049 large) round a die of 19 um, whose edge holds 728 at
 # every second track, and takes every track for the same reason.
-ifneq ($(filter $(TAD_RUN),pnr-large-tad_opf pnr-small-tad_res),)
+ifneq ($(filter $(TAD_RUN),pnr-large-tad_opf pnr-small-tad_res pnr-large-tad_res),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 

@@ -41,6 +41,15 @@ report_json: 'report.json'
 log_file: 'eqcheck.log'
 """
 
+# With registers free, no register that drives a clear has a partner of its
+# own, so the control rule stops at the first reset synchronizer of a unit.
+# For such units the rule is off and the controls must be plain instead:
+# every clear comes from one input or the end of one synchronizer through
+# buffers and inverters, which leaves no room for a glitch.
+PLAIN_CONTROLS = """control_rule: off
+controls: plain
+"""
+
 
 def sources(build):
     words = []
@@ -65,6 +74,8 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build/eqcheck-small"))
     parser.add_argument("--budget", type=int, default=3600, help="seconds")
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--plain-controls", action="store_true",
+                        help="for units with a reset synchronizer of their own")
     args = parser.parse_args()
 
     # The checker refuses links and inputs beside its job, so everything is
@@ -90,6 +101,8 @@ def main():
     job = JOB.format(top=args.top, libs=", ".join(f"'{lib}'" for lib in libs),
                      ignored=", ".join(f"'{cell}'" for cell in PHYSICAL_CELLS),
                      budget=args.budget, threads=args.threads)
+    if args.plain_controls:
+        job += PLAIN_CONTROLS
     (work / "job.yaml").write_text(job)
     done = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=work, capture_output=True,
                           text=True)

@@ -36,8 +36,12 @@ define PNR_FLOW
 		> $(2)/flow.log 2>&1 || (tail -30 $(2)/flow.log; exit 1)
 endef
 
-# Equivalence of a routed netlist with the RTL, guided by the stages of its synthesis
-PNR_EQCHECK = $(PYTHON) tools/eqcheck_pnr.py --threads $(PNR_THREADS)
+# Equivalence of a routed netlist with the RTL, guided by the stages of its synthesis.
+# tad_safe (the reset of each lockstep copy) and the whole block hold reset
+# synchronizers, whose clears are checked for form in place of the control rule.
+PNR_SYNC_RESET_TOPS := tad_safe tad_top
+PNR_EQCHECK = $(PYTHON) tools/eqcheck_pnr.py --threads $(PNR_THREADS) \
+	$(if $(filter $(PNR_TOP),$(PNR_SYNC_RESET_TOPS)),--plain-controls)
 
 # Gate-level tests on the kit's cell models, from unknown register values
 PNR_GLS = $(PYTHON) tools/gls.py

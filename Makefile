@@ -35,7 +35,7 @@ test: test-sw test-unit test-top
 test-sw:
 	$(PYTHON) sw/check_regs.py
 
-UNITS := spm dma mac opf elem
+UNITS := spm scrub dma mac opf elem
 # Known unit failures as unit:test, with the error each one is known for
 UNIT_KNOWN := mac:fp_cancel
 KNOWN_ERROR_fp_cancel := steps from the exactly rounded sum
@@ -110,20 +110,22 @@ $(OUT)/coverage/%/obj/Vtb_top: $(COV_SOURCES) rtl/tad_%.f
 
 # Mutants: every row of the table runs against its test, and every row that
 # waivers.tsv marks proved is proved again in the same run
-MUTANT_TESTS := unit-spm-large unit-dma-large unit-opf-large unit-mac-large \
+MUTANT_TESTS := unit-spm-large unit-scrub-large unit-dma-large unit-opf-large unit-mac-large \
 	top:gemm_dram_bp top:gemm_groups top:gemm_ragged top:desc_checks top:ecc_ue_midjob \
 	top:axi_err_read top:abort_midjob top:err_overflow top:reset_midjob top:fatal_burst_drain \
 	top:selftest top:lockstep_mismatch top:addr_fault_a top:addr_fault_b top:addr_fault_issue \
 	top:addr_fault_pix top:addr_fault_wb top:eltwise top:gemm_fp_random \
 	top:desc_req_job_open_upset top:cmdq_c_base_fault top:eltwise_lane_bus_fault top:stage_valid_fault \
-	top:skew_bsel_fault top:addr_fault_acc_wr_en top:ppu_row_addr_fault top:axi_w_early
+	top:skew_bsel_fault top:addr_fault_acc_wr_en top:ppu_row_addr_fault top:axi_w_early \
+	top:ecc_inj_write_race top:ecc_ce_corrected
 # Simulations at once, one per core when empty
 MUTANT_JOBS ?=
 
 # Rows proved equivalent, as id:top (a harness of formal/mutants where the module alone is not enough)
 EQUIV_ROWS := m02:tad_cmd_store_env m35:tad_mac_fp_env m36:tad_mac_fp_env m50:tad_res_fp_env m51:tad_res_fp_env m70:tad_safe_lock_issue m89:tad_safe_array_valid m93:tad_safe_skew \
 	m92:tad_opf_skew_env m94:tad_opf_skew_env m95:tad_res_bhalf_env m96:tad_res_bhalf_env \
-	m99:tad_safe_acc_env m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env
+	m99:tad_safe_acc_env m100:tad_safe_acc m104:tad_safe_row_parity_env m105:tad_safe_row_parity_env \
+	m112:tad_spm_scrub
 EQUIV_BUILD ?= large
 
 # The run and the proofs go on past a failure, and the summary then fails the target

@@ -159,7 +159,7 @@ time: AWREADY and WREADY stay low from their handshakes until the B
 handshake, and ARREADY from its handshake until the R handshake.
 
 The slave ignores address bits 1:0 and AxPROT, and every response is OKAY.
-Unmapped offsets (0x04C, 0x058 to 0x0FC and 0x180 to 0xFFC) and the bits
+Unmapped offsets (0x04C, 0x068 to 0x0FC and 0x198 to 0xFFC) and the bits
 that no table below defines read as zero and ignore writes, as do writes to
 read-only registers. Byte strobes apply to RW fields, so a write with a
 strobe low leaves that byte of an RW field as it was. W1C and W1P bits act
@@ -1254,8 +1254,10 @@ the word that the last scratchpad     nothing, until a port reads or writes that
 injection was taken on
 ====================================  ========================================================
 
-A port write granted to a word after the scrub has read it cancels the
-scrub's write-back or report of that word, so newer data always stays. The
+A port write granted to a word after the scrub has read it, and before the
+scrub's write-back of it is granted or its report is made, cancels that
+write-back or report, so newer data always stays. The report of a row read
+in cycle T is made in cycle T + 4, so writes granted up to T + 3 cancel it. The
 table holds 8 words, and a port write to a word removes it from the table,
 so a word that is written and later goes bad again is reported again. A
 reset empties the table, so the words still bad after a reset are reported
@@ -1271,12 +1273,14 @@ reporting ECC_UE until the word is written.
 
 The scrub pauses during the zero-fill and while a self-test runs, and then
 resumes at SCRUB_ROW.NEXT, so the zero-fill and the self-test keep their
-exact timing and scratchpad use. Clearing ENABLE lets the read in flight and
-its write-back finish and stops the scrub there, and setting it again
-resumes at SCRUB_ROW.NEXT. A new INTERVAL applies from the next read. The
-scrub runs through jobs, aborts, the halted state and the fatal state.
-Reset puts SCRUB_ROW.NEXT, SCRUB_SWEEPS and SCRUB_UE at zero and disables
-the scrub.
+exact timing and scratchpad use. With ENABLE set during the zero-fill, one
+read can still be granted in the cycle between the end of the zero-fill and
+the start of the start-up self-test, so NEXT can read 1 while that self-test
+runs. Clearing ENABLE lets the read in flight and its write-back finish and
+stops the scrub there, and setting it again resumes at SCRUB_ROW.NEXT. A new
+INTERVAL applies from the next read. The scrub runs through jobs, aborts,
+the halted state and the fatal state. Reset puts SCRUB_ROW.NEXT,
+SCRUB_SWEEPS and SCRUB_UE at zero and disables the scrub.
 
 The scrub control is not duplicated. A fault in it can stop the scrub,
 make it skip or repeat rows, report a word that is good or miss a bad one,

@@ -21,11 +21,13 @@ ports and registers, and the microarchitecture document
           +--------+    abort          +-------+    |   +-------+
           |tad_safe|<----------------->|tad_opf|<-------|tad_spm|<--+
           +--------+                   +-------+  A, B  +-------+   |
-           lockstep,                A words |  B words              |
-           self-test                        v                       |
-              |   +---------+        +-------+      +-------+  write-back
-              +---|tad_array|------->|tad_acc|----->|tad_ppu|------+
-                  +---------+        +-------+      +-------+
+           lockstep,                A words |  B words   scrub      |
+           alarms                           v                       |
+          +-------+   +---------+    +-------+      +-------+  write-back
+          |tad_res|---|tad_array|--->|tad_acc|----->|tad_ppu|------+
+          +-------+   +---------+    +-------+      +-------+
+           residue alarms,
+           self-test
 ```
 
 ## Layout
@@ -33,7 +35,7 @@ ports and registers, and the microarchitecture document
 | folder | contents |
 |---|---|
 | `rtl/` | the design, with the file lists of the two builds (`tad_large.f`, `tad_small.f`), the shared localparams (`include/`) and the behavioural models of the RAM macros (`macros/`) |
-| `dv/` | reference model (`model/tad_model.py`, with the float stage and conversions in `model/tad_fp.py`), top-level testbench and tests, unit testbenches of `tad_spm`, `tad_dma`, `tad_mac`, `tad_opf` and the element lanes, assertion checkers, mutants (`mutants/`), the Verilator coverage run (`coverage/`), the stuck-at fault grade (`faultgrade/`) and the upset campaign (`upsets/`) |
+| `dv/` | reference model (`model/tad_model.py`, with the float stage and conversions in `model/tad_fp.py`), top-level testbench and tests, unit testbenches of `tad_spm` (and of its background scrub, `scrub/`), `tad_dma`, `tad_mac`, `tad_opf` and the element lanes, assertion checkers, mutants (`mutants/`), the Verilator coverage run (`coverage/`), the stuck-at fault grade (`faultgrade/`) and the upset campaign (`upsets/`) |
 | `doc/` | the interface specification (`interface.rst`), the microarchitecture document (`architecture.rst`) and the design review (`design_review.rst`) |
 | `sw/` | `tad_regs.h`, the register and descriptor header, and its check against the RTL |
 | `model/` | Murphi models of the slot semaphores and the pass pipeline |
@@ -103,6 +105,10 @@ Each feature below is exercised by at least one top-level test of `make test`.
   - SECDED on the scratchpad and the accumulator. The accumulator folds its
     word address and a pass generation into the check bits and checks a row
     parity at its write port.
+  - Background scrubbing of the scratchpad in cycles that no port wants: one
+    32-byte row per read at a programmable interval, correctable words
+    written back, each uncorrectable word reported once with `alarm_ue`, an
+    interrupt cause and its address, without aborting the running job.
   - A parity on the row address from the PPU pixel counters to the output
     buffer.
   - Mod-3 residue checks of the integer stage sum, every float significand
@@ -117,15 +123,16 @@ Each feature below is exercised by at least one top-level test of `make test`.
     accumulator.
   - Delayed lockstep copies of `tad_cmd`, `tad_dma_ctrl`, the A address
     generator, row issue control and B loader of `tad_opf`, and the pixel
-    address counters and write-back control of `tad_ppu`.
+    address counters and write-back control of `tad_ppu`, with their
+    comparators, in `tad_safe`.
   - The job open and fetch owed flags of `tad_cmd` kept twice and voted with
     the job state, a parity over the descriptor check's held results, a
     parity per reader over each entry of the `tad_opf` command queue, and
     check bits on the lane bus and the lane weight bus.
   - A burst tracker at `m_axi` that completes accepted bursts in the fatal
     state and reports when the engine can be reset alone.
-  - A start-up self-test that makes every residue checker (every element
-    lane check included) and lockstep comparator fire.
+  - A start-up self-test in `tad_res` that makes every residue checker
+    (every element lane check included) and lockstep comparator fire.
   - Alarms, error log, abort, halt, resume and skip, an abort watchdog that
     makes the engine fatal when an abort does not end, and performance and
     safety counters.
@@ -149,7 +156,7 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | routed netlist against RTL | proved for the nine units of the small build (`tad_acc` at both densities) and for `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` of the large build | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist, with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
-| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc` and `tad_ppu`, small build, 300 runs at seed 1 | masked 258, detected 42, silent 0, hung 0 (`dv/upsets/README.rst`) | no silent and no hung run | `make upsets` |
+| single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 | masked 256, detected 41, silent 1, hung 0, and 2 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`) | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3` |
 | lint, elaboration, tests and mutants, both builds | pass in `.ci/run` on a clean clone of 35bb7ca with an empty HOME (this release differs from it in documents only): lint and elaboration of both builds, 592 register header checks, the unit tests (`mac` fp_cancel known), 283 top-level runs passed with 0 failed and 2 known (`ecc_inj_write_race`), `mutants: 108 rows, 90 killed, 16 proved, 2 waived, 0 known, 0 failed`, and the 7 control proofs in 38 s; 2,747 s on a machine that was running the coverage tests beside it | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
 
 These figures have no stated target:
@@ -164,26 +171,30 @@ These figures have no stated target:
 
 ## Known issues
 
-- Full-rate pass length: the interface gave 105 rows (large) and 89
-  (small), one row short. It now gives `TAD_ARRAY_OUT + TAD_CHANNELS + 7`
-  (106 and 90), plus one row for each weight read that loses its bank pair
-  during the reload, from a term-by-term accounting of the B reload
-  (microarchitecture document, Minimum full-rate pass length). The hold
-  timer frees a B half one cycle later than it needs to. Shortening it is
-  deferred, because this release's synthesis, layout, equivalence,
-  gate-level, upset and coverage figures were all measured with the current
-  timer. `dwconv_short_pass` passes on both builds (`make test`): passes of
-  the full-rate length stall no more than the lost B grants that the
-  testbench counts, and passes one and six rows short stall at least 4 and
-  24 cycles more than a long pass.
-- ECC error injection race: `ecc_inj_write_race` fails on both builds and
-  is listed known (`make test`). An INJ_CTRL write that lands in the cycle
-  in which an armed injection is taken loses the ARM it wrote, for both
-  targets, where the interface specification (Concurrent requests) says
-  that the write wins. A scratchpad re-arm that lands one cycle later reads
-  back armed but is never taken until software writes ARM to 0. Only the
-  injection of test errors is affected, and no data or job outcome. The RTL
-  was frozen for this release, so the fix is left to the next one.
+- Element lane operation kind: `upset_dw_elem_kind` fails on the small
+  build and is listed known (`make test`). An upset of the operation kind
+  that an element lane carries from stage to stage (240 bits on the small
+  build) changes the lane's result and its residue prediction alike, so a
+  depthwise job ends as a success with one wrong byte. The upset campaign
+  found it (`dv/upsets/README.rst`). A parity on the kind, or a check of
+  it against the job's configuration, is not built yet.
+- Scrub reruns of the injection tests: the `+scrub` entries of the test
+  list run each injection test with the scrub at INTERVAL 1 and expect the
+  events of the plain test. The model pauses the scrub from the doorbell of
+  a job that leaves a bad word behind (other than the protected word of the
+  last injection) until that word is gone, because it does not predict the
+  scrub's own reports of such words. `end_hold_alarm+scrub` and
+  `spm_contention_ecc+scrub` therefore run with the scrub paused for most
+  of their jobs.
+- Scrub report table: it holds 8 words, and an uncorrectable word found
+  while it is full is reported again on every sweep (interface
+  specification, Background scrubbing). The case of a word whose correction
+  is queued (design review row S5) is tested only in the scrub's unit
+  testbench (`tb_scrub`, test `double_queued`), because its timing cannot be
+  placed from the top. The latency from a SCRUB_CTRL write to the first
+  scrub read is not specified, so `scrub_ctrl_changes` checks the row
+  reached soon after an enable only within 16 cycles; every rate and sweep
+  check after that is exact.
 - Float rounding bound: `mac_fp_cancel` (`make test`, targets
   `known-mac-fp_cancel-*`) fails on the example of the interface
   specification (Floating-point stage) and on the random stage vectors that

@@ -94,7 +94,8 @@ endif
 # The small tad_spm is the same case, but there the flow's repair left every
 # end at least 15.5 ps on the global routes and two read data outputs of the
 # DMA port (tad_spm_dma_rdata) still missed by 9.3 ps at BC after detailed
-# routing. These lose more than 25 ps, so the margin is 40 ps.
+# routing. These lost at least 24.8 ps, which the usual 25 ps would barely
+# cover, so the margin is 40 ps.
 ifeq ($(TAD_RUN),pnr-small-tad_spm)
 export HOLD_SLACK_MARGIN = 40
 endif

@@ -46,8 +46,10 @@ export REMOVE_ABC_BUFFERS = 1
 TAD_RUN := $(notdir $(WORK_HOME))
 
 # The large tad_opf has 11,196 port bits, and at every second track the die's
-# edge holds only 8,076 of them, so its pins take every track.
-ifeq ($(TAD_RUN),pnr-large-tad_opf)
+# edge holds only 8,076 of them, so its pins take every track. tad_res has
+# 1,047 port bits (1,049 large) round a die of 19 um, whose edge holds 728 at
+# every second track, and takes every track for the same reason.
+ifneq ($(filter $(TAD_RUN),pnr-large-tad_opf pnr-small-tad_res pnr-large-tad_res),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
@@ -87,6 +89,15 @@ endif
 # alone, and the margin keeps what detailed routing and extraction take.
 ifeq ($(TAD_RUN),pnr-large-tad_ppu)
 export HOLD_SLACK_MARGIN = 25
+endif
+
+# The small tad_spm is the same case, but there the flow's repair left every
+# end at least 15.5 ps on the global routes and two read data outputs of the
+# DMA port (tad_spm_dma_rdata) still missed by 9.3 ps at BC after detailed
+# routing. These lost at least 24.8 ps, which the usual 25 ps would barely
+# cover, so the margin is 40 ps.
+ifeq ($(TAD_RUN),pnr-small-tad_spm)
+export HOLD_SLACK_MARGIN = 40
 endif
 
 # Reports

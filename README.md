@@ -141,21 +141,21 @@ Each feature below is exercised by at least one top-level test of `make test`.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| INT8 GEMM M=256, N=K=128, resident, large build | 91.0% MAC utilization, doorbell to interrupt | at least 90% | `make test` (gemm_resident_util) |
-| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.7% | at least 75% | `make test` (conv_util) |
-| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
+| INT8 GEMM M=256, N=K=128, resident, large build | 91.0% MAC utilization, doorbell to interrupt, and 91.0% with the scrub at INTERVAL 1 | at least 90% | `make test` (gemm_resident_util, gemm_resident_util+scrub) |
+| INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.7%, and 76.7% with the scrub at INTERVAL 1 | at least 75% | `make test` (conv_util, conv_util+scrub) |
+| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on release 1.0's stage, which this release does not change (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
 | safety logic share of standard-cell area | 13.58% small, 11.83% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
 | worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | +23.9 ps small, +39.5 ps large, no failing endpoint in either build (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
 | line and branch coverage per unit, small build | every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
 | line and branch coverage per unit, large build | every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
 | cover point bins | 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
-| stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs (`formal/README.rst`) | every task proved | `make formal` |
+| stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs, on release 1.0's stage, which this release does not change (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 7 tasks proved unbounded, each in 75 s or less and in 71 s for the CI run on 2 jobs, and the cover task reached in 829 s outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | mutants | 108 rows: 90 killed, 16 proved equivalent, m17 and m23 waived, none left (`dv/mutants/README.rst`) | every row killed or proved, at most two waived | `make mutants` |
-| routed setup and hold slack at WC and BC, and router violations, by unit | small build: all nine units (`tad_csr`, `tad_cmd`, `tad_dma`, `tad_spm`, `tad_opf`, `tad_acc`, `tad_ppu`, `tad_safe` and one `tad_array` stage, `tad_mac`) meet both at both corners, worst +65.2 ps setup at WC (`tad_spm`) and +4.2 ps hold at BC (`tad_opf`); large build: `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` meet both at both corners, worst +59.9 ps setup at WC and +6.1 ps hold at BC (`tad_acc`); some units meet only with the layout settings under Known issues; no router violation in any unit (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
-| routed netlist against RTL | proved for the nine units of the small build (`tad_acc` at both densities) and for `tad_mac`, `tad_spm`, `tad_opf`, `tad_acc` and `tad_ppu` of the large build | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
+| routed setup and hold slack at WC and BC, and router violations, by unit | laid out again on this release's RTL: `tad_res`, `tad_safe`, `tad_spm`, `tad_acc`, `tad_opf` and `tad_ppu` on both builds and `tad_csr` on the small one, each meeting setup and hold at WC and BC with no router violation, worst +95.5 ps setup at WC (small `tad_spm`) and +4.5 ps hold at BC (small `tad_opf`); `tad_cmd`, `tad_dma` and `tad_mac` are unchanged since their release 1.0 layouts, which met both; some units meet only with the layout settings under Known issues (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
+| routed netlist against RTL | proved for every unit laid out again (`tad_safe` with plain controls in place of the control rule, `syn/pnr/README.rst`), and in release 1.0 for `tad_cmd`, `tad_dma` and `tad_mac` | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
-| gate-level tests from unknown state, small build | gemm_groups, conv_bf16 and selftest pass on the synthesized netlist, with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
+| gate-level tests from unknown state, small build | not run on this release's RTL; in release 1.0 gemm_groups, conv_bf16 and selftest passed on the synthesized netlist with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in how two partial products of the element lanes are written, which gives the same function | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
 | lint, elaboration, tests and mutants, both builds | pass in `.ci/run` on a clean clone of 35bb7ca with an empty HOME (this release differs from it in documents only): lint and elaboration of both builds, 592 register header checks, the unit tests (`mac` fp_cancel known), 283 top-level runs passed with 0 failed and 2 known (`ecc_inj_write_race`), `mutants: 108 rows, 90 killed, 16 proved, 2 waived, 0 known, 0 failed`, and the 7 control proofs in 38 s; 2,747 s on a machine that was running the coverage tests beside it | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
 
@@ -168,6 +168,8 @@ These figures have no stated target:
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | `make test` (eltwise_util) |
 | self-test length, from a CTRL.SELFTEST write to its interrupt | 1,053 cycles large, 991 small | `make test` (selftest) |
 | self-test length with one DMA check blinded, from a CTRL.SELFTEST write to its interrupt | 2,073 cycles on both builds, the figure that the interface specification (Self-test) derives step by step | `make test` (selftest_dma_limit) |
+| idle scrub sweep, from one SWEEPS increment to the next | exactly 16,384 x max(INTERVAL, 4) cycles large and 4,096 x max(INTERVAL, 4) small, checked at INTERVAL 1 and 6 with SCRUB_ROW read at exact cycles | `make test` (scrub_sweep_time) |
+| minimum full-rate pass length | 105 rows large, 89 small, plus one per weight read that loses its bank pair (interface specification, Using the engine) | `make test` (dwconv_short_pass) |
 
 ## Known issues
 

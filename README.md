@@ -213,15 +213,32 @@ These figures have no stated target:
   only in synthesis. `make pnr` lays out units alone, which the
   requirements allow past 40,000 cells, and no reduced build of the whole
   block is kept, because the RTL takes no fewer than 16 channels
-  (`syn/pnr/README.rst`). The lockstep copies and the burst tracker now sit
-  in `tad_safe` and the residue alarm collector and the self-test in the new
-  `tad_res`, which `make pnr` lists, but neither unit has been laid out with
-  them yet. The reset synchronizer sits in `tad_top` outside every unit, so
-  no layout places it.
+  (`syn/pnr/README.rst`). The lockstep copies, the burst tracker, the
+  residue alarm collector and the self-test are laid out with `tad_safe`
+  and `tad_res`. The reset synchronizer sits in `tad_top` outside every
+  unit, so no layout places it.
+- The routed `tad_safe` is proved equal to its RTL with plain clock and
+  clear controls required in place of the equivalence tool's control rule,
+  because that rule gives no answer on a unit with a reset synchronizer
+  inside (`syn/pnr/README.rst`, `tools/README.rst`). Synthesis merges the
+  first stage of the seven reset synchronizers of the lockstep copies in
+  `tad_safe` into one register, so the copies share that flop.
+- Synthesis timing: the small build misses by 8.4 ps at the slow corner
+  on three endpoints of the element lanes' low partial product
+  (`tad_ppu_elem_part0_s5[20]`), whose RTL did not change in this release
+  and which had +23.9 ps in release 1.0. Two rewrites gave the same netlist
+  and were not kept (`make synth-small`, `syn/README.rst`). The layout
+  estimate and the routed `tad_ppu` both meet.
+- Coverage of the units changed in this release was measured on the small
+  build on a commit before the scrub's final RTL and before the scrub's
+  error tests were merged (`dv/coverage/README.rst`, Units changed since
+  release 1.0): `tad_csr` had 89.7% branch coverage there, below the 90%
+  target, because no test then made the scrub find an error.
 - Layout settings: the large `tad_acc`, `tad_opf` and `tad_spm` and the
   small `tad_acc` meet hold only with a second hold repair, because the
   flow's repair stops at 20% new buffers, and the large `tad_spm` also needs
   a timing mode for each corner (`syn/pnr/README.rst`, Hold repair).
+- The gate-level tests were not run on this release's RTL.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers, fault sites and upset
   sites, which name RTL hierarchy (`syn/README.rst`).
@@ -253,7 +270,10 @@ These figures have no stated target:
   (`make formal-ctrl`, `formal/ctrl/README.rst`).
 - Mutants m17 and m23 are waived, and the proofs of m92, m94, m104 and m105
   rest on harness facts read from the RTL, not proved (`make mutants`,
-  `dv/mutants/README.rst`).
+  `dv/mutants/README.rst`). The new rows m114 and m116 change reset values
+  that are never used and survive their tests. m114 was proved equivalent
+  outside CI in 667 s, too long for `make mutants`, and m116's proof gave
+  no answer in 1,800 s, so both are listed known in the table.
 - The float path checks only its significand products, the FP32 words in
   flight and the bypass flags, so a fault in the stage's decode, exponent,
   alignment, addition, normalization or rounding logic, or in the float

@@ -237,7 +237,9 @@ These figures have no stated target:
 - Layout settings: the large `tad_acc`, `tad_opf` and `tad_spm` and the
   small `tad_acc` meet hold only with a second hold repair, because the
   flow's repair stops at 20% new buffers, and the large `tad_spm` also needs
-  a timing mode for each corner (`syn/pnr/README.rst`, Hold repair).
+  a timing mode for each corner. The small `tad_spm` meets hold at BC only
+  with a hold margin of 40 ps, and `tad_res` places its pins on every track
+  (`syn/pnr/README.rst`, `syn/pnr/config.mk`).
 - The gate-level tests were not run on this release's RTL.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers, fault sites and upset

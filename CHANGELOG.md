@@ -1,6 +1,6 @@
 # Changelog
 
-## 1.1.0
+## 1.1.0 (not yet released)
 
 - Background scrubbing of the scratchpad. A scrub engine in `tad_spm`
   (`tad_spm_scrub`) reads one 32-byte row at a time as the lowest-priority
@@ -27,6 +27,29 @@
   cycle after it, now wins for both targets, and a re-armed scratchpad
   injection is taken by the next write to its word. `ecc_inj_write_race`
   passes and is no longer a known failure.
+- Tests: the scrub's functional tests (`scrub_sweep_time`,
+  `scrub_ctrl_changes`, `scrub_through_jobs`), its error tests
+  (`scrub_ce_resident`, `scrub_misdirect`, `scrub_ue_once`,
+  `scrub_ue_table_full`), a unit testbench of the scratchpad with the scrub
+  (`dv/scrub`), `+scrub` reruns of every injection test, both utilization
+  tests and both self-test tests with the scrub at INTERVAL 1, and the upset
+  reproducers `upset_conv_scrub_wb_mask` and `upset_dw_elem_kind` (known).
+  A control proof that the scrub is never granted a pair that another
+  requester asks for (`spm_scrub_grant`). Twelve mutant rows drawn from the
+  new and changed lines.
+- Measured: GEMM 91.0% and convolution 76.7% with and without the scrub
+  (`make test`); safety share 13.92% small and 12.04% large
+  (`make synth-small`, `make synth-large`); `tad_res`, `tad_safe`,
+  `tad_spm`, `tad_acc`, `tad_opf` and `tad_ppu` laid out again on both
+  builds and `tad_csr` on the small one, all meeting setup and hold at both
+  corners and proved equal to their RTL (`make pnr-<build>-<unit>`,
+  `make eqcheck-<build>-<unit>`); 300 upsets with the scrub's flops, 1
+  silent run in an element lane (`make upsets`).
+- Not met in this release (README, Known issues): the small build misses
+  400 MHz in synthesis by 8.4 ps in the element lanes, the upset campaign
+  has one silent run, mutants m114 and m116 are neither killed nor proved in
+  `make mutants`, and coverage of the changed units was measured before the
+  scrub's final RTL.
 
 ## 1.0.0
 

@@ -144,8 +144,8 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.0% MAC utilization, doorbell to interrupt, and 91.0% with the scrub at INTERVAL 1 | at least 90% | `make test` (gemm_resident_util, gemm_resident_util+scrub) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.7%, and 76.7% with the scrub at INTERVAL 1 | at least 75% | `make test` (conv_util, conv_util+scrub) |
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on release 1.0's stage, which this release does not change (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
-| safety logic share of standard-cell area | 13.58% small, 11.83% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
-| worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | +23.9 ps small, +39.5 ps large, no failing endpoint in either build (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
+| safety logic share of standard-cell area, the scrub counted as safety logic | 13.92% small, 12.04% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
+| worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | -8.4 ps small (three endpoints of the element lanes' partial product, Known issues), +46.2 ps large with no failing endpoint (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
 | line and branch coverage per unit, small build | every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
 | line and branch coverage per unit, large build | every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
 | cover point bins | 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |

@@ -150,14 +150,14 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | line and branch coverage per unit, large build | every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
 | cover point bins | 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
 | stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs, on release 1.0's stage, which this release does not change (`formal/README.rst`) | every task proved | `make formal` |
-| control proofs | 7 tasks proved unbounded, each in 75 s or less and in 71 s for the CI run on 2 jobs, and the cover task reached in 829 s outside CI (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
-| mutants | 108 rows: 90 killed, 16 proved equivalent, m17 and m23 waived, none left (`dv/mutants/README.rst`) | every row killed or proved, at most two waived | `make mutants` |
+| control proofs | 8 tasks proved unbounded, `spm_scrub_grant` (no scrub grant on a pair that another requester asks for) among them, 40 s for the CI run on 2 jobs; the cover task reached in 829 s outside CI in release 1.0 (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
+| mutants | 120 rows: 99 killed, 17 proved equivalent, m17 and m23 waived, m114 and m116 known (Known issues, `dv/mutants/README.rst`) | every row killed or proved, at most two waived | `make mutants` |
 | routed setup and hold slack at WC and BC, and router violations, by unit | laid out again on this release's RTL: `tad_res`, `tad_safe`, `tad_spm`, `tad_acc`, `tad_opf` and `tad_ppu` on both builds and `tad_csr` on the small one, each meeting setup and hold at WC and BC with no router violation, worst +95.5 ps setup at WC (small `tad_spm`) and +4.5 ps hold at BC (small `tad_opf`); `tad_cmd`, `tad_dma` and `tad_mac` are unchanged since their release 1.0 layouts, which met both; some units meet only with the layout settings under Known issues (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
 | routed netlist against RTL | proved for every unit laid out again (`tad_safe` with plain controls in place of the control rule, `syn/pnr/README.rst`), and in release 1.0 for `tad_cmd`, `tad_dma` and `tad_mac` | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | not run on this release's RTL; in release 1.0 gemm_groups, conv_bf16 and selftest passed on the synthesized netlist with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in how two partial products of the element lanes are written, which gives the same function | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
-| lint, elaboration, tests and mutants, both builds | pass in `.ci/run` on a clean clone of 35bb7ca with an empty HOME (this release differs from it in documents only): lint and elaboration of both builds, 592 register header checks, the unit tests (`mac` fp_cancel known), 283 top-level runs passed with 0 failed and 2 known (`ecc_inj_write_race`), `mutants: 108 rows, 90 killed, 16 proved, 2 waived, 0 known, 0 failed`, and the 7 control proofs in 38 s; 2,747 s on a machine that was running the coverage tests beside it | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
+| lint, elaboration, tests and mutants, both builds | pass in `.ci/run` on a clean clone of d6b4962 with an empty HOME, in 40 min on a machine running layouts and coverage beside it: lint and elaboration of both builds, 626 register header checks, the unit tests (`mac` fp_cancel known), 330 top-level runs passed with 0 failed and 1 known (`upset_dw_elem_kind`), `mutants: 120 rows, 99 killed, 17 proved, 2 waived, 2 known, 0 failed`, and the 8 control proofs in 40 s. This release differs from d6b4962 in documents and in `tad_ppu_elem.v`, which is back to its release 1.0 text | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
 
 These figures have no stated target:
 

@@ -146,9 +146,9 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on release 1.0's stage, which this release does not change (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
 | safety logic share of standard-cell area, the scrub counted as safety logic | 13.92% small, 12.04% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
 | worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | -8.4 ps small (three endpoints of the element lanes' partial product, Known issues), +46.2 ps large with no failing endpoint (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
-| line and branch coverage per unit, small build | every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
-| line and branch coverage per unit, large build | every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
-| cover point bins | 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
+| line and branch coverage per unit, small build | in release 1.0, every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
+| line and branch coverage per unit, large build | in release 1.0, every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
+| cover point bins | in release 1.0, 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
 | stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs, on release 1.0's stage, which this release does not change (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 8 tasks proved unbounded, `spm_scrub_grant` (no scrub grant on a pair that another requester asks for) among them, 40 s for the CI run on 2 jobs; the cover task reached in 829 s outside CI in release 1.0 (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | mutants | 120 rows: 99 killed, 17 proved equivalent, m17 and m23 waived, m114 and m116 known (Known issues, `dv/mutants/README.rst`) | every row killed or proved, at most two waived | `make mutants` |
@@ -202,9 +202,10 @@ These figures have no stated target:
   specification (Floating-point stage) and on the random stage vectors that
   meet its condition, because the one-ulp bound cannot hold when terms
   inside the alignment window cancel exactly.
-- Coverage: the large build's figures rest on 27 of its 144 runs, because
-  its model, compiled with `-O0` so that it builds in minutes, took over an
-  hour for the longest test, and the rest of its list was not run in this release.
+- Coverage: the large build's figures, from release 1.0, rest on 27 of its
+  144 runs, because its model, compiled with `-O0` so that it builds in
+  minutes, took over an hour for the longest test, and the rest of its list
+  was not run.
   `make coverage` on both builds has therefore not passed as one run.
   Coverage stays out of CI: its models take about 20 minutes to build and
   the small list about 6 CPU hours (`dv/coverage/README.rst`).
@@ -284,7 +285,7 @@ These figures have no stated target:
   output registers is caught only by the next stage (64 of the 67 escapes of
   `make faultgrade`), and some faults escape mod 3
   (`dv/faultgrade/README.rst`).
-- The checks added in this release miss an even number of flipped bits under
+- The checks added in release 1.0 miss an even number of flipped bits under
   one parity bit and a few other single faults, the end ready flag of
   `tad_cmd` has no duplicate, and the self-test reaches only the lane and
   weight bus parities among them (microarchitecture document, Safety

@@ -44,12 +44,13 @@
   builds and `tad_csr` on the small one, all meeting setup and hold at both
   corners and proved equal to their RTL (`make pnr-<build>-<unit>`,
   `make eqcheck-<build>-<unit>`); 300 upsets with the scrub's flops, 1
-  silent run in an element lane (`make upsets`).
+  silent run in an element lane (`make upsets`); coverage of the changed
+  units on the small build at least 97.9% line and 96.6% branch
+  (`make coverage`, `dv/coverage/README.rst`).
 - Not met in this release (README, Known issues): the small build misses
   400 MHz in synthesis by 8.4 ps in the element lanes, the upset campaign
-  has one silent run, mutants m114 and m116 are neither killed nor proved in
-  `make mutants`, and coverage of the changed units was measured before the
-  scrub's final RTL.
+  has one silent run, and mutants m114 and m116 are neither killed nor
+  proved in `make mutants`.
 
 ## 1.0.0
 

@@ -148,6 +148,7 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | -8.4 ps small (three endpoints of the element lanes' partial product, Known issues), +46.2 ps large with no failing endpoint (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
 | line and branch coverage per unit, small build | in release 1.0, every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
 | line and branch coverage per unit, large build | in release 1.0, every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
+| line and branch coverage of the units changed in this release, small build | on the final RTL, 37 runs: `tad_spm` 100.0% line and 98.0% branch, `tad_csr` 100.0% and 96.6%, `tad_safe` 98.8% and 98.1%, `tad_res` 98.1% and 99.7%, `tad_acc` 100.0% and 100.0%, `tad_opf` 97.9% and 99.0%, the new bin `scrub_ue_point` hit (`dv/coverage/README.rst`) | 90% each | `make coverage` (the model), then `coverage.py --list dv/coverage/changed_units_final.txt --builds small` |
 | cover point bins | in release 1.0, 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
 | stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs, on release 1.0's stage, which this release does not change (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 8 tasks proved unbounded, `spm_scrub_grant` (no scrub grant on a pair that another requester asks for) among them, 40 s for the CI run on 2 jobs; the cover task reached in 829 s outside CI in release 1.0 (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
@@ -230,11 +231,10 @@ These figures have no stated target:
   and which had +23.9 ps in release 1.0. Two rewrites gave the same netlist
   and were not kept (`make synth-small`, `syn/README.rst`). The layout
   estimate and the routed `tad_ppu` both meet.
-- Coverage of the units changed in this release was measured on the small
-  build on a commit before the scrub's final RTL and before the scrub's
-  error tests were merged (`dv/coverage/README.rst`, Units changed since
-  release 1.0): `tad_csr` had 89.7% branch coverage there, below the 90%
-  target, because no test then made the scrub find an error.
+- Coverage of the units changed in this release rests on 37 small-build
+  runs of the tests that exercise them, not on the whole list. A first
+  measurement on an earlier commit, before the scrub's error tests were
+  merged, had `tad_csr` at 89.7% branch coverage (`dv/coverage/README.rst`).
 - Layout settings: the large `tad_acc`, `tad_opf` and `tad_spm` and the
   small `tad_acc` meet hold only with a second hold repair, because the
   flow's repair stops at 20% new buffers, and the large `tad_spm` also needs

@@ -189,6 +189,10 @@ These figures have no stated target:
   scrub's own reports of such words. `end_hold_alarm+scrub` and
   `spm_contention_ecc+scrub` therefore run with the scrub paused for most
   of their jobs.
+- An upset of the scrub's row register or of its read flags can make it
+  report a good word, which the interface allows for a fault in the scrub
+  control, and a driver then restores resident tensors for nothing (3 of
+  the 300 runs of `make upsets`, `dv/upsets/README.rst`).
 - Scrub report table: it holds 8 words, and an uncorrectable word found
   while it is full is reported again on every sweep (interface
   specification, Background scrubbing). The case of a word whose correction

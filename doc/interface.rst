@@ -1127,12 +1127,13 @@ bit   name        meaning
 ====  ==========  ============================================
 
 Clearing CE or UE clears the output and leaves the source bits 8 to 15 set
-until they are written as well. An event that lasts sets its bits again in
-every cycle of it, so the output rises again at once. No ALARM bit keeps a
-job from being fetched or resumed. ``alarm_ue`` also rises on entry to the
-fatal state, and falls like any alarm when software clears ALARM.UE. There
-is no port for the fatal state, so a safety manager that needs it reads
-STATUS.FATAL. During a passing self-test both outputs stay low.
+until they are written as well. A write that clears CE or UE takes its
+output low in the cycle after its BVALID rises. An event that lasts sets its
+bits again in every cycle of it, so the output rises again at once. No ALARM
+bit keeps a job from being fetched or resumed. ``alarm_ue`` also rises on
+entry to the fatal state, and falls like any alarm when software clears
+ALARM.UE. There is no port for the fatal state, so a safety manager that
+needs it reads STATUS.FATAL. During a passing self-test both outputs stay low.
 
 An uncorrectable accumulator word read as a seed sets ECC_UE and no other
 alarm bit, in a depthwise or element-wise job as in an array job. The

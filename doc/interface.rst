@@ -905,17 +905,18 @@ well. An ignored write sets nothing, so a driver clears IRQ_STATUS.STDONE
 before the write and takes a STDONE that is still clear after the longest
 self-test time as an ignored request.
 
-From a ``CTRL.SELFTEST`` write to IRQ_STATUS.STDONE it takes 1,053 cycles on
-the large build and 991 on the small, and STATUS.STDONE is first set about
-3,100 cycles (large) or 1,510 cycles (small) after the reset release,
-zero-fill included (``make test``, test ``selftest``).
+From the cycle in which ``s_axil`` takes the ``CTRL.SELFTEST`` write to the
+first cycle with ``irq`` high (only IRQ_STATUS.STDONE enabled), the
+self-test takes 1,053 cycles on the large build and 991 on the small.
+STATUS.STDONE is first set about 3,100 cycles (large) or 1,510 cycles
+(small) after the reset release, zero-fill included (``make test``, test
+``selftest``).
 
 The self-test has a limit of 2,048 cycles, counted from its start. The DMA
 step waits for both DMA bits until the limit at most, and the lockstep step
 still follows, so a self-test whose DMA check stays silent fails a fixed
-number of cycles after the write, the same on both builds. Counted from the
-cycle in which ``s_axil`` takes the ``CTRL.SELFTEST`` write to the first
-cycle with ``irq`` high, the steps are:
+number of cycles after the write, the same on both builds. Counted the
+same way, the steps are:
 
 =========================================  ======
 step                                       cycles

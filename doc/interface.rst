@@ -617,7 +617,9 @@ are exact, so no intermediate value wraps. ``sat`` saturates to the output
 format and signedness. ReLU then gives ``max(y, zp)`` and clamp gives
 ``min(max(y, cmin), cmax)``, where ``zp``, ``cmin`` and ``cmax`` are the
 8-bit fields of word 23, read as signed for signed output and as unsigned
-otherwise, for INT4 output as well. INT32 output passes ``x`` unchanged,
+otherwise. With INT4 output, ``zp`` and the clamp bounds must lie in the
+INT4 range of the output's signedness (-8 to 7, or 0 to 15), and other
+values give an undefined output. INT32 output passes ``x`` unchanged,
 ReLU gives ``max(x, 0)`` and clamp does not apply. The element-wise formula
 in Job types is computed the same way.
 
@@ -625,8 +627,10 @@ Float jobs seed the first K pass with the channel's FP32 bias and ignore the
 scale, shift and zero points. The activation acts on the FP32 sum ``x``:
 ReLU gives ``x`` for ``x > 0`` and +0 otherwise, and clamp gives
 ``min(max(x, cmin), cmax)`` with ``cmin`` and ``cmax`` the signed 8-bit
-integers of word 23 taken as exact values (clamp 0 to 6 gives ReLU6). A NaN
-passes both unchanged.
+integers of word 23 taken as exact values (clamp 0 to 6 gives ReLU6). The
+comparisons take -0 and +0 as equal, so a zero sum within the bounds keeps
+its sign (clamp 0 to 6 gives -0 for a sum of -0). A NaN passes both
+unchanged.
 
 The result is then converted to the output format with rounding to nearest
 even, as IEEE 754 converts between binary formats, so a value below the

@@ -573,7 +573,8 @@ the layer together: ``ceil(N / TAD_CHANNELS)`` groups, each its weights and
 its parameter block, must fit in the B slot field. This is the only rule for
 it, and it applies to GEMM, CONV and DWCONV. Otherwise groups (or runs of a
 group) stream through the two slots and are reloaded for every tile, even
-when each group fits in a slot on its own. A K run lets layers with very long K (a 3x3 convolution of 512 INT8
+when each group fits in a slot on its own. A group that streams loads its
+parameter block once per tile, with its first run. A K run lets layers with very long K (a 3x3 convolution of 512 INT8
 channels on the small build, for example) run with slots far smaller than a
 group. The C slot must hold one tile at the padded output pixel size. A C
 tile in DRAM is written as lines of whole output rows, so its DRAM pixel

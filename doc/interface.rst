@@ -717,8 +717,12 @@ B slot (DWCONV)                        ``TAD_CHANNELS x 40``
 C slot                                 ``T x out_w x P_C``
 =====================================  ===========================================================
 
-The band of an A slot counts the input rows that a full tile reaches,
-without padding rows, and every tile is checked as a full one.
+In the resident regions a height, width, line count or plane count of
+zero counts as one, so a resident A with an input height of 0 is checked
+as one input row. Such a region can still fail RANGE, which is checked
+before SHAPE. The band of an A slot counts the input rows that a
+full tile reaches, without padding rows, and every tile is checked as a
+full one.
 
 Errors during a job use the remaining causes:
 

@@ -1101,6 +1101,10 @@ counter). For example, a RESIDUE and a LOCKSTEP event in one cycle log
 RESIDUE, set ALARM.RESIDUE and ALARM.LOCKSTEP, and add one to both counters.
 A scratchpad and an accumulator ECC_UE in one cycle count one cycle in the
 ECC_UE counter, and the log keeps the scratchpad's address and syndrome.
+Of several uncorrectable scratchpad words found in one cycle, the log takes
+a word that the DMA reads out of the scratchpad first, then one read as an
+input row (A, or B of an element-wise job), then one read as weights or
+parameters, and of the words of one read the one at the lowest address.
 
 Two causes can go unlogged because of this order. A LOCKSTEP event that
 meets an ECC_UE, RESIDUE or TRANSPORT event ends its job with the other
@@ -1268,13 +1272,15 @@ injection was taken on
 A port write granted to a word after the scrub has read it, and before the
 scrub's write-back of it is granted or its report is made, cancels that
 write-back or report, so newer data always stays. The report of a row read
-in cycle T is made in cycle T + 4, so writes granted up to T + 3 cancel it. The
-table holds 8 words, and a port write to a word removes it from the table,
-so a word that is written and later goes bad again is reported again. A
-reset empties the table, so the words still bad after a reset are reported
-once more. An uncorrectable word found while the table is full is reported
-but not entered, and is then reported again on every sweep until a table
-entry is freed (SCRUB_UE.FULL shows this case).
+in cycle T is made in cycle T + 4, so writes granted up to T + 3 cancel it.
+The words of one row are reported together, and when SCRUB_UE.ADDR takes
+such a report it holds the lowest of them. The table holds 8 words, and a
+port write to a word removes it from the table, so a word that is written
+and later goes bad again is reported again. A reset empties the table, so
+the words still bad after a reset are reported once more. An uncorrectable
+word found while the table is full is reported but not entered, and is
+then reported again on every sweep until a table entry is freed
+(SCRUB_UE.FULL shows this case).
 
 A scrub report does not abort the running job and makes no error log
 entry, because the word may not belong to the job. A job that reads the

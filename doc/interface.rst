@@ -251,9 +251,10 @@ Software changes ``RING_BASE`` and ``RING_SIZE`` only while no job is open
 halted. The engine does not ignore a write at another time, but it reads
 ``RING_BASE`` when a fetch starts and ``RING_SIZE`` whenever the head
 advances or a tail is written, so such a write can leave the ring
-inconsistent. A rising ``ENABLE`` puts the head at zero and leaves the tail
-alone, so software writes ``RING_TAIL`` to zero before it sets ``ENABLE``
-again on a ring it has used.
+inconsistent. On a halted ring a new ``RING_SIZE`` must also be above both
+the head and the tail. A rising ``ENABLE`` puts the head at zero and leaves
+the tail alone, so software writes ``RING_TAIL`` to zero before it sets
+``ENABLE`` again on a ring it has used.
 
 With ``CTRL.ENABLE`` set, the zero-fill done, no self-test running and the
 engine neither halted nor fatal, the engine fetches the descriptor at the

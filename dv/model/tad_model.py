@@ -172,6 +172,13 @@ def ceil_div(a, b):
     return -(-a // b)
 
 
+def region_span(*steps):
+    """Bytes of a resident region from (count, stride) steps and the size of
+    its last element. RANGE takes a count of zero as one."""
+    *steps, last = steps
+    return sum((max(count, 1) - 1) * stride for count, stride in steps) + last
+
+
 def round_up(a, b):
     return ceil_div(a, b) * b
 
@@ -496,8 +503,8 @@ class Engine:
         if op == OP_COPY:
             for res, addr, line, plane in ((d.a_res, d.a_addr, d.a_pix, d.a_line),
                                            (d.c_res, d.c_addr, d.c_pix, d.c_line)):
-                if res and d.cpy_planes and d.cpy_lines:
-                    end = addr + (d.cpy_planes - 1) * plane + (d.cpy_lines - 1) * line + d.cpy_len
+                if res:
+                    end = addr + region_span((d.cpy_planes, plane), (d.cpy_lines, line), d.cpy_len)
                     if end > self.spm_bytes:
                         return CAUSE["RANGE"]
         else:
@@ -566,14 +573,15 @@ class Engine:
     def resident_regions(self, d, g):
         regions = []
         if d.a_res:
-            regions.append((d.a_addr, (g["in_h"] - 1) * (d.a_line if d.opcode != OP_GEMM else d.a_pix)
-                            + (g["in_w"] - 1) * d.a_pix + g["a_pixel"]))
+            line = d.a_line if d.opcode != OP_GEMM else d.a_pix
+            regions.append((d.a_addr, region_span((g["in_h"], line), (g["in_w"], d.a_pix),
+                                                  g["a_pixel"])))
         if d.b_res:
             regions.append((d.b_addr, g["groups"] * g["group_bytes"]))
         if d.c_res:
             line = d.c_line if d.opcode != OP_GEMM else d.c_pix
-            regions.append((d.c_addr, (g["out_h"] - 1) * line + (g["out_w"] - 1) * d.c_pix
-                            + g["out_pixel"]))
+            regions.append((d.c_addr, region_span((g["out_h"], line), (g["out_w"], d.c_pix),
+                                                  g["out_pixel"])))
         return regions
 
     # transfers as seen by error injection
@@ -914,7 +922,7 @@ class Engine:
         return {"a": band, "b": band, "c": g["tile_pixels"] * g["out_pixel"]}
 
     def eltwise_span(self, g, line, pix, pixel):
-        return (g["in_h"] - 1) * line + (g["in_w"] - 1) * pix + pixel
+        return region_span((g["in_h"], line), (g["in_w"], pix), pixel)
 
     def check_eltwise(self, d):
         """Descriptor checks of an ELTWISE job; the opcode itself is known to be good."""

@@ -436,7 +436,7 @@ class Engine:
         g["in_c"] = d.in_c
         g["out_c"] = d.in_c if d.opcode == OP_DWCONV else d.out_c
         fmt = d.afmt if d.afmt in INT_IN + FLOAT_IN else INT8
-        g["a_pixel"] = chunk_bytes(max(d.in_c, 1), fmt)
+        g["a_pixel"] = chunk_bytes(d.in_c, fmt)
         g["chunks"] = g["a_pixel"] // 32
         g["groups"] = ceil_div(g["out_c"], self.channels)
         if d.opcode == OP_DWCONV:
@@ -903,7 +903,7 @@ class Engine:
         ch = self.channels
         g = dict(in_h=d.in_h, in_w=d.in_w, out_h=d.in_h, out_w=d.in_w, in_c=d.in_c,
                  out_c=d.in_c, kh=1, kw=1, sh=1, sw=1, dh=1, dw=1, pt=0, pl=0, pb=0, pr=0)
-        g["a_pixel"] = chunk_bytes(max(d.in_c, 1), INT8)
+        g["a_pixel"] = chunk_bytes(d.in_c, INT8)
         g["chunks"] = g["a_pixel"] // 32
         g["groups"] = ceil_div(d.in_c, ch)
         g["passes"] = 2

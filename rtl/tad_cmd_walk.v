@@ -119,6 +119,7 @@ module tad_cmd_walk (
   reg [15:0] tad_cmd_walk_pass_left;
   reg [15:0] tad_cmd_walk_pos_count;
   reg [12:0] tad_cmd_walk_span_s2;
+  reg tad_cmd_walk_below_s2;
 
   wire [8:0] tad_cmd_walk_rows_mul;
   wire [12:0] tad_cmd_walk_span_mul;
@@ -126,6 +127,8 @@ module tad_cmd_walk (
   wire signed [18:0] tad_cmd_walk_band_lim;
   reg signed [18:0] tad_cmd_walk_band_lim_s3;
   wire signed [18:0] tad_cmd_walk_band_count;
+  wire tad_cmd_walk_below;
+  wire tad_cmd_walk_row0_zero;
   wire tad_cmd_walk_last_chunk;
   wire tad_cmd_walk_last_kc;
 
@@ -142,6 +145,13 @@ module tad_cmd_walk (
   // Small products of the tile setup
   assign tad_cmd_walk_rows_mul = tad_cmd_walk_rows * tad_cmd_chk_out_w;
   assign tad_cmd_walk_span_mul = {4'd0, tad_cmd_walk_rows - 9'd1} * {9'd0, tad_cmd_chk_sh};
+
+  // A tile that starts below the input reads only bottom padding. It takes
+  // row 0 as its band, as a tile above the input does, because any row past
+  // the tensor may be another owner's memory or unmapped.
+  assign tad_cmd_walk_below = (tad_cmd_walk_vrow >= $signed({2'd0, tad_cmd_chk_in_h}));
+  assign tad_cmd_walk_row0_zero = tad_cmd_walk_vrow[17] || tad_cmd_walk_below;
+
   assign tad_cmd_walk_band_end = tad_cmd_walk_vrow + $signed({6'd0, tad_cmd_walk_span_s2});
   assign tad_cmd_walk_band_lim = (tad_cmd_walk_band_end > $signed(
       {3'd0, tad_cmd_chk_in_h}
@@ -177,6 +187,7 @@ module tad_cmd_walk (
       tad_cmd_walk_pass_left   <= 16'd0;
       tad_cmd_walk_pos_count   <= 16'd0;
       tad_cmd_walk_span_s2     <= 13'd0;
+      tad_cmd_walk_below_s2    <= 1'b0;
       tad_cmd_walk_band_lim_s3 <= 19'sd0;
       tad_cmd_walk_oh0         <= 16'd0;
       tad_cmd_walk_rows        <= 9'd0;
@@ -227,8 +238,9 @@ module tad_cmd_walk (
         WALK_TILE2: begin
           tad_cmd_walk_pixels <= tad_cmd_walk_rows_mul;
           tad_cmd_walk_span_s2 <= tad_cmd_walk_span_mul + {5'd0, tad_cmd_chk_span};
-          tad_cmd_walk_band_row0 <= tad_cmd_walk_vrow[17] ? 16'd0 : tad_cmd_walk_vrow[15:0];
-          tad_cmd_walk_band_off <= tad_cmd_walk_vrow[17] ? 48'd0 : tad_cmd_walk_vaddr;
+          tad_cmd_walk_below_s2 <= tad_cmd_walk_below;
+          tad_cmd_walk_band_row0 <= tad_cmd_walk_row0_zero ? 16'd0 : tad_cmd_walk_vrow[15:0];
+          tad_cmd_walk_band_off <= tad_cmd_walk_row0_zero ? 48'd0 : tad_cmd_walk_vaddr;
           tad_cmd_walk_state <= WALK_TILE3;
         end
         WALK_TILE3: begin
@@ -237,7 +249,8 @@ module tad_cmd_walk (
         end
         WALK_TILE4: begin
           // A tile that reads only padding still loads one row, so no transfer is empty
-          tad_cmd_walk_band_rows <= (tad_cmd_walk_band_count < 19'sd1) ? 16'd1 :
+          tad_cmd_walk_band_rows <=
+              (tad_cmd_walk_below_s2 || (tad_cmd_walk_band_count < 19'sd1)) ? 16'd1 :
               tad_cmd_walk_band_count[15:0];
           tad_cmd_walk_state <= WALK_READY;
         end

@@ -1096,7 +1096,11 @@ with the parameters after the last channel; the parameters come with the
 first run of each group in each tile, as a transfer of their own, and a
 whole-group run is one transfer of the group. An A band is one transfer of
 whole input rows when the input is one pixel wide or its pixel stride equals
-the padded pixel, and a 3-D transfer otherwise. An A or B slot is full when the read transfer that
+the padded pixel, and a 3-D transfer otherwise. The walker clips a tile's
+band to the input rows. A tile that reaches no input row, in the top or the
+bottom padding, gets row 0 as a band of one row, because every transfer
+moves at least one row and a row past the tensor may be unmapped or belong
+to someone else. Its taps all read the pad value. An A or B slot is full when the read transfer that
 fills it has completed, and free again on the ``release`` pulse of the last
 command that reads it. A C slot is full on ``tad_ppu_c_done``. A resident
 tensor needs no slot. When one B slot holds every group of the layer

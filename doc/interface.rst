@@ -566,7 +566,9 @@ K passes. A pass is one kernel tap and one 32-byte channel chunk.
 A resident tensor is used in place. A tensor in DRAM moves through its
 staging region of two slots. The A slot must hold the input band of one tile,
 which is every input row its output rows reach, for every pixel of those rows
-at the padded pixel size. The B slot must hold one run: ``TAD_CHANNELS x 32``
+at the padded pixel size. A tile whose output rows reach only padding rows
+loads input row 0 as a band of one row, which its taps do not use, so no read
+of A in DRAM leaves the input tensor. The B slot must hold one run: ``TAD_CHANNELS x 32``
 bytes per pass of the run plus the parameter block. B in DRAM is loaded
 once per job when one B slot, half the staging region, holds every group of
 the layer together: ``ceil(N / TAD_CHANNELS)`` groups, each its weights and

@@ -23,15 +23,17 @@ def pad_only_rows(case):
 
 
 def check_case(case, top, bottom):
-    """The case must have pad-only tiles on the sides asked for, and its pad
-    value must show in their results."""
+    """The case must have a tile wholly in the padding on each side asked for."""
     d = case["job"]
-    rows = pad_only_rows(case)
-    if bottom and not [oh for oh in rows if oh * d.sh - d.pt >= d.in_h]:
+    tile = min(d.tile, d.out_h)
+    starts = range(0, d.out_h, tile)
+    below = [oh for oh in starts if oh * d.sh - d.pt >= d.in_h]
+    above = [oh for oh in starts
+             if (min(oh + tile, d.out_h) - 1) * d.sh - d.pt + (d.kh - 1) * d.dh < 0]
+    if bottom and not below:
         raise ValueError("job %#x has no tile below the input" % d.tag)
-    if top and not [oh for oh in rows if oh * d.sh - d.pt < 0]:
+    if top and not above:
         raise ValueError("job %#x has no tile above the input" % d.tag)
-    return rows
 
 
 def run_guarded(t, case):
@@ -67,15 +69,18 @@ def build(t):
                      b_where="spm", padv=0x05, tag=0xe00)
     if case["out"] != (5, 6) or case["job"].a_line != 96:
         raise ValueError("job 0xe00 does not have the shape of the reported case")
-    rows = check_case(case, top=True, bottom=True)
+    check_case(case, top=True, bottom=True)
+    rows = pad_only_rows(case)
+    if rows != [0, 4]:
+        raise ValueError("job 0xe00 does not have padding-only rows 0 and 4")
     values = reference(t, case).reshape(5, 6, -1)
     zero_pad = reference(t, case, padv=0).reshape(5, 6, -1)
     if not (values[rows] != zero_pad[rows]).any(axis=-1).all():
         raise ValueError("job 0xe00: a pad-only pixel does not depend on the pad value")
     run_guarded(t, case)
 
-    # bottom padding well past the kernel: tiles of two rows start up to
-    # seven rows below the input, and the first two lie in the top padding
+    # bottom padding well past the kernel: the last tile of two rows starts
+    # at input row 8, and the first two lie wholly in the top padding
     case = conv_case(t, 2, 3, 32, ch + 3, kernel=(3, 3), pad=(6, 1, 15, 1), out=(15, 3),
                      tile=2, padv=0xFB, tag=0xe01)
     check_case(case, top=True, bottom=True)
@@ -85,11 +90,11 @@ def build(t):
     # pixel lines, and a tile that overlaps the input by one row
     case = conv_case(t, 5, 4, 40, ch, kernel=(2, 3), stride=(2, 1), dilation=(2, 2),
                      pad=(4, 2, 9, 2), tile=2, pix_gap=32, padv=0x7F, tag=0xe02)
-    check_case(case, top=True, bottom=True)
+    check_case(case, top=False, bottom=True)
     run_guarded(t, case)
 
     # depthwise, unsigned input padded with its zero point
-    case = dw_case(t, 3, 4, ch + 5, kernel=(3, 2), dilation=(2, 1), pad=(5, 1, 12, 1),
+    case = dw_case(t, 3, 4, ch + 5, kernel=(3, 2), dilation=(2, 1), pad=(7, 1, 12, 1),
                    tile=3, asigned=0, padv=128, tag=0xe03)
     check_case(case, top=True, bottom=True)
     cross_check(t, case)

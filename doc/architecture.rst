@@ -340,18 +340,30 @@ so the AR or AW ready reaches only the queue.
 Transfers of one kind complete in the order they were accepted. A read
 transfer completes (``tad_dma_rd_done``) when the scratchpad has granted its
 last beat; a write transfer (``tad_dma_wr_done``) when its last B response
-has returned. ``resp`` gives the worst response of the transfer and
-``err_addr`` the address of the first failing burst.
+has returned. Only good transfers complete, so a done never carries an error.
 
-An SLVERR or DECERR stops new data bursts. Every outstanding burst is still
-completed: write data is sent for every issued AW, and read data is accepted
-and discarded. Bursts stay stopped until ``tad_cmd_dma_abort`` has been
-asserted and released. While ``tad_cmd_dma_abort`` is high, queued transfers
-are dropped without done pulses and no burst is started; ``tad_dma_idle`` is
-high when nothing is queued or outstanding. After an error the failing
-transfer completes once its side has drained, and read beats after the first
-read error are dropped rather than written. The other direction still
-completes any transfer whose bursts were all issued. Descriptor fetches count
+An SLVERR or DECERR stops new data bursts and starts the error record of its
+side, which ``tad_dma_rd_resp`` and ``tad_dma_rd_err_addr`` (or the ``wr``
+pair) show from the next cycle on: the response, with bit 1 set while the
+record is held, and the address of the failing burst. ``tad_cmd`` takes that
+as the job's failure and aborts it. A later DECERR of the same transfer raises
+the record's response, also during the abort, and the address stays. The
+record clears in the cycle after the failing transfer's last response, or
+once nothing is outstanding on its side when the rest of the transfer was
+never issued, so it is seen for at least one cycle. Every outstanding burst
+is still completed: write data is sent for every issued AW, and read data
+is accepted and discarded from the first read error on. Bursts stay stopped
+until ``tad_cmd_dma_abort`` has been asserted. While ``tad_cmd_dma_abort``
+is high, queued transfers are dropped without done pulses, no burst is
+started and no new record starts. ``tad_dma_idle`` is high when nothing is
+queued or outstanding and no record is held.
+
+For example, a read whose first beat answers SLVERR at the handshake in
+cycle t shows the record in cycle t + 1. ``tad_cmd`` records the failure at
+the end of that cycle, the abort is pending and draining from t + 2, and the
+DMA sees ``tad_cmd_dma_abort`` from t + 2 as well. The record stays until
+the transfer's last beat, and the job ends a few cycles after the last
+outstanding beat has been taken. Descriptor fetches count
 toward the read limit, take priority on AR, are refused during an abort and
 need a 128-byte aligned address, because their eight beats are one burst.
 Zero lengths are never passed to the DMA, because ``tad_cmd`` rejects them.
@@ -1167,6 +1179,15 @@ so nothing from the aborted job reaches the next one. In the fatal state the
 abort ends without waiting for them, because no job can start before a reset
 and the burst tracker completes the bus.
 
+Failure events are taken in one priority order each cycle, and the first one
+of the job is recorded with its cause, address and detail. An AXI error of a
+data transfer is the DMA's error record (see DMA), which is a register, so
+the path from ``m_axi`` to the recorded failure has a flop on the way and the
+failure is recorded in the cycle after the response's handshake. While the
+recorded cause is RD_SLVERR or WR_SLVERR, a record of the same side that
+rises to DECERR turns it into RD_DECERR or WR_DECERR with detail 3 and the
+first burst's address.
+
 An abort is pending (``tad_cmd_abort_pending``) from the cycle after the job
 records its first failure until the job ends: while a fetch waits for its
 last descriptor beat, while the abort state waits for its cause, and through
@@ -1176,14 +1197,23 @@ fetch states go to the abort state without their beats, and the abort state
 drains for its three cycles and ends whatever a fetch still owes, so the job
 always ends once the watchdog has expired. Such a job may end before its
 descriptor has arrived, and the descriptor registers have no reset, so the
-report takes the tag and the interrupt request bit only once the last beat
-of the job's own fetch has arrived, and gives zero otherwise. Without that,
+report takes the tag and the interrupt request bit only once all eight beats
+of the job's own fetch have arrived with no error response, and gives zero
+otherwise. A fetch with an error response on any beat thus reports tag 0,
+as a DESC_RD job must. Without that,
 the first job after a reset would report an unknown tag, and the two copies
 of the lockstep would disagree on it. In ``fetch_abort_watchdog`` the
 descriptor read takes 6,000 cycles and software aborts the job while it
 waits. The job ends with ABORT about 4,100 cycles after the abort, with
 WATCHDOG logged and the engine fatal, and the late beats are then taken by
 the burst tracker.
+
+The fetch keeps the ring index of its job from the fetch request on. The end
+report gives it as ``tad_cmd_job_index``, and while a job is open it is
+``tad_cmd_cur_index``, the index that the error log takes for a safety event.
+A rising ENABLE puts the head at zero and marks the open job, whose end then
+leaves the head alone, so a ring that software restarts during a job is
+empty at zero when the job ends and runs no stale descriptor.
 
 Minimum full-rate pass length
 -----------------------------

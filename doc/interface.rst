@@ -262,8 +262,9 @@ the previous job has ended, so jobs never overlap. A descriptor is read from
 memory each time it is run, and software does not change a descriptor
 between the head and the tail except while the ring is halted. When a job
 ends, ``LAST_JOB`` and ``LAST_CAUSE`` are updated. When it ends successfully,
-the head also advances by one and ``IRQ_STATUS.DONE`` is set if the
-descriptor asked for an interrupt. Clearing ``ENABLE`` only stops the next
+the head also advances by one (unless ``ENABLE`` rose while the job was
+open, as described below) and ``IRQ_STATUS.DONE`` is set if the descriptor
+asked for an interrupt. Clearing ``ENABLE`` only stops the next
 fetch. A job that is running, or whose descriptor is being fetched or
 checked, runs to its end and reports as usual. To stop a running job,
 software writes ``CTRL.ABORT``.
@@ -272,8 +273,8 @@ When a job fails (a descriptor check, an AXI error response, an uncorrectable
 error, a residue, transport or lockstep mismatch, or a software abort), the
 job ends with error status: ``LAST_CAUSE`` holds the cause,
 ``IRQ_STATUS.ERROR`` is set, the first-error log records the event if it is
-empty, and the ring halts with the head left at the failed descriptor
-(``STATUS.HALTED``). Writing ``CTRL.RESUME`` fetches the descriptor at the
+empty, and the ring halts with the head left at the failed descriptor, or at
+zero if ``ENABLE`` rose while the job was open (``STATUS.HALTED``). Writing ``CTRL.RESUME`` fetches the descriptor at the
 head again and runs it, so a driver may rewrite the descriptor first. Writing
 ``CTRL.SKIP`` advances the head by one, past the failed descriptor, and
 leaves the ring halted until ``RESUME``. A failed descriptor is therefore
@@ -286,10 +287,20 @@ but no job runs until reset.
 
 When causes meet in one cycle, a safety abort wins over a read error, then a
 write error, a descriptor read error, a software abort and a check failure.
-An abort during a descriptor fetch waits for the last beat and ends the job
-with ABORT. A rising ``ENABLE`` resets the head even in the cycle a job ends,
-and does not clear HALTED. The fatal state ends the running job at once (see
-Fatal state) and keeps new jobs from starting.
+An error response of a data transfer meets the others in the cycle after its
+handshake at ``m_axi`` (see Descriptor checks). An abort during a descriptor
+fetch waits for the last beat and ends the job with ABORT. A rising
+``ENABLE`` resets the head even in the cycle a job ends, and does not clear
+HALTED. The fatal state ends the running job at once (see Fatal state) and
+keeps new jobs from starting.
+
+A job that is open (``STATUS.BUSY``) when ``ENABLE`` rises runs to its end
+as usual, but its end leaves the head where the rise put it, at zero, whether
+the job passes or fails. ``LAST_JOB.INDEX`` still gives the index the job was
+fetched from. For example, with descriptor 3 of a ring of four running,
+software writes CTRL 0, RING_TAIL 0 and CTRL 1. When the job ends,
+``LAST_JOB.INDEX`` is 3, ``RING_HEAD`` stays 0 and, with the tail at 0,
+nothing more is fetched.
 
 The descriptor check reports in a single cycle, 30 to 334 cycles after the
 cycle in which the last descriptor beat is taken at ``m_axi``. It takes 30
@@ -735,9 +746,16 @@ cause  name          event
 
 After the first error response of a job the DMA issues no new data burst,
 takes every beat and response of the bursts already issued, and the job
-ends with that error's cause. The cause is DECERR if any response from the
-first failing one to the end of its transfer was DECERR, and SLVERR
-otherwise.
+ends with that error's cause. The job records the error as its failure in
+the cycle after the response's handshake at ``m_axi`` (RVALID and RREADY, or
+BVALID and BREADY), so the abort is pending from the cycle after that (see
+Fatal state) and an abort or error that comes later leaves the cause as it
+is. The job then drains like any abort (``STATUS.ABORTING``) and ends once
+every burst already issued has completed, or at once when the watchdog makes
+the engine fatal. The cause is DECERR if any response from the first failing
+one to the end of its transfer was DECERR, and SLVERR otherwise. ERR_ADDR is
+the address of the first failing burst, and ERR_DETAIL is the response that
+gave the cause (3 for DECERR).
 
 Control and status registers
 ----------------------------
@@ -832,7 +850,7 @@ IRQ_STATUS    4       FATAL      the engine became fatal
 IRQ_STATUS    5       STDONE     a self-test started by ``CTRL.SELFTEST`` ended, pass or fail
 IRQ_STATUS    6       SCRUB_UE   the scrub reported an uncorrectable word
 IRQ_ENABLE    6:0                enable of the IRQ_STATUS bit of the same position
-LAST_JOB      15:0    INDEX      ring index of the last job that ended
+LAST_JOB      15:0    INDEX      ring index the last job that ended was fetched from
 LAST_JOB      31:16   TAG        its tag
 LAST_CAUSE    4:0     CAUSE      cause of the last job that ended, zero for success
 ERR_INFO      4:0     CAUSE      cause of the logged error
@@ -886,8 +904,9 @@ and otherwise relies on the first-error log for the cause.
 ALARM_CE and ALARM_UE are set when the alarm output rises, so they fire
 again after the alarm has been cleared and raised anew. The start-up
 self-test does not set STDONE, because software finds its result in STATUS.
-A job that ends with DESC_RD reports tag 0 in LAST_JOB, because its
-descriptor was never read.
+A job reports tag 0 in LAST_JOB when any beat of its descriptor came with an
+error response, whatever beat it was, because its descriptor was never read.
+This includes every job that ends with DESC_RD.
 
 Self-test
 ---------
@@ -1151,7 +1170,8 @@ than 4,096 cycles, or when a lockstep comparator finds a mismatch in outputs
 that its unit produced while the engine was aborting (the controller that
 drains the abort is then not trusted to finish it). An abort
 is pending from the cycle after a job records its first failure until the job
-ends. This includes the wait of an abort during a descriptor fetch for the
+ends, and an error response of a data transfer is recorded in the cycle after
+its handshake. This includes the wait of an abort during a descriptor fetch for the
 last beat as well as the drain (STATUS.ABORTING), so no abort keeps
 STATUS.BUSY set for longer than the watchdog. When the watchdog expires,
 ALARM.WATCHDOG and ALARM.UE are set and the error log records WATCHDOG if it

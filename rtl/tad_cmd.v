@@ -485,7 +485,6 @@ module tad_cmd (
   wire [1:0] tad_cmd_desc_mode = (tad_cmd_desc_op == TAD_OP_DWCONV) ? TAD_MODE_DW :
       (tad_cmd_desc_op == TAD_OP_ELTWISE) ? TAD_MODE_EW : TAD_MODE_ARRAY;
 
-  assign tad_cmd_cur_index = tad_cmd_ring_head;
   assign tad_cmd_flush = tad_cmd_aborting;
 
   // Slot counts back to idle during an abort drain, so an aborted job returns every slot
@@ -633,10 +632,8 @@ module tad_cmd (
       .tad_dma_df_beat(tad_dma_df_beat),
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
-      .tad_dma_rd_done(tad_dma_rd_done),
       .tad_dma_rd_resp(tad_dma_rd_resp),
       .tad_dma_rd_err_addr(tad_dma_rd_err_addr),
-      .tad_dma_wr_done(tad_dma_wr_done),
       .tad_dma_wr_resp(tad_dma_wr_resp),
       .tad_dma_wr_err_addr(tad_dma_wr_err_addr),
       .tad_opf_idle(tad_opf_idle),
@@ -650,6 +647,7 @@ module tad_cmd (
       .tad_cmd_job_start(tad_cmd_job_start),
       .tad_cmd_job_run(tad_cmd_job_run),
       .tad_cmd_ring_head(tad_cmd_ring_head),
+      .tad_cmd_cur_index(tad_cmd_cur_index),
       .tad_cmd_busy(tad_cmd_busy),
       .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
       .tad_cmd_abort_pending(tad_cmd_abort_pending),

@@ -25,10 +25,8 @@ module tad_cmd_fetch (
     tad_dma_df_beat,
     tad_dma_df_beat_last,
     tad_dma_df_resp,
-    tad_dma_rd_done,
     tad_dma_rd_resp,
     tad_dma_rd_err_addr,
-    tad_dma_wr_done,
     tad_dma_wr_resp,
     tad_dma_wr_err_addr,
     tad_opf_idle,
@@ -42,6 +40,7 @@ module tad_cmd_fetch (
     tad_cmd_job_start,
     tad_cmd_job_run,
     tad_cmd_ring_head,
+    tad_cmd_cur_index,
     tad_cmd_busy,
     tad_cmd_fetch_owed,
     tad_cmd_abort_pending,
@@ -92,10 +91,8 @@ module tad_cmd_fetch (
   input wire [127:0] tad_dma_df_beat;
   input wire tad_dma_df_beat_last;
   input wire [1:0] tad_dma_df_resp;
-  input wire tad_dma_rd_done;
   input wire [1:0] tad_dma_rd_resp;
   input wire [39:0] tad_dma_rd_err_addr;
-  input wire tad_dma_wr_done;
   input wire [1:0] tad_dma_wr_resp;
   input wire [39:0] tad_dma_wr_err_addr;
   input wire tad_opf_idle;
@@ -109,6 +106,7 @@ module tad_cmd_fetch (
   output wire tad_cmd_job_start;
   output wire tad_cmd_job_run;
   output reg [15:0] tad_cmd_ring_head;
+  output wire [15:0] tad_cmd_cur_index;
   output wire tad_cmd_busy;
   output wire tad_cmd_fetch_owed;
   output wire tad_cmd_abort_pending;
@@ -132,6 +130,9 @@ module tad_cmd_fetch (
   reg [4:0] hold_count;
   reg [1:0] drain_count;
   reg desc_held;
+  reg desc_bad;
+  reg [15:0] job_index;
+  reg head_reset;
   reg job_open;
   reg fetch_owed;
   reg job_open_next;
@@ -159,11 +160,14 @@ module tad_cmd_fetch (
   wire check_pass = tad_cmd_chk_done && (tad_cmd_chk_cause == TAD_ERR_NONE);
   wire check_fail = tad_cmd_chk_done && (tad_cmd_chk_cause != TAD_ERR_NONE);
   wire fail_now = event_valid || err_valid;
+  wire rd_raise = err_valid && (err_cause == TAD_ERR_RD_SLVERR) && (tad_dma_rd_resp == TAD_RESP_DECERR);
+  wire wr_raise = err_valid && (err_cause == TAD_ERR_WR_SLVERR) && (tad_dma_wr_resp == TAD_RESP_DECERR);
   wire job_end = (job_state == JOB_END) && end_ready;
 
   assign tad_cmd_job_start = (job_state == JOB_CHECK) && check_pass && !fail_now;
   assign tad_cmd_job_run = (job_state == JOB_RUN) && job_open_now;
   assign tad_cmd_busy = job_open_now;
+  assign tad_cmd_cur_index = job_open_now ? job_index : tad_cmd_ring_head;
   assign tad_cmd_fetch_owed = fetch_owed_now;
   assign tad_cmd_abort_pending = err_valid && in_job;
   assign tad_cmd_aborting = (job_state == JOB_ABORT) && err_valid &&
@@ -212,7 +216,8 @@ module tad_cmd_fetch (
     end
   end
 
-  // Failure events of this cycle, safety first
+  // Failure events of this cycle, safety first. The DMA holds each side's
+  // error record from the cycle after its first error response.
   always @(*) begin
     event_valid  = 1'b0;
     event_cause  = TAD_ERR_NONE;
@@ -222,12 +227,12 @@ module tad_cmd_fetch (
       if (tad_safe_abort_req) begin
         event_valid = 1'b1;
         event_cause = tad_safe_abort_cause;
-      end else if (tad_dma_rd_done && tad_dma_rd_resp[1]) begin
+      end else if (tad_dma_rd_resp[1]) begin
         event_valid  = 1'b1;
         event_cause  = tad_dma_rd_resp[0] ? TAD_ERR_RD_DECERR : TAD_ERR_RD_SLVERR;
         event_addr   = tad_dma_rd_err_addr;
         event_detail = tad_dma_rd_resp;
-      end else if (tad_dma_wr_done && tad_dma_wr_resp[1]) begin
+      end else if (tad_dma_wr_resp[1]) begin
         event_valid  = 1'b1;
         event_cause  = tad_dma_wr_resp[0] ? TAD_ERR_WR_DECERR : TAD_ERR_WR_SLVERR;
         event_addr   = tad_dma_wr_err_addr;
@@ -256,6 +261,9 @@ module tad_cmd_fetch (
       hold_count         <= 5'd0;
       drain_count        <= 2'd0;
       desc_held          <= 1'b0;
+      desc_bad           <= 1'b0;
+      job_index          <= 16'd0;
+      head_reset         <= 1'b0;
       job_open           <= 1'b0;
       fetch_owed         <= 1'b0;
       end_ready          <= 1'b0;
@@ -283,12 +291,19 @@ module tad_cmd_fetch (
       tad_cmd_job_done <= 1'b0;
       tad_cmd_idle <= !in_job && tad_dma_idle && tad_opf_idle && tad_ppu_idle;
 
-      // First failure of the job
+      // First failure of the job. A later DECERR of the failing transfer
+      // raises an SLVERR record, and keeps its address.
       if (event_valid && !err_valid) begin
         err_valid  <= 1'b1;
         err_cause  <= event_cause;
         err_addr   <= event_addr;
         err_detail <= event_detail;
+      end else if (in_job && rd_raise) begin
+        err_cause  <= TAD_ERR_RD_DECERR;
+        err_detail <= TAD_RESP_DECERR;
+      end else if (in_job && wr_raise) begin
+        err_cause  <= TAD_ERR_WR_DECERR;
+        err_detail <= TAD_RESP_DECERR;
       end
 
       // Counts restart outside their own state
@@ -307,10 +322,14 @@ module tad_cmd_fetch (
         tad_cmd_df_valid <= 1'b0;
         beat_count <= 3'd0;
       end
+      // The descriptor counts as read only if no beat had an error response
       if (fetch_owed_now && tad_dma_df_beat_valid) begin
         beat_count <= beat_count + 3'd1;
+        if (beat_bad) begin
+          desc_bad <= 1'b1;
+        end
         if (tad_dma_df_beat_last) begin
-          desc_held <= 1'b1;
+          desc_held <= !desc_bad && !beat_bad;
         end
       end
 
@@ -327,6 +346,8 @@ module tad_cmd_fetch (
             err_valid <= 1'b0;
             if (can_start) begin
               desc_held <= 1'b0;
+              desc_bad <= 1'b0;
+              job_index <= tad_cmd_ring_head;
               tad_cmd_df_valid <= 1'b1;
               tad_cmd_df_addr <= tad_csr_ring_base + {17'd0, tad_cmd_ring_head, 7'd0};
               job_state <= JOB_FETCH_REQ;
@@ -418,7 +439,7 @@ module tad_cmd_fetch (
             tad_cmd_job_done  <= 1'b1;
             tad_cmd_job_irq   <= desc_held && tad_cmd_desc[TAD_D_IRQ_BIT];
             tad_cmd_job_error <= fail_now;
-            tad_cmd_job_index <= tad_cmd_ring_head;
+            tad_cmd_job_index <= job_index;
             tad_cmd_job_tag   <= desc_held ? tad_cmd_desc[TAD_D_TAG_LSB+:16] : 16'd0;
             if (err_valid) begin
               tad_cmd_job_cause  <= err_cause;
@@ -444,10 +465,16 @@ module tad_cmd_fetch (
         job_state <= JOB_IDLE;
       end
 
-      // Ring head and halt
+      // Ring head and halt. A job that was open when ENABLE rose leaves the
+      // head where the rise put it, because the ring has been restarted.
+      if ((job_state == JOB_IDLE) && !job_open_now && can_start) begin
+        head_reset <= 1'b0;
+      end else if (enable_rise) begin
+        head_reset <= 1'b1;
+      end
       if (enable_rise) begin
         tad_cmd_ring_head <= 16'd0;
-      end else if (job_end && !fail_now) begin
+      end else if (job_end && !fail_now && !head_reset) begin
         tad_cmd_ring_head <= head_next;
       end else if (tad_cmd_halted && tad_csr_skip) begin
         tad_cmd_ring_head <= head_next;

@@ -2,8 +2,8 @@
 // response tracking. Data reads and descriptor fetches share the AR channel
 // and the read outstanding limit. A write burst's AW waits until the
 // scratchpad has granted every beat of it. The first SLVERR or DECERR stops
-// new data bursts, the failing transfer completes once its side has drained,
-// and everything queued behind it waits for an abort.
+// new data bursts and is held as the side's error record for tad_cmd, which
+// aborts the job. Everything queued behind it waits for that abort.
 module tad_dma_ctrl (
     clk,
     rst_n,
@@ -199,14 +199,14 @@ module tad_dma_ctrl (
   // Error state
   reg tad_dma_ctrl_rd_failed;
   reg tad_dma_ctrl_rd_fail_open;
-  reg tad_dma_ctrl_rd_fail_sent;
   reg [1:0] tad_dma_ctrl_rd_fail_resp;
   reg [TAD_AXI_AW-1:0] tad_dma_ctrl_rd_fail_addr;
   reg tad_dma_ctrl_wr_failed;
   reg tad_dma_ctrl_wr_fail_open;
-  reg tad_dma_ctrl_wr_fail_sent;
   reg [1:0] tad_dma_ctrl_wr_fail_resp;
   reg [TAD_AXI_AW-1:0] tad_dma_ctrl_wr_fail_addr;
+  wire tad_dma_ctrl_rd_fail_held;
+  wire tad_dma_ctrl_wr_fail_held;
   wire tad_dma_ctrl_abort;
   wire tad_dma_ctrl_halt;
 
@@ -255,13 +255,7 @@ module tad_dma_ctrl (
 
   // Completion
   reg tad_dma_ctrl_rd_done_q;
-  reg [1:0] tad_dma_ctrl_rd_resp_q;
-  reg [TAD_AXI_AW-1:0] tad_dma_ctrl_rd_err_addr_q;
   reg tad_dma_ctrl_wr_done_q;
-  reg [1:0] tad_dma_ctrl_wr_resp_q;
-  reg [TAD_AXI_AW-1:0] tad_dma_ctrl_wr_err_addr_q;
-  wire tad_dma_ctrl_rd_fail_done;
-  wire tad_dma_ctrl_wr_fail_done;
   wire tad_dma_ctrl_wr_ok_done;
 
   // Queue outputs left open
@@ -420,20 +414,24 @@ module tad_dma_ctrl (
   assign tad_dma_ctrl_r_spm = tad_dma_ctrl_rd_info_spm + {{(TAD_SPM_BEAT_AW - 5) {1'b0}}, tad_dma_ctrl_r_beat};
   assign tad_dma_ctrl_r_done = tad_dma_ctrl_r_xfer_end;
 
-  // Read error
+  // Read error record, shown to tad_cmd from the cycle after the first error
+  // response. The abort clears the halt at once, but a later DECERR of the
+  // failing transfer still raises the record during the drain, so the record
+  // is kept until that transfer has nothing more to return.
+  assign tad_dma_ctrl_rd_fail_held = tad_dma_ctrl_rd_fail_resp[1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_dma_ctrl_rd_failed    <= 1'b0;
       tad_dma_ctrl_rd_fail_open <= 1'b0;
-      tad_dma_ctrl_rd_fail_sent <= 1'b0;
       tad_dma_ctrl_rd_fail_resp <= TAD_RESP_OKAY;
       tad_dma_ctrl_rd_fail_addr <= {TAD_AXI_AW{1'b0}};
-    end else if (tad_dma_ctrl_abort) begin
-      tad_dma_ctrl_rd_failed    <= 1'b0;
-      tad_dma_ctrl_rd_fail_open <= 1'b0;
-      tad_dma_ctrl_rd_fail_sent <= 1'b0;
     end else begin
-      if (tad_dma_ctrl_r_data && tad_dma_ctrl_r_err && !tad_dma_ctrl_rd_failed) begin
+      if (tad_dma_ctrl_abort) begin
+        tad_dma_ctrl_rd_failed <= 1'b0;
+      end
+      if (tad_dma_ctrl_r_data && tad_dma_ctrl_r_err && !tad_dma_ctrl_rd_failed
+          && !tad_dma_ctrl_abort) begin
         tad_dma_ctrl_rd_failed    <= 1'b1;
         tad_dma_ctrl_rd_fail_open <= !tad_dma_ctrl_r_xfer_end;
         tad_dma_ctrl_rd_fail_resp <= m_axi_rresp;
@@ -445,15 +443,13 @@ module tad_dma_ctrl (
         if (tad_dma_ctrl_r_xfer_end) begin
           tad_dma_ctrl_rd_fail_open <= 1'b0;
         end
-      end
-      if (tad_dma_ctrl_rd_fail_done) begin
-        tad_dma_ctrl_rd_fail_sent <= 1'b1;
+      end else if (tad_dma_ctrl_rd_fail_held
+                   && (!tad_dma_ctrl_rd_fail_open || (tad_dma_ctrl_rd_outstanding == 5'd0))) begin
+        tad_dma_ctrl_rd_fail_open <= 1'b0;
+        tad_dma_ctrl_rd_fail_resp <= TAD_RESP_OKAY;
       end
     end
   end
-
-  assign tad_dma_ctrl_rd_fail_done = tad_dma_ctrl_rd_failed && !tad_dma_ctrl_rd_fail_sent && (tad_dma_ctrl_rd_outstanding == 5'd0)
-                                   && tad_dma_data_r_empty;
 
   // Write command queue
   assign tad_dma_ctrl_wr_cmd_in = {
@@ -619,20 +615,21 @@ module tad_dma_ctrl (
     end
   end
 
-  // Write error
+  // Write error record, kept like the read one
+  assign tad_dma_ctrl_wr_fail_held = tad_dma_ctrl_wr_fail_resp[1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_dma_ctrl_wr_failed    <= 1'b0;
       tad_dma_ctrl_wr_fail_open <= 1'b0;
-      tad_dma_ctrl_wr_fail_sent <= 1'b0;
       tad_dma_ctrl_wr_fail_resp <= TAD_RESP_OKAY;
       tad_dma_ctrl_wr_fail_addr <= {TAD_AXI_AW{1'b0}};
-    end else if (tad_dma_ctrl_abort) begin
-      tad_dma_ctrl_wr_failed    <= 1'b0;
-      tad_dma_ctrl_wr_fail_open <= 1'b0;
-      tad_dma_ctrl_wr_fail_sent <= 1'b0;
     end else begin
-      if (tad_dma_ctrl_b_any && tad_dma_ctrl_b_err && !tad_dma_ctrl_wr_failed) begin
+      if (tad_dma_ctrl_abort) begin
+        tad_dma_ctrl_wr_failed <= 1'b0;
+      end
+      if (tad_dma_ctrl_b_any && tad_dma_ctrl_b_err && !tad_dma_ctrl_wr_failed
+          && !tad_dma_ctrl_abort) begin
         tad_dma_ctrl_wr_failed    <= 1'b1;
         tad_dma_ctrl_wr_fail_open <= !tad_dma_ctrl_wr_info_last;
         tad_dma_ctrl_wr_fail_resp <= m_axi_bresp;
@@ -644,53 +641,34 @@ module tad_dma_ctrl (
         if (tad_dma_ctrl_wr_info_last) begin
           tad_dma_ctrl_wr_fail_open <= 1'b0;
         end
-      end
-      if (tad_dma_ctrl_wr_fail_done) begin
-        tad_dma_ctrl_wr_fail_sent <= 1'b1;
+      end else if (tad_dma_ctrl_wr_fail_held
+                   && (!tad_dma_ctrl_wr_fail_open || (tad_dma_ctrl_wr_outstanding == 4'd0))) begin
+        tad_dma_ctrl_wr_fail_open <= 1'b0;
+        tad_dma_ctrl_wr_fail_resp <= TAD_RESP_OKAY;
       end
     end
   end
 
-  assign tad_dma_ctrl_wr_fail_done = tad_dma_ctrl_wr_failed && !tad_dma_ctrl_wr_fail_sent
-                                   && (tad_dma_ctrl_wr_outstanding == 4'd0);
   assign tad_dma_ctrl_wr_ok_done = tad_dma_ctrl_b_any && tad_dma_ctrl_wr_info_last && !tad_dma_ctrl_b_err
                                  && !tad_dma_ctrl_wr_failed;
 
-  // Completion pulses
+  // Completion pulses of good transfers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tad_dma_ctrl_rd_done_q     <= 1'b0;
-      tad_dma_ctrl_rd_resp_q     <= TAD_RESP_OKAY;
-      tad_dma_ctrl_rd_err_addr_q <= {TAD_AXI_AW{1'b0}};
-      tad_dma_ctrl_wr_done_q     <= 1'b0;
-      tad_dma_ctrl_wr_resp_q     <= TAD_RESP_OKAY;
-      tad_dma_ctrl_wr_err_addr_q <= {TAD_AXI_AW{1'b0}};
+      tad_dma_ctrl_rd_done_q <= 1'b0;
+      tad_dma_ctrl_wr_done_q <= 1'b0;
     end else begin
-      tad_dma_ctrl_rd_done_q <= !tad_dma_ctrl_abort && (tad_dma_data_rd_done || tad_dma_ctrl_rd_fail_done);
-      if (tad_dma_ctrl_rd_fail_done) begin
-        tad_dma_ctrl_rd_resp_q     <= tad_dma_ctrl_rd_fail_resp;
-        tad_dma_ctrl_rd_err_addr_q <= tad_dma_ctrl_rd_fail_addr;
-      end else if (tad_dma_data_rd_done) begin
-        tad_dma_ctrl_rd_resp_q     <= TAD_RESP_OKAY;
-        tad_dma_ctrl_rd_err_addr_q <= {TAD_AXI_AW{1'b0}};
-      end
-      tad_dma_ctrl_wr_done_q <= !tad_dma_ctrl_abort && (tad_dma_ctrl_wr_ok_done || tad_dma_ctrl_wr_fail_done);
-      if (tad_dma_ctrl_wr_fail_done) begin
-        tad_dma_ctrl_wr_resp_q     <= tad_dma_ctrl_wr_fail_resp;
-        tad_dma_ctrl_wr_err_addr_q <= tad_dma_ctrl_wr_fail_addr;
-      end else if (tad_dma_ctrl_wr_ok_done) begin
-        tad_dma_ctrl_wr_resp_q     <= TAD_RESP_OKAY;
-        tad_dma_ctrl_wr_err_addr_q <= {TAD_AXI_AW{1'b0}};
-      end
+      tad_dma_ctrl_rd_done_q <= !tad_dma_ctrl_abort && tad_dma_data_rd_done;
+      tad_dma_ctrl_wr_done_q <= !tad_dma_ctrl_abort && tad_dma_ctrl_wr_ok_done;
     end
   end
 
   assign tad_dma_rd_done = tad_dma_ctrl_rd_done_q;
-  assign tad_dma_rd_resp = tad_dma_ctrl_rd_resp_q;
-  assign tad_dma_rd_err_addr = tad_dma_ctrl_rd_err_addr_q;
+  assign tad_dma_rd_resp = tad_dma_ctrl_rd_fail_resp;
+  assign tad_dma_rd_err_addr = tad_dma_ctrl_rd_fail_addr;
   assign tad_dma_wr_done = tad_dma_ctrl_wr_done_q;
-  assign tad_dma_wr_resp = tad_dma_ctrl_wr_resp_q;
-  assign tad_dma_wr_err_addr = tad_dma_ctrl_wr_err_addr_q;
+  assign tad_dma_wr_resp = tad_dma_ctrl_wr_fail_resp;
+  assign tad_dma_wr_err_addr = tad_dma_ctrl_wr_fail_addr;
 
   assign tad_dma_ctrl_stop = tad_dma_ctrl_halt;
 
@@ -698,7 +676,6 @@ module tad_dma_ctrl (
                       && !tad_dma_ctrl_wr_gen_busy && tad_dma_ctrl_wr_pend_empty && !tad_dma_ctrl_ar_valid
                       && !tad_dma_ctrl_aw_valid && (tad_dma_ctrl_rd_outstanding == 5'd0)
                       && (tad_dma_ctrl_wr_outstanding == 4'd0) && tad_dma_data_r_empty && tad_dma_data_w_idle
-                      && !(tad_dma_ctrl_rd_failed && !tad_dma_ctrl_rd_fail_sent)
-                      && !(tad_dma_ctrl_wr_failed && !tad_dma_ctrl_wr_fail_sent);
+                      && !tad_dma_ctrl_rd_fail_held && !tad_dma_ctrl_wr_fail_held;
 
 endmodule

@@ -475,8 +475,8 @@ module tad_safe_lock_dma (
     tad_dma_ctrl_stop,
     tad_safe_lock_dma_aw & {AW_BITS{m_axi_awvalid}},
     tad_safe_lock_dma_ar & {AR_BITS{m_axi_arvalid}},
-    tad_safe_lock_dma_rd & {RD_BITS{tad_dma_rd_done}},
-    tad_safe_lock_dma_wr & {WR_BITS{tad_dma_wr_done}},
+    tad_safe_lock_dma_rd & {RD_BITS{tad_dma_rd_resp[1]}},
+    tad_safe_lock_dma_wr & {WR_BITS{tad_dma_wr_resp[1]}},
     tad_safe_lock_dma_rdata & {RDATA_BITS{tad_safe_lock_dma_r_take}},
     tad_safe_lock_dma_wseq & {WSEQ_BITS{tad_dma_ctrl_wseq_valid}},
     tad_safe_lock_dma_wq & {WQ_BITS{tad_dma_ctrl_wq_push}}
@@ -521,8 +521,8 @@ module tad_safe_lock_dma (
     tad_safe_copy_dma_ctrl_stop,
     tad_safe_lock_dma_aw_copy & {AW_BITS{tad_safe_copy_m_axi_awvalid}},
     tad_safe_lock_dma_ar_copy & {AR_BITS{tad_safe_copy_m_axi_arvalid}},
-    tad_safe_lock_dma_rd_copy & {RD_BITS{tad_safe_copy_dma_rd_done}},
-    tad_safe_lock_dma_wr_copy & {WR_BITS{tad_safe_copy_dma_wr_done}},
+    tad_safe_lock_dma_rd_copy & {RD_BITS{tad_safe_copy_dma_rd_resp[1]}},
+    tad_safe_lock_dma_wr_copy & {WR_BITS{tad_safe_copy_dma_wr_resp[1]}},
     tad_safe_lock_dma_rdata_copy & {RDATA_BITS{tad_safe_lock_dma_r_take_copy}},
     tad_safe_lock_dma_wseq_copy & {WSEQ_BITS{tad_safe_copy_dma_ctrl_wseq_valid}},
     tad_safe_lock_dma_wq_copy & {WQ_BITS{tad_safe_copy_dma_ctrl_wq_push}}

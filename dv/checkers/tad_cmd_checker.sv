@@ -12,6 +12,12 @@ module tad_cmd_checker (
     input logic tad_cmd_job_done,
     input logic tad_cmd_job_error,
     input logic [4:0] tad_cmd_job_cause,
+    input logic [15:0] tad_cmd_job_index,
+    input logic [15:0] tad_cmd_job_tag,
+    input logic tad_dma_df_beat_valid,
+    input logic [1:0] tad_dma_df_resp,
+    input logic [1:0] tad_dma_rd_resp,
+    input logic [1:0] tad_dma_wr_resp,
     input logic tad_cmd_df_valid,
     input logic tad_dma_df_ready,
     input logic tad_cmd_job_start,
@@ -187,6 +193,46 @@ module tad_cmd_checker (
       tad_csr_enable && !enable_q
   ));
 
+  // The end reports the index the job was fetched from. A job that was open
+  // when ENABLE rose leaves the head at zero, and a job whose descriptor had
+  // an error response reports tag 0.
+  logic [15:0] start_index;
+  bit rose_in_job;
+  bit desc_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_index <= 16'd0;
+      rose_in_job <= 1'b0;
+      desc_bad <= 1'b0;
+    end else begin
+      if (fetch_start) begin
+        start_index <= tad_cmd_ring_head;
+        desc_bad <= 1'b0;
+      end else if (tad_dma_df_beat_valid && tad_dma_df_resp[1] && jobs_open == 1) begin
+        desc_bad <= 1'b1;
+      end
+      if (tad_cmd_job_done) begin
+        rose_in_job <= 1'b0;
+      end else if (tad_csr_enable && !enable_q && (jobs_open == 1 || fetch_start)) begin
+        rose_in_job <= 1'b1;
+      end
+    end
+  end
+
+  end_own_index :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_job_done |-> tad_cmd_job_index == start_index)
+  else $error("job end reports index %0d, fetched from %0d", tad_cmd_job_index, start_index);
+  end_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_job_done && rose_in_job |-> tad_cmd_ring_head == 16'd0);
+  desc_error_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_job_done && desc_bad |-> tad_cmd_job_tag == 16'd0);
+
+  // An error record of the DMA fails the open job in the cycle it is seen
+  dma_error_fails_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tad_dma_rd_resp[1] || tad_dma_wr_resp[1]) && tad_cmd_busy |=> tad_cmd_abort_pending || tad_cmd_job_done);
+
   // Offers are held until taken, and nothing is offered during a drain
   tile_held :
   assert property (@(posedge clk) disable iff (!rst_n || tad_cmd_aborting)
@@ -306,6 +352,12 @@ bind tad_cmd tad_cmd_checker u_tad_cmd_checker (
     .tad_cmd_job_done     (tad_cmd_job_done),
     .tad_cmd_job_error    (tad_cmd_job_error),
     .tad_cmd_job_cause    (tad_cmd_job_cause),
+    .tad_cmd_job_index    (tad_cmd_job_index),
+    .tad_cmd_job_tag      (tad_cmd_job_tag),
+    .tad_dma_df_beat_valid(tad_dma_df_beat_valid),
+    .tad_dma_df_resp      (tad_dma_df_resp),
+    .tad_dma_rd_resp      (tad_dma_rd_resp),
+    .tad_dma_wr_resp      (tad_dma_wr_resp),
     .tad_cmd_df_valid     (tad_cmd_df_valid),
     .tad_dma_df_ready     (tad_dma_df_ready),
     .tad_cmd_job_start    (tad_cmd_job_start),

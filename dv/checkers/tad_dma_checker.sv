@@ -13,6 +13,8 @@ module tad_dma_checker #(
     input logic [          1:0] m_axi_arburst,
     input logic                 m_axi_arvalid,
     input logic                 m_axi_arready,
+    input logic [          3:0] m_axi_rid,
+    input logic [          1:0] m_axi_rresp,
     input logic                 m_axi_rvalid,
     input logic                 m_axi_rready,
     input logic                 m_axi_rlast,
@@ -28,6 +30,7 @@ module tad_dma_checker #(
     input logic                 m_axi_wlast,
     input logic                 m_axi_wvalid,
     input logic                 m_axi_wready,
+    input logic [          1:0] m_axi_bresp,
     input logic                 m_axi_bvalid,
     input logic                 m_axi_bready,
     input logic                 tad_dma_spm_req,
@@ -37,9 +40,13 @@ module tad_dma_checker #(
     input logic [          7:0] tad_dma_spm_wres,
     input logic                 tad_spm_dma_gnt,
     input logic                 tad_dma_rd_done,
+    input logic [          1:0] tad_dma_rd_resp,
     input logic                 tad_dma_wr_done,
+    input logic [          1:0] tad_dma_wr_resp,
     input logic                 tad_cmd_dma_abort
 );
+
+  `include "tad_defs.vh"
 
   int rd_outstanding;
   int wr_outstanding;
@@ -89,6 +96,23 @@ module tad_dma_checker #(
                    $stable(
       {tad_dma_spm_wdata, tad_dma_spm_wres}
   ));
+
+  // An error record starts only in the cycle after an error response taken
+  // outside an abort, and it only rises from SLVERR to DECERR until it clears
+  a_rd_record_start :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_dma_rd_resp[1] && !$past(tad_dma_rd_resp[1]) |->
+                   $past(m_axi_rvalid && m_axi_rready && (m_axi_rid != TAD_ARID_DESC) && m_axi_rresp[1]
+                   && !tad_cmd_dma_abort) && (tad_dma_rd_resp == $past(m_axi_rresp)));
+  a_wr_record_start :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_dma_wr_resp[1] && !$past(tad_dma_wr_resp[1]) |->
+                   $past(m_axi_bvalid && m_axi_bready && m_axi_bresp[1] && !tad_cmd_dma_abort)
+                   && (tad_dma_wr_resp == $past(m_axi_bresp)));
+  a_rd_record_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_dma_rd_resp[1] && $past(tad_dma_rd_resp[1]) |->
+                   tad_dma_rd_resp >= $past(tad_dma_rd_resp));
+  a_wr_record_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_dma_wr_resp[1] && $past(tad_dma_wr_resp[1]) |->
+                   tad_dma_wr_resp >= $past(tad_dma_wr_resp));
 
   a_no_done_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_dma_abort |=> !(tad_dma_rd_done || tad_dma_wr_done));

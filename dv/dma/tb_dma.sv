@@ -743,13 +743,7 @@ module tb_dma;
         end else begin
           expect_t e;
           e = rd_expect.pop_front();
-          check(tad_dma_rd_resp == e.resp, $sformatf(
-                "read done resp %0d, expected %0d", tad_dma_rd_resp, e.resp));
-          if (e.resp != TAD_RESP_OKAY) begin
-            check(rq_data.size() == 0, "failed read completed before its bursts drained");
-            check(tad_dma_rd_err_addr == e.err_addr, $sformatf(
-                  "read error address %h, expected %h", tad_dma_rd_err_addr, e.err_addr));
-          end
+          check(e.resp == TAD_RESP_OKAY, "read done for a transfer that failed");
         end
       end
       if (tad_dma_wr_done) begin
@@ -759,13 +753,7 @@ module tb_dma;
         end else begin
           expect_t e;
           e = wr_expect.pop_front();
-          check(tad_dma_wr_resp == e.resp, $sformatf(
-                "write done resp %0d, expected %0d", tad_dma_wr_resp, e.resp));
-          if (e.resp != TAD_RESP_OKAY) begin
-            check(wr_outstanding == 0, "failed write completed before its bursts drained");
-            check(tad_dma_wr_err_addr == e.err_addr, $sformatf(
-                  "write error address %h, expected %h", tad_dma_wr_err_addr, e.err_addr));
-          end
+          check(e.resp == TAD_RESP_OKAY, "write done for a transfer that failed");
         end
       end
       if (tad_dma_df_beat_valid) begin
@@ -786,6 +774,45 @@ module tb_dma;
               d.resp
               ));
         end
+      end
+    end
+  end
+
+  // Error records, 0 for the read side and 1 for the write side
+  logic [1:0] rec_prev[2] = '{TAD_RESP_OKAY, TAD_RESP_OKAY};
+  longint rec_cycle[2] = '{-1, -1};
+  logic [1:0] rec_resp[2] = '{TAD_RESP_OKAY, TAD_RESP_OKAY};
+  logic [1:0] rec_first[2] = '{TAD_RESP_OKAY, TAD_RESP_OKAY};
+  logic [39:0] rec_addr[2] = '{40'd0, 40'd0};
+  int rec_seen[2] = '{0, 0};
+  int rec_raised[2] = '{0, 0};
+
+  always @(posedge clk) begin
+    logic [1:0] resp[2];
+    logic [39:0] addr[2];
+    resp[0] = tad_dma_rd_resp;
+    resp[1] = tad_dma_wr_resp;
+    addr[0] = tad_dma_rd_err_addr;
+    addr[1] = tad_dma_wr_err_addr;
+    if (rst_n) begin
+      for (int i = 0; i < 2; i++) begin
+        if (resp[i][1] && !rec_prev[i][1]) begin
+          rec_seen[i]++;
+          rec_cycle[i] = cycle;
+          rec_first[i] = resp[i];
+          rec_resp[i] = resp[i];
+          rec_addr[i] = addr[i];
+        end else if (resp[i][1]) begin
+          if (resp[i] != rec_prev[i]) begin
+            check(rec_prev[i] == TAD_RESP_SLVERR && resp[i] == TAD_RESP_DECERR, $sformatf(
+                  "%s error record changed from %0d to %0d", i ? "write" : "read", rec_prev[i], resp[i]));
+            rec_raised[i]++;
+            rec_resp[i] = resp[i];
+          end
+          check(addr[i] == rec_addr[i], $sformatf(
+                "%s error record address changed from %h to %h", i ? "write" : "read", rec_addr[i], addr[i]));
+        end
+        rec_prev[i] = resp[i];
       end
     end
   end
@@ -978,6 +1005,8 @@ module tb_dma;
     longint fail;
     real rate;
     int dones_before;
+    int seen_before;
+    int raised_before;
     longint err_line;
     int n;
     int mid;
@@ -1143,8 +1172,10 @@ module tb_dma;
         err_hi[1] = err_lo[1] + 'h10;
       end
       e.err_addr = fail[39:0];
-      e.done = 1'b1;
+      e.done = 1'b0;
       dones_before = write ? wr_dones : rd_dones;
+      seen_before = rec_seen[write];
+      raised_before = rec_raised[write];
       y = make((write ? WR_BASE : RD_BASE) + 40'h60_0000, 'h10000, 'h100, 2, 1, 'h1000, 0, 'h100,
                0);
       if (write) begin
@@ -1154,17 +1185,30 @@ module tb_dma;
         push_read(x, e);
         push_read(y, '0);
       end
+      // The record follows the first error response by one cycle, a later
+      // DECERR of the same transfer raises it, and it clears by itself once
+      // the transfer has nothing more to return
       n = 0;
-      while ((write ? wr_dones : rd_dones) == dones_before && n < 200000) begin
+      while (rec_seen[write] == seen_before && n < 200000) begin
         @(posedge clk);
         n++;
       end
-      check(n < 200000, $sformatf("%s: failing transfer never completed", name));
+      check(n < 200000, $sformatf("%s: no error record", name));
+      check(err_cycle >= 0 && rec_cycle[write] == err_cycle + 1, $sformatf(
+            "%s: error record in cycle %0d, error response in cycle %0d", name, rec_cycle[write], err_cycle));
+      check(rec_first[write] == TAD_RESP_SLVERR && rec_addr[write] == e.err_addr, $sformatf(
+            "%s: error record resp %0d address %h, expected %0d and %h", name, rec_first[write],
+            rec_addr[write], TAD_RESP_SLVERR, e.err_addr));
       repeat (2000) @(posedge clk);
-      check((write ? wr_expect.size() : rd_expect.size()) == 1, $sformatf(
-            "%s: %0d completions still expected", name, write ? wr_expect.size() : rd_expect.size()
+      check(rec_resp[write] == e.resp && rec_raised[write] - raised_before == (kind % 2), $sformatf(
+            "%s: error record ended at resp %0d after %0d raises, expected %0d", name, rec_resp[write],
+            rec_raised[write] - raised_before, e.resp));
+      check((write ? tad_dma_wr_resp : tad_dma_rd_resp) == TAD_RESP_OKAY, $sformatf(
+            "%s: error record still held after the drain", name));
+      check((write ? wr_dones : rd_dones) == dones_before, $sformatf("%s: done of a failed transfer", name));
+      check((write ? wr_expect.size() : rd_expect.size()) == 2, $sformatf(
+            "%s: %0d transfers still expected", name, write ? wr_expect.size() : rd_expect.size()
             ));
-      check(err_cycle >= 0, $sformatf("%s: no error response seen", name));
       check(late_bursts == 0, $sformatf("%s: %0d bursts started after the error", name, late_bursts
             ));
       check(rd_queue.size() + wr_queue.size() == 0, $sformatf(
@@ -1281,6 +1325,8 @@ module tb_dma;
       .m_axi_arburst    (m_axi_arburst),
       .m_axi_arvalid    (m_axi_arvalid),
       .m_axi_arready    (m_axi_arready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rresp      (m_axi_rresp),
       .m_axi_rvalid     (m_axi_rvalid),
       .m_axi_rready     (m_axi_rready),
       .m_axi_rlast      (m_axi_rlast),
@@ -1296,6 +1342,7 @@ module tb_dma;
       .m_axi_wlast      (m_axi_wlast),
       .m_axi_wvalid     (m_axi_wvalid),
       .m_axi_wready     (m_axi_wready),
+      .m_axi_bresp      (m_axi_bresp),
       .m_axi_bvalid     (m_axi_bvalid),
       .m_axi_bready     (m_axi_bready),
       .tad_dma_spm_req  (tad_dma_spm_req),
@@ -1305,7 +1352,9 @@ module tb_dma;
       .tad_dma_spm_wres (tad_dma_spm_wres),
       .tad_spm_dma_gnt  (tad_spm_dma_gnt),
       .tad_dma_rd_done  (tad_dma_rd_done),
+      .tad_dma_rd_resp  (tad_dma_rd_resp),
       .tad_dma_wr_done  (tad_dma_wr_done),
+      .tad_dma_wr_resp  (tad_dma_wr_resp),
       .tad_cmd_dma_abort(tad_cmd_dma_abort)
   );
 

@@ -17,6 +17,8 @@ bind tad_dma tad_dma_checker #(
     .m_axi_arburst    (m_axi_arburst),
     .m_axi_arvalid    (m_axi_arvalid),
     .m_axi_arready    (m_axi_arready),
+    .m_axi_rid        (m_axi_rid),
+    .m_axi_rresp      (m_axi_rresp),
     .m_axi_rvalid     (m_axi_rvalid),
     .m_axi_rready     (m_axi_rready),
     .m_axi_rlast      (m_axi_rlast),
@@ -32,6 +34,7 @@ bind tad_dma tad_dma_checker #(
     .m_axi_wlast      (m_axi_wlast),
     .m_axi_wvalid     (m_axi_wvalid),
     .m_axi_wready     (m_axi_wready),
+    .m_axi_bresp      (m_axi_bresp),
     .m_axi_bvalid     (m_axi_bvalid),
     .m_axi_bready     (m_axi_bready),
     .tad_dma_spm_req  (tad_dma_spm_req),
@@ -41,7 +44,9 @@ bind tad_dma tad_dma_checker #(
     .tad_dma_spm_wres (tad_dma_spm_wres),
     .tad_spm_dma_gnt  (tad_spm_dma_gnt),
     .tad_dma_rd_done  (tad_dma_rd_done),
+    .tad_dma_rd_resp  (tad_dma_rd_resp),
     .tad_dma_wr_done  (tad_dma_wr_done),
+    .tad_dma_wr_resp  (tad_dma_wr_resp),
     .tad_cmd_dma_abort(tad_cmd_dma_abort)
 );
 

@@ -34,10 +34,8 @@ module tad_job_fv (
   logic [127:0] tad_dma_df_beat;
   logic tad_dma_df_beat_last;
   logic [1:0] tad_dma_df_resp;
-  logic tad_dma_rd_done;
   logic [1:0] tad_dma_rd_resp;
   logic [39:0] tad_dma_rd_err_addr;
-  logic tad_dma_wr_done;
   logic [1:0] tad_dma_wr_resp;
   logic [39:0] tad_dma_wr_err_addr;
   logic tad_opf_idle;
@@ -53,6 +51,7 @@ module tad_job_fv (
   logic tad_cmd_job_start;
   logic tad_cmd_job_run;
   logic [15:0] tad_cmd_ring_head;
+  logic [15:0] tad_cmd_cur_index;
   logic tad_cmd_busy;
   logic tad_cmd_idle;
   logic tad_cmd_halted;
@@ -134,10 +133,8 @@ module tad_job_fv (
       .tad_dma_df_beat(tad_dma_df_beat),
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
-      .tad_dma_rd_done(tad_dma_rd_done),
       .tad_dma_rd_resp(tad_dma_rd_resp),
       .tad_dma_rd_err_addr(tad_dma_rd_err_addr),
-      .tad_dma_wr_done(tad_dma_wr_done),
       .tad_dma_wr_resp(tad_dma_wr_resp),
       .tad_dma_wr_err_addr(tad_dma_wr_err_addr),
       .tad_opf_idle(tad_opf_idle),
@@ -151,6 +148,7 @@ module tad_job_fv (
       .tad_cmd_job_start(tad_cmd_job_start),
       .tad_cmd_job_run(tad_cmd_job_run),
       .tad_cmd_ring_head(tad_cmd_ring_head),
+      .tad_cmd_cur_index(tad_cmd_cur_index),
       .tad_cmd_busy(tad_cmd_busy),
       .tad_cmd_fetch_owed(tad_cmd_fetch_owed),
       .tad_cmd_abort_pending(tad_cmd_abort_pending),

@@ -20,7 +20,6 @@ module tad_cmd_store_env (
     tad_dma_df_beat,
     tad_dma_df_beat_last,
     tad_dma_df_resp,
-    tad_dma_rd_done,
     tad_dma_rd_resp,
     tad_dma_rd_err_addr,
     tad_dma_wr_done,
@@ -88,7 +87,6 @@ module tad_cmd_store_env (
   input wire [127:0] tad_dma_df_beat;
   input wire tad_dma_df_beat_last;
   input wire [1:0] tad_dma_df_resp;
-  input wire tad_dma_rd_done;
   input wire [1:0] tad_dma_rd_resp;
   input wire [39:0] tad_dma_rd_err_addr;
   input wire tad_dma_wr_done;
@@ -159,10 +157,8 @@ module tad_cmd_store_env (
       .tad_dma_df_beat(tad_dma_df_beat),
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
-      .tad_dma_rd_done(tad_dma_rd_done),
       .tad_dma_rd_resp(tad_dma_rd_resp),
       .tad_dma_rd_err_addr(tad_dma_rd_err_addr),
-      .tad_dma_wr_done(tad_dma_wr_done),
       .tad_dma_wr_resp(tad_dma_wr_resp),
       .tad_dma_wr_err_addr(tad_dma_wr_err_addr),
       .tad_opf_idle(tad_opf_idle),
@@ -176,6 +172,7 @@ module tad_cmd_store_env (
       .tad_cmd_job_start(tad_cmd_job_start),
       .tad_cmd_job_run(tad_cmd_job_run),
       .tad_cmd_ring_head(),
+      .tad_cmd_cur_index(),
       .tad_cmd_busy(),
       .tad_cmd_idle(),
       .tad_cmd_halted(),

@@ -1550,7 +1550,8 @@ pending flag, which we compare so that an upset of the job sequencer is seen
 within cycles rather than at the job end. A payload is
 compared only while its valid is high (a tile command with
 ``tad_cmd_tile_valid``, an AW with ``awvalid``, a read beat's scratchpad
-address only on a data beat taken from ``m_axi``), because payload registers
+address only on a data beat taken from ``m_axi``, a DMA error record's
+response and address only while it is held), because payload registers
 and FIFO storage are not reset and the two copies start from different
 values there. Every valid, ready, done and status output is compared in every
 cycle. The row index of ``tad_opf_issue`` is compared in every cycle as

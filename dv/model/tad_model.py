@@ -107,7 +107,8 @@ ACTIONS = {
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
     "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46, "COVER": 47, "BLOST": 48,
-    "MARK": 49, "RDAT": 50, "SPMFLIP": 51, "SPMPEEK": 52,
+    "MARK": 49, "RDAT": 50, "SPMFLIP": 51, "SPMPEEK": 52, "MEMHOLD": 53, "AXICNT": 54,
+    "DRAMWR": 55,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -137,7 +138,9 @@ TRIGGERS = {
 }
 # Safety events that the testbench's event monitor tells apart at the inputs of tad_safe
 SAFETY_EVENTS = {"spm_ue": 1, "acc_ue": 2, "residue": 4, "transport": 8, "lockstep": 16}
-EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4}
+EVENTS = {"wbeat": 1, "bresp": 2, "desc": 3, "counter": 4, "rerr": 5, "berr": 6}
+# Handshakes at m_axi that the testbench counts: AR by ID, AW and W
+AXI_COUNTS = {"ar_data": 0, "ar_desc": 1, "aw": 16, "w": 17}
 
 # Alarm bits that each uncorrectable cause sets besides ALARM.UE
 CAUSE_ALARMS = {
@@ -1322,6 +1325,7 @@ class Test:
         self.err_info = 0
         self.err = None
         self.descs = {}
+        self.ring_written = set()
         self.jobs_ended = 0
         self.rows = 0
         self.snapshots = 0
@@ -1351,12 +1355,34 @@ class Test:
         flags = (256 if w_early else 0) | (512 if hold_ar else 0)
         self.act("MEMCFG", latency, packed, bp_r | flags, seed)
 
-    def error_range(self, slot, kind, resp, addr, nbytes):
-        """kind 'rd' or 'wr': bursts touching [addr, addr + nbytes) get resp."""
-        flags = (1 if kind == "wr" else 0) | resp << 4 | ((addr >> 32) & 0xFF) << 8
-        self.act("ERRRANGE", slot, flags, addr, nbytes, note=kind)
+    def error_range(self, slot, kind, resp, addr, nbytes, beat=False):
+        """kind 'rd' or 'wr': bursts touching [addr, addr + nbytes) get resp.
+        With beat, only the read beats inside the range get it and the other
+        beats of their bursts answer OKAY."""
+        if beat and kind != "rd":
+            raise ValueError("a write burst has one response")
+        flags = (1 if kind == "wr" else 0) | (2 if beat else 0) | resp << 4
+        flags |= ((addr >> 32) & 0xFF) << 8
+        self.act("ERRRANGE", slot, flags, addr, nbytes, note=kind + (" beat" if beat else ""))
         (self.engine.wr_errors if kind == "wr" else self.engine.rd_errors).append(
             (addr, addr + nbytes, resp))
+
+    def mem_hold(self, r_ids=0, w=False, b=False, r_on_error=False, b_on_error=False, note=""):
+        """Holds the R beats of the IDs in the mask r_ids, and the W and B
+        channels, until the next mem_hold. r_on_error and b_on_error start
+        a hold of R (every ID) or B after the next error response there."""
+        held = (r_ids & 0xFFFF) | (1 << 16 if w else 0) | (1 << 17 if b else 0)
+        self.act("MEMHOLD", held, (1 if r_on_error else 0) | (2 if b_on_error else 0),
+                 note=note or "memory hold")
+
+    def axi_keep(self, *names):
+        """Keeps the handshake counts named in AXI_COUNTS for axi_count."""
+        for name in names:
+            self.act("AXICNT", AXI_COUNTS[name] | 1 << 8, note="keep " + name)
+
+    def axi_count(self, name, low, high=None):
+        """Handshakes since axi_keep, from low to high (low alone: exactly)."""
+        self.act("AXICNT", AXI_COUNTS[name], low, low if high is None else high, note=name)
 
     def clear_error_ranges(self):
         self.act("ERRCLR")
@@ -1395,6 +1421,19 @@ class Test:
             raise ValueError("poke over a region a job has written")
         self.engine.dram[off:off + data.size] = data
         self.init_image[off:off + data.size] = data
+
+    def host_write(self, addr, data):
+        """DRAM bytes written by the host at this point of the run, in 64-bit words."""
+        data = np.asarray(data, dtype=np.uint8)
+        if addr % 8 or data.size % 8:
+            raise ValueError("host writes are whole 64-bit words")
+        off = addr - DRAM_BASE
+        for word in range(0, data.size, 8):
+            value = int.from_bytes(bytes(data[word:word + 8]), "little")
+            self.act("DRAMWR", off + word, value & 0xFFFFFFFF, value >> 32,
+                     note="host write %x" % (addr + word))
+        self.engine.dram[off:off + data.size] = data
+        self.engine.dram_undef[off:off + data.size] = False
 
     def garbage(self, nbytes):
         return self.rng.integers(0, 256, nbytes, dtype=np.uint8)
@@ -1657,7 +1696,11 @@ class Test:
             if index in self.descs:
                 raise ValueError("ring slot %d used twice; use a larger ring" % index)
             raw = np.frombuffer(d.pack(), dtype=np.uint8)
-            self.poke(self.desc_addr(index), raw)
+            if self.desc_addr(index) in self.ring_written:
+                self.host_write(self.desc_addr(index), raw)
+            else:
+                self.poke(self.desc_addr(index), raw)
+            self.ring_written.add(self.desc_addr(index))
             self.descs[index] = d
             self.tail = (self.tail + 1) % self.ring_size
             if self.tail == self.head:
@@ -1701,9 +1744,11 @@ class Test:
             for addr, size in e.staging(d):
                 e.mark_undef(addr, size, True)
 
-    def end_job(self, index, d, cause, error):
+    def end_job(self, index, d, cause, error, advance_head=True):
         self.jobs_ended += 1
-        self.last_job = index | d.tag << 16
+        # a descriptor that failed to read has no tag
+        tag = 0 if cause == CAUSE["DESC_RD"] else d.tag
+        self.last_job = index | tag << 16
         self.last_cause = cause
         for event in self.engine.events:
             if event == "ce":
@@ -1711,7 +1756,8 @@ class Test:
                 self.irq_status |= IRQ_ALARM_CE
         self.engine.events.clear()
         if cause == 0:
-            self.head = (self.head + 1) % self.ring_size
+            if advance_head:
+                self.head = (self.head + 1) % self.ring_size
             if d.irq:
                 self.irq_status |= IRQ_DONE
             return
@@ -1737,6 +1783,33 @@ class Test:
             self.err = ("safety", None, None)
         else:
             self.err = None
+
+    def restart_ring(self, open_job=None):
+        """Writes CTRL 0, RING_TAIL 0 and CTRL 1, which leave an empty ring at
+        head zero. The job of ring index open_job, whose doorbell the test
+        rang without advance, is still open: it runs to its end and reports
+        its own index, and its end leaves the new head alone."""
+        self.wr("CTRL", 0, note="ENABLE cleared")
+        self.wr("RING_TAIL", 0, note="tail to zero")
+        self.wr("CTRL", CTRL_ENABLE, note="ENABLE rises, head to zero")
+        if open_job is not None:
+            d = self.descs[open_job]
+            self.engine.rows_issued = 0
+            cause, error = self.engine.run(d)
+            self.rows += self.engine.rows_issued
+            self.end_job(open_job, d, cause, error, advance_head=False)
+        self.head = self.tail = 0
+        self.descs = {}
+
+    def watchdog_expiry(self, index):
+        """The abort watchdog ends the open job at ring index, which keeps the
+        cause the model gave it: the engine is fatal, and the log, empty
+        until the job end, takes WATCHDOG ahead of that end."""
+        self.alarm |= ALM_UE | ALM_WATCHDOG
+        self.irq_status |= IRQ_ALARM_UE | IRQ_FATAL
+        self.fatal = True
+        self.err_info = CAUSE["WATCHDOG"] | ERRI_VALID | ERRI_OVERFLOW | index << 16
+        self.err = ("safety", None, None)
 
     def wait_irq(self, timeout=400000, expect=None):
         """An alarm can raise the interrupt before its job has ended, so the

@@ -65,9 +65,18 @@ module tad_axi_mem #(
   logic [63:0] lfsr = 64'h1;
   bit range_valid[RANGES];
   bit range_write[RANGES];
+  // A beat range fails only the read beats inside it, not the whole burst
+  bit range_beat[RANGES];
   logic [1:0] range_resp[RANGES];
   logic [39:0] range_lo[RANGES];
   logic [39:0] range_hi[RANGES];
+  // Held channels: R beats of the IDs in the mask, W and B. An armed hold
+  // starts after the next error response on its channel.
+  logic [15:0] hold_r_ids = '0;
+  bit hold_w = 0;
+  bit hold_b = 0;
+  bit hold_r_on_error = 0;
+  bit hold_b_on_error = 0;
 
   // Records
   int unsigned rd_hist[256];
@@ -78,6 +87,8 @@ module tad_axi_mem #(
   int unsigned wr_outst_max = 0;
   int unsigned ar_accepts[16];
   int unsigned ar_outst[16];
+  int unsigned aw_accepts = 0;
+  int unsigned w_accepts = 0;
   int unsigned errors = 0;
   bit zero_strobes_ok = 0;
   int unsigned zero_strobe_beats = 0;
@@ -127,7 +138,10 @@ module tad_axi_mem #(
   endtask
 
   task automatic clear_ranges();
-    for (int i = 0; i < RANGES; i++) range_valid[i] = 0;
+    for (int i = 0; i < RANGES; i++) begin
+      range_valid[i] = 0;
+      range_beat[i]  = 0;
+    end
   endtask
 
   task automatic clear_records();
@@ -136,6 +150,8 @@ module tad_axi_mem #(
       wr_hist[i] = 0;
     end
     for (int i = 0; i < 16; i++) ar_accepts[i] = 0;
+    aw_accepts = 0;
+    w_accepts = 0;
     rd_outst_max = 0;
     wr_outst_max = 0;
   endtask
@@ -149,7 +165,17 @@ module tad_axi_mem #(
     logic [39:0] last = addr + {28'd0, len, 4'd0} + 40'd15;
     if (addr < BASE || last >= LIMIT) return 2'b11;
     for (int i = 0; i < RANGES; i++) begin
-      if (range_valid[i] && range_write[i] == is_write && addr < range_hi[i] && range_lo[i] <= last)
+      if (range_valid[i] && range_write[i] == is_write && !(range_beat[i] && !is_write) &&
+          addr < range_hi[i] && range_lo[i] <= last)
+        return range_resp[i];
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic logic [1:0] beat_resp(input logic [39:0] addr);
+    for (int i = 0; i < RANGES; i++) begin
+      if (range_valid[i] && !range_write[i] && range_beat[i] && addr < range_hi[i] &&
+          range_lo[i] <= addr + 40'd15)
         return range_resp[i];
     end
     return 2'b00;
@@ -296,6 +322,10 @@ module tad_axi_mem #(
           rd_err_seen = 1;
           rd_err_addr = rq_addr[rq_head];
         end
+        if (m_axi_rresp != 2'b00 && hold_r_on_error) begin
+          hold_r_ids = '1;
+          hold_r_on_error = 0;
+        end
         if (m_axi_rlast) begin
           ar_outst[rq_id[rq_head]]--;
           rd_outst--;
@@ -307,12 +337,17 @@ module tad_axi_mem #(
         end
       end
       if (!m_axi_rvalid || m_axi_rready) begin
-        if (rq_count > 0 && cycle >= rq_time[rq_head] + latency && !stall(bp_r, 4)) begin
+        if (rq_count > 0 && cycle >= rq_time[rq_head] + latency && !stall(bp_r, 4) &&
+            !hold_r_ids[rq_id[rq_head]]) begin
+          logic [1:0] resp;
           beat_addr = rq_addr[rq_head] + 40'(r_beat * 16);
+          resp = rq_resp[rq_head] != 2'b00 ? rq_resp[rq_head] : beat_resp(beat_addr);
           m_axi_rvalid <= 1'b1;
           m_axi_rid    <= rq_id[rq_head];
-          m_axi_rresp  <= rq_resp[rq_head];
+          m_axi_rresp  <= resp;
           m_axi_rlast  <= r_beat == rq_len[rq_head];
+          // A failed beat of a beat range still carries the memory's data, which
+          // the engine must not use
           m_axi_rdata  <= rq_resp[rq_head] == 2'b00 ? mem[word_index(beat_addr)] : '0;
         end else begin
           m_axi_rvalid <= 1'b0;
@@ -331,6 +366,7 @@ module tad_axi_mem #(
         wq_tail = (wq_tail + 1) % QUEUE;
         wq_count++;
         wr_hist[m_axi_awlen]++;
+        aw_accepts++;
         wr_outst++;
         if (wr_outst > wr_outst_max) wr_outst_max = wr_outst;
         while (early_count > 0 && wq_count > 0) begin
@@ -342,6 +378,7 @@ module tad_axi_mem #(
 
       // write data, in the order of the write addresses
       if (m_axi_wvalid && m_axi_wready) begin
+        w_accepts++;
         if (wq_count > 0 && early_count == 0) begin
           take_w(m_axi_wdata, m_axi_wstrb, m_axi_wlast);
         end else begin
@@ -360,12 +397,16 @@ module tad_axi_mem #(
           wr_err_seen = 1;
           wr_err_addr = bq_addr[bq_head];
         end
+        if (m_axi_bresp != 2'b00 && hold_b_on_error) begin
+          hold_b = 1;
+          hold_b_on_error = 0;
+        end
         bq_head = (bq_head + 1) % QUEUE;
         bq_count--;
         wr_outst--;
       end
       if (!m_axi_bvalid || m_axi_bready) begin
-        if (bq_count > 0 && cycle >= bq_time[bq_head] + latency && !stall(bp_b, 2)) begin
+        if (bq_count > 0 && cycle >= bq_time[bq_head] + latency && !stall(bp_b, 2) && !hold_b) begin
           m_axi_bvalid <= 1'b1;
           m_axi_bid    <= bq_id[bq_head];
           m_axi_bresp  <= bq_resp[bq_head];
@@ -374,7 +415,8 @@ module tad_axi_mem #(
         end
       end
       m_axi_awready <= wq_count + bq_count < QUEUE - 2 && !stall(bp_aw, 0);
-      m_axi_wready  <= (wq_count > 0 || w_early && early_count < EARLY - 1) && !stall(bp_w, 1);
+      m_axi_wready  <= (wq_count > 0 || w_early && early_count < EARLY - 1) && !stall(bp_w, 1) &&
+                       !hold_w;
     end
   end
 

@@ -18,12 +18,17 @@ module tb_top;
   localparam int A_SKIPIF = 40, A_WRAT = 41, A_WEARLY = 42, A_CNTKEEP = 43, A_CNTREL = 44;
   localparam int A_EVCLR = 45, A_EVCHK = 46, A_COVER = 47, A_BLOST = 48;
   localparam int A_MARK = 49, A_RDAT = 50, A_SPMFLIP = 51, A_SPMPEEK = 52;
+  localparam int A_MEMHOLD = 53, A_AXICNT = 54, A_DRAMWR = 55;
+
+  // Handshake counts of A_AXICNT: AR of IDs 0 to 15, then AW and W
+  localparam int AXICNT_AW = 16, AXICNT_W = 17;
 
   // Checks of A_RDAT
   localparam int RDAT_EXACT = 0, RDAT_RANGE = 1, RDAT_RISE = 2, RDAT_KEEP = 3;
 
   // Events that A_WAITEV waits for
   localparam int EV_WBEAT = 1, EV_BRESP = 2, EV_DESC = 3, EV_COUNTER = 4;
+  localparam int EV_RERR = 5, EV_BERR = 6;
 
   localparam logic [11:0] CSR_IRQ_STATUS = 12'h024;
   localparam logic [11:0] CSR_RING_TAIL = 12'h020;
@@ -360,6 +365,8 @@ module tb_top;
   // Handshake counts for A_WAITEV, with the beat index of the burst in W
   longint unsigned b_total = 0;
   longint unsigned desc_total = 0;
+  longint unsigned r_err_total = 0;
+  longint unsigned b_err_total = 0;
   int unsigned w_index = 0;
   int unsigned w_lens[$];
   int unsigned wbeat_match_beat = 0;
@@ -383,6 +390,8 @@ module tb_top;
         end
       end
       if (m_axi_bvalid && m_axi_bready) b_total++;
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00) b_err_total++;
+      if (m_axi_rvalid && m_axi_rready && m_axi_rresp != 2'b00) r_err_total++;
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == 4'd1) desc_total++;
     end
   end
@@ -550,6 +559,14 @@ module tb_top;
           seen = desc_total >= base + count;
         end
       end
+      EV_RERR, EV_BERR: begin
+        base = kind == EV_RERR ? r_err_total : b_err_total;
+        while (!seen && cycle - start < limit) begin
+          @(posedge clk);
+          #0.1;
+          seen = (kind == EV_RERR ? r_err_total : b_err_total) >= base + count;
+        end
+      end
       EV_COUNTER: begin
         while (!seen && cycle - start < limit) begin
           counter_read(detail, value);
@@ -573,6 +590,13 @@ module tb_top;
 
   // counter values kept for a later comparison
   logic [63:0] kept_counts[32];
+  int unsigned kept_axi[18];
+
+  function automatic int unsigned axi_count(input int which);
+    if (which == AXICNT_AW) return mem.aw_accepts;
+    if (which == AXICNT_W) return mem.w_accepts;
+    return mem.ar_accepts[which[3:0]];
+  endfunction
 
   // Exact-time CSR reads: the cycle of every AR handshake, counted as the
   // value of cycle just after the edge that takes it
@@ -729,11 +753,36 @@ module tb_top;
         A_ERRRANGE: begin
           mem.range_valid[a] = 1;
           mem.range_write[a] = b[0];
+          mem.range_beat[a] = b[1];
           mem.range_resp[a] = b[5:4];
           mem.range_lo[a] = {b[15:8], c};
           mem.range_hi[a] = {b[15:8], c} + 40'(d);
         end
         A_ERRCLR: mem.clear_ranges();
+        A_MEMHOLD: begin
+          mem.hold_r_ids = a[15:0];
+          mem.hold_w = a[16];
+          mem.hold_b = a[17];
+          mem.hold_r_on_error = b[0];
+          mem.hold_b_on_error = b[1];
+          $display("memory: hold R ids %04h W %b B %b, on error R %b B %b at cycle %0d", a[15:0],
+                   a[16], a[17], b[0], b[1], cycle);
+        end
+        A_DRAMWR: begin
+          // a 64-bit word written by the host while the test runs
+          mem.mem[mem.word_index(DRAM_BASE + 40'(a))][64*a[3]+:64] = {c, b};
+        end
+        A_AXICNT: begin
+          int unsigned rise = axi_count(a[4:0]) - kept_axi[a[4:0]];
+          if (a[8]) begin
+            kept_axi[a[4:0]] = axi_count(a[4:0]);
+          end else begin
+            $display("action %0d: %0d handshakes of count %0d since it was kept", i, rise, a[4:0]);
+            check(rise >= b && rise <= c, $sformatf(
+                  "action %0d: %0d handshakes of count %0d since it was kept, expected %0d to %0d",
+                  i, rise, a[4:0], b, c));
+          end
+        end
         A_DOORBELL: begin
           host.write(CSR_RING_TAIL, a);
           doorbell_cycle = host.write_done_cycle;

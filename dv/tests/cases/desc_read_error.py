@@ -9,8 +9,6 @@ def build(t):
     t.memcfg(latency=80, bp_r=32, seed=26)
     ch = t.channels
     for number, resp in enumerate((tm.RESP_SLVERR, tm.RESP_DECERR)):
-        # The specification leaves the LAST_JOB tag of a descriptor that failed to
-        # read open, so these jobs carry tag 0.
         case = t.gemm_case(32, ch, 32, tile=32, tag=0)
         index, = t.submit(case["job"])
         t.error_range(0, "rd", resp, t.desc_addr(index) + 64, 16)

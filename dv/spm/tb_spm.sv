@@ -830,6 +830,92 @@ module tb_spm;
     end
   endtask
 
+  // Several corrected words in one read, and in reads of three ports in one
+  // cycle. Each read reports one event, and every corrected word must be
+  // written back, so the next read of it is clean.
+  task automatic multi_fault(input int row, input logic [3:0] words, input int bit0);
+    for (int w = 0; w < 4; w++)
+      if (words[w]) wb_write_fault(row * 4 + w, random64(), 1'b0, bit0 + 9 * w, 0);
+  endtask
+
+  task automatic multi_clean(input int row, input logic [3:0] words, input string what);
+    for (int w = 0; w < 4; w++) if (words[w]) fault.delete(row * 4 + w);
+    events.delete();
+    a_read(row);
+    b_read(row);
+    dma_access(1'b0, row * 2, '0, '0);
+    dma_access(1'b0, row * 2 + 1, '0, '0);
+    idle(SETTLE);
+    check(events.size() == 0, $sformatf("%s: later reads corrected %0d times", what, events.size()));
+  endtask
+
+  task automatic ecc_multi_cases();
+    int row_a = row_in_pair(1, 11);
+    int row_b = row_in_pair(6, 11);
+    int row_d = row_in_pair(3, 11);
+    logic [255:0] newer;
+
+    // Two words of an A row, then four of a B row
+    events.delete();
+    multi_fault(row_a, 4'b1010, 2);
+    a_read(row_a);
+    idle(SETTLE);
+    check(events.size() == 1 && event_is(0, 1'b1, 1'b0, row_a * 4 + 1, h_col[11]),
+          "two corrected words of an A row: one event at the lower word");
+    multi_clean(row_a, 4'b1010, "two words of an A row");
+
+    events.delete();
+    multi_fault(row_b, 4'b1111, 5);
+    b_read(row_b);
+    idle(SETTLE);
+    check(events.size() == 1 && event_is(0, 1'b1, 1'b0, row_b * 4, h_col[5]),
+          "four corrected words of a B row: one event at word 0");
+    multi_clean(row_b, 4'b1111, "four words of a B row");
+
+    // Both words of a DMA read
+    events.delete();
+    multi_fault(row_d, 4'b1100, 20);
+    dma_access(1'b0, row_d * 2 + 1, '0, '0);
+    idle(SETTLE);
+    check(events.size() == 1 && event_is(0, 1'b1, 1'b0, row_d * 4 + 2, h_col[38]),
+          "two corrected words of a DMA read: one event at the lower word");
+    multi_clean(row_d, 4'b1100, "two words of a DMA read");
+
+    // DMA, A and B read corrected words in the same cycle
+    events.delete();
+    multi_fault(row_a, 4'b0110, 1);
+    multi_fault(row_b, 4'b1000, 3);
+    multi_fault(row_d, 4'b0011, 7);
+    fork
+      a_read(row_a);
+      b_read(row_b);
+      dma_access(1'b0, row_d * 2, '0, '0);
+    join
+    idle(SETTLE);
+    check(events.size() == 1 && event_is(0, 1'b1, 1'b0, row_d * 4, h_col[7]),
+          "three ports corrected in one cycle: one event at the DMA word");
+    multi_clean(row_a, 4'b0110, "three ports in one cycle, A");
+    multi_clean(row_b, 4'b1000, "three ports in one cycle, B");
+    multi_clean(row_d, 4'b0011, "three ports in one cycle, DMA");
+
+    // A newer write to one word of a queued row leaves the other corrections
+    for (int delay = 1; delay <= 4; delay++) begin
+      events.delete();
+      multi_fault(row_a, 4'b0101, 30 + delay);
+      newer = {random64(), random64(), random64(), random64()};
+      fork
+        a_read(row_a);
+        begin
+          idle(delay);
+          wb_write(row_a, newer, 4'b0100, row_res(newer));
+        end
+      join
+      idle(SETTLE);
+      check(events.size() == 1, $sformatf("newer write %0d cycles behind: one corrected read", delay));
+      multi_clean(row_a, 4'b0101, $sformatf("newer write %0d cycles behind", delay));
+    end
+  endtask
+
   // Errors found faster than the busy pair can take their write-backs
   task automatic ecc_queue_full_case();
     int pair = 4;
@@ -1046,6 +1132,7 @@ module tb_spm;
     ecc_inject_once_case();
     ecc_order_case();
     ecc_race_cases();
+    ecc_multi_cases();
     ecc_queue_full_case();
     fold_cases();
     check(inj_grants == inj_dones, $sformatf(

@@ -1,10 +1,10 @@
 // Scratchpad of eight 256-bit bank pairs with SECDED per 64-bit word. Each
 // pair grants one requester per cycle and registers it into its word RAMs, and
 // the reading port registers the RAM data, corrects it and returns it
-// TAD_SPM_RD_LAT cycles after the grant. Corrected words go back through a
-// small queue that competes as a fifth requester, and the background scrub
-// takes a pair only when nothing else asks for it. After reset a zero-fill
-// writes every line of all pairs in parallel.
+// TAD_SPM_RD_LAT cycles after the grant. Every corrected word of a read goes
+// back through a small queue of rows that competes as a fifth requester, and
+// the background scrub takes a pair only when nothing else asks for it. After
+// reset a zero-fill writes every line of all pairs in parallel.
 module tad_spm (
     clk,
     rst_n,
@@ -145,6 +145,7 @@ module tad_spm (
   localparam [AGE_W-1:0] AGE_LIMIT = TAD_SPM_AGE_LIMIT;
   localparam SYN_BITS = 8;
   localparam CWB_ENTRIES = 4;
+  localparam CWB_PORTS = 3;
   localparam [LINE_AW-1:0] LAST_LINE = {LINE_AW{1'b1}};
 
   // Requesters of a pair
@@ -350,8 +351,8 @@ module tad_spm (
   wire tad_spm_cwb_req;
   wire [PAIR_AW-1:0] tad_spm_cwb_pair;
   wire [LINE_AW-1:0] tad_spm_cwb_line;
-  wire [1:0] tad_spm_cwb_word;
-  wire [TAD_SPM_CODE-1:0] tad_spm_cwb_code;
+  wire [LINE_WORDS-1:0] tad_spm_cwb_we;
+  wire [LINE_CODE-1:0] tad_spm_cwb_code;
   wire tad_spm_cwb_gnt;
   reg [AGE_W-1:0] tad_spm_wb_age;
   reg [AGE_W-1:0] tad_spm_b_age;
@@ -461,7 +462,7 @@ module tad_spm (
           .tad_spm_dma_we      (tad_dma_spm_we),
           .tad_spm_dma_bank    (tad_spm_dma_bank),
           .tad_spm_wb_mask     (tad_ppu_wb_mask),
-          .tad_spm_cwb_word    (tad_spm_cwb_word),
+          .tad_spm_cwb_we      (tad_spm_cwb_we),
           .tad_spm_scrub_we    (tad_spm_scrub_we),
           .tad_spm_dma_code    (tad_spm_dma_code),
           .tad_spm_wb_code     (tad_spm_wb_code),
@@ -662,7 +663,6 @@ module tad_spm (
   reg [EVT_NUM-1:0] tad_spm_evt_ce_pick;
   reg [TAD_SPM_WORD_AW-1:0] tad_spm_ce_addr;
   reg [SYN_BITS-1:0] tad_spm_ce_syn;
-  reg [TAD_SPM_CODE-1:0] tad_spm_ce_code;
   reg [TAD_SPM_WORD_AW-1:0] tad_spm_ue_addr;
   reg [SYN_BITS-1:0] tad_spm_ue_syn;
   integer source;
@@ -672,7 +672,6 @@ module tad_spm (
     tad_spm_evt_ce_pick = tad_spm_evt_single & (~tad_spm_evt_single + 1'b1);
     tad_spm_ce_addr = {TAD_SPM_WORD_AW{1'b0}};
     tad_spm_ce_syn = {SYN_BITS{1'b0}};
-    tad_spm_ce_code = {TAD_SPM_CODE{1'b0}};
     tad_spm_ue_addr = {TAD_SPM_WORD_AW{1'b0}};
     tad_spm_ue_syn = {SYN_BITS{1'b0}};
     for (source = 0; source < EVT_NUM; source = source + 1) begin
@@ -680,7 +679,6 @@ module tad_spm (
         tad_spm_ce_addr = tad_spm_ce_addr
                         | tad_spm_evt_addr[source*TAD_SPM_WORD_AW+:TAD_SPM_WORD_AW];
         tad_spm_ce_syn = tad_spm_ce_syn | tad_spm_evt_syn[source*SYN_BITS+:SYN_BITS];
-        tad_spm_ce_code = tad_spm_ce_code | tad_spm_evt_code[source*TAD_SPM_CODE+:TAD_SPM_CODE];
       end
       if (tad_spm_evt_ue_pick[source]) begin
         tad_spm_ue_addr = tad_spm_ue_addr
@@ -720,26 +718,48 @@ module tad_spm (
   assign tad_spm_err_addr = tad_spm_err_addr_s4;
   assign tad_spm_err_syn = tad_spm_err_syn_s4;
 
-  // Corrected write-back of the first corrected word
-  wire [TAD_SPM_ROW_AW-1:0] tad_spm_ce_row;
-
-  assign tad_spm_ce_row = tad_spm_ce_addr[TAD_SPM_WORD_AW-1:2];
-
-  wire [CWB_ENTRIES-1:0] tad_spm_cwb_held;
+  // Corrected write-back, one row per reading port with every corrected word
+  wire [CWB_PORTS*LINE_WORDS-1:0] tad_spm_cwb_push_mask;
+  wire [CWB_PORTS*PAIR_AW-1:0] tad_spm_cwb_push_pair;
+  wire [CWB_PORTS*LINE_AW-1:0] tad_spm_cwb_push_line;
+  wire [CWB_PORTS*LINE_CODE-1:0] tad_spm_cwb_push_code;
+  wire [TAD_SPM_ROW_AW-1:0] tad_spm_dma_row_s3;
+  wire [CWB_ENTRIES*LINE_WORDS-1:0] tad_spm_cwb_held;
   wire [CWB_ENTRIES*PAIR_AW-1:0] tad_spm_cwb_held_pair;
   wire [CWB_ENTRIES*LINE_AW-1:0] tad_spm_cwb_held_line;
-  wire [CWB_ENTRIES*2-1:0] tad_spm_cwb_held_word;
+
+  assign tad_spm_dma_row_s3 = tad_spm_dma_beat_s3[TAD_SPM_BEAT_AW-1:1];
+
+  assign tad_spm_cwb_push_mask = {
+    tad_spm_evt_single[EVT_B+:LINE_WORDS],
+    tad_spm_evt_single[EVT_A+:LINE_WORDS],
+    tad_spm_dma_beat_s3[0] ? {tad_spm_evt_single[EVT_DMA+:2], 2'b00}
+                           : {2'b00, tad_spm_evt_single[EVT_DMA+:2]}
+  };
+  assign tad_spm_cwb_push_pair = {
+    tad_spm_hash(tad_spm_b_row_s3), tad_spm_hash(tad_spm_a_row_s3), tad_spm_hash(tad_spm_dma_row_s3)
+  };
+  assign tad_spm_cwb_push_line = {
+    tad_spm_b_row_s3[TAD_SPM_ROW_AW-1:3],
+    tad_spm_a_row_s3[TAD_SPM_ROW_AW-1:3],
+    tad_spm_dma_row_s3[TAD_SPM_ROW_AW-1:3]
+  };
+  assign tad_spm_cwb_push_code = {
+    tad_spm_evt_code[EVT_B*TAD_SPM_CODE+:LINE_CODE],
+    tad_spm_evt_code[EVT_A*TAD_SPM_CODE+:LINE_CODE],
+    {2{tad_spm_evt_code[EVT_DMA*TAD_SPM_CODE+:2*TAD_SPM_CODE]}}
+  };
 
   tad_spm_cwb #(
-      .ENTRIES(CWB_ENTRIES)
+      .ENTRIES(CWB_ENTRIES),
+      .PORTS  (CWB_PORTS)
   ) u_cwb (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .tad_spm_cwb_push     (|tad_spm_evt_single),
-      .tad_spm_cwb_push_pair(tad_spm_hash(tad_spm_ce_row)),
-      .tad_spm_cwb_push_line(tad_spm_ce_row[TAD_SPM_ROW_AW-1:3]),
-      .tad_spm_cwb_push_word(tad_spm_ce_addr[1:0]),
-      .tad_spm_cwb_push_code(tad_spm_ce_code),
+      .tad_spm_cwb_push_mask(tad_spm_cwb_push_mask),
+      .tad_spm_cwb_push_pair(tad_spm_cwb_push_pair),
+      .tad_spm_cwb_push_line(tad_spm_cwb_push_line),
+      .tad_spm_cwb_push_code(tad_spm_cwb_push_code),
       .tad_spm_pair_we_s1   (tad_spm_pair_we_s1),
       .tad_spm_pair_line_s1 (tad_spm_pair_line_s1),
       .tad_spm_pair_we_s2   (tad_spm_pair_we_s2),
@@ -748,12 +768,11 @@ module tad_spm (
       .tad_spm_cwb_req      (tad_spm_cwb_req),
       .tad_spm_cwb_pair     (tad_spm_cwb_pair),
       .tad_spm_cwb_line     (tad_spm_cwb_line),
-      .tad_spm_cwb_word     (tad_spm_cwb_word),
+      .tad_spm_cwb_we       (tad_spm_cwb_we),
       .tad_spm_cwb_code     (tad_spm_cwb_code),
       .tad_spm_cwb_held     (tad_spm_cwb_held),
       .tad_spm_cwb_held_pair(tad_spm_cwb_held_pair),
-      .tad_spm_cwb_held_line(tad_spm_cwb_held_line),
-      .tad_spm_cwb_held_word(tad_spm_cwb_held_word)
+      .tad_spm_cwb_held_line(tad_spm_cwb_held_line)
   );
 
   // Background scrub
@@ -785,7 +804,6 @@ module tad_spm (
       .tad_spm_cwb_held      (tad_spm_cwb_held),
       .tad_spm_cwb_held_pair (tad_spm_cwb_held_pair),
       .tad_spm_cwb_held_line (tad_spm_cwb_held_line),
-      .tad_spm_cwb_held_word (tad_spm_cwb_held_word),
       .tad_spm_scrub_req     (tad_spm_scrub_req),
       .tad_spm_scrub_pair    (tad_spm_scrub_pair),
       .tad_spm_scrub_line    (tad_spm_scrub_line),

@@ -17,7 +17,7 @@ module tad_spm_pair (
     tad_spm_dma_we,
     tad_spm_dma_bank,
     tad_spm_wb_mask,
-    tad_spm_cwb_word,
+    tad_spm_cwb_we,
     tad_spm_scrub_we,
     tad_spm_dma_code,
     tad_spm_wb_code,
@@ -57,11 +57,11 @@ module tad_spm_pair (
   input wire tad_spm_dma_we;
   input wire tad_spm_dma_bank;
   input wire [LINE_WORDS-1:0] tad_spm_wb_mask;
-  input wire [1:0] tad_spm_cwb_word;
+  input wire [LINE_WORDS-1:0] tad_spm_cwb_we;
   input wire [LINE_WORDS-1:0] tad_spm_scrub_we;
   input wire [2*TAD_SPM_CODE-1:0] tad_spm_dma_code;
   input wire [LINE_WORDS*TAD_SPM_CODE-1:0] tad_spm_wb_code;
-  input wire [TAD_SPM_CODE-1:0] tad_spm_cwb_code;
+  input wire [LINE_WORDS*TAD_SPM_CODE-1:0] tad_spm_cwb_code;
   input wire [LINE_WORDS*TAD_SPM_CODE-1:0] tad_spm_scrub_code;
   output wire [LINE_WORDS*TAD_SPM_CODE-1:0] tad_spm_pair_rdata;
   output reg [LINE_WORDS-1:0] tad_spm_pair_we_s1;
@@ -70,7 +70,6 @@ module tad_spm_pair (
   output reg [LINE_AW-1:0] tad_spm_pair_line_s2;
 
   wire [LINE_WORDS-1:0] tad_spm_pair_dma_words;
-  wire [LINE_WORDS-1:0] tad_spm_pair_cwb_words;
   reg [LINE_WORDS-1:0] tad_spm_pair_ce;
   reg [LINE_WORDS-1:0] tad_spm_pair_we;
   reg [LINE_AW-1:0] tad_spm_pair_line;
@@ -80,14 +79,13 @@ module tad_spm_pair (
   integer word;
 
   assign tad_spm_pair_dma_words = tad_spm_dma_bank ? 4'b1100 : 4'b0011;
-  assign tad_spm_pair_cwb_words = 4'b0001 << tad_spm_cwb_word;
 
   // Request select
   always @(*) begin
     tad_spm_pair_ce = {LINE_WORDS{1'b0}};
     tad_spm_pair_we = {LINE_WORDS{1'b0}};
     tad_spm_pair_line = tad_spm_cwb_line;
-    tad_spm_pair_wdata = {LINE_WORDS{tad_spm_cwb_code}};
+    tad_spm_pair_wdata = tad_spm_cwb_code;
     if (tad_spm_fill_active) begin
       tad_spm_pair_ce = {LINE_WORDS{1'b1}};
       tad_spm_pair_we = {LINE_WORDS{1'b1}};
@@ -110,8 +108,8 @@ module tad_spm_pair (
       tad_spm_pair_line = tad_spm_wb_line;
       tad_spm_pair_wdata = tad_spm_wb_code;
     end else if (tad_spm_arb_gnt[REQ_CWB]) begin
-      tad_spm_pair_ce = tad_spm_pair_cwb_words;
-      tad_spm_pair_we = tad_spm_pair_cwb_words;
+      tad_spm_pair_ce = tad_spm_cwb_we;
+      tad_spm_pair_we = tad_spm_cwb_we;
     end else if (tad_spm_arb_gnt[REQ_SCRUB]) begin
       tad_spm_pair_ce = (|tad_spm_scrub_we) ? tad_spm_scrub_we : {LINE_WORDS{1'b1}};
       tad_spm_pair_we = tad_spm_scrub_we;

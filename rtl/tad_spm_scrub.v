@@ -31,7 +31,6 @@ module tad_spm_scrub #(
     tad_spm_cwb_held,
     tad_spm_cwb_held_pair,
     tad_spm_cwb_held_line,
-    tad_spm_cwb_held_word,
     tad_spm_scrub_req,
     tad_spm_scrub_pair,
     tad_spm_scrub_line,
@@ -85,10 +84,9 @@ module tad_spm_scrub #(
   // injection taken, and the corrected write-backs queued
   input wire tad_spm_inj_hit;
   input wire [TAD_SPM_WORD_AW-1:0] tad_spm_inj_word;
-  input wire [CWB_ENTRIES-1:0] tad_spm_cwb_held;
+  input wire [CWB_ENTRIES*LINE_WORDS-1:0] tad_spm_cwb_held;
   input wire [CWB_ENTRIES*PAIR_AW-1:0] tad_spm_cwb_held_pair;
   input wire [CWB_ENTRIES*LINE_AW-1:0] tad_spm_cwb_held_line;
-  input wire [CWB_ENTRIES*2-1:0] tad_spm_cwb_held_word;
   // request of the scrub slot
   output wire tad_spm_scrub_req;
   output wire [PAIR_AW-1:0] tad_spm_scrub_pair;
@@ -253,10 +251,9 @@ module tad_spm_scrub #(
       tad_spm_scrub_queued[index] = 1'b0;
       for (entry = 0; entry < CWB_ENTRIES; entry = entry + 1) begin
         tad_spm_scrub_queued[index] = tad_spm_scrub_queued[index]
-            | (tad_spm_cwb_held[entry]
+            | (tad_spm_cwb_held[entry*LINE_WORDS+index]
                & (tad_spm_cwb_held_pair[entry*PAIR_AW+:PAIR_AW] == tad_spm_scrub_rd_pair)
-               & (tad_spm_cwb_held_line[entry*LINE_AW+:LINE_AW] == tad_spm_scrub_rd_line)
-               & (tad_spm_cwb_held_word[entry*2+:2] == index[1:0]));
+               & (tad_spm_cwb_held_line[entry*LINE_AW+:LINE_AW] == tad_spm_scrub_rd_line));
       end
       tad_spm_scrub_listed[index] = 1'b0;
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin

@@ -26,11 +26,11 @@ module tad_spm_checker (
     tad_spm_cwb_req,
     tad_spm_cwb_pair,
     tad_spm_cwb_line,
-    tad_spm_cwb_word,
+    tad_spm_cwb_we,
     tad_spm_cwb_gnt,
     tad_ppu_wb_mask,
     tad_spm_evt_single,
-    tad_spm_ce_addr,
+    tad_spm_evt_addr,
     tad_spm_pair_rdata,
     tad_csr_scrub_en,
     tad_res_st_busy,
@@ -79,11 +79,11 @@ module tad_spm_checker (
   input logic tad_spm_cwb_req;
   input logic [PAIR_AW-1:0] tad_spm_cwb_pair;
   input logic [LINE_AW-1:0] tad_spm_cwb_line;
-  input logic [1:0] tad_spm_cwb_word;
+  input logic [LINE_WORDS-1:0] tad_spm_cwb_we;
   input logic tad_spm_cwb_gnt;
   input logic [LINE_WORDS-1:0] tad_ppu_wb_mask;
   input logic [EVT_NUM-1:0] tad_spm_evt_single;
-  input logic [TAD_SPM_WORD_AW-1:0] tad_spm_ce_addr;
+  input logic [EVT_NUM*TAD_SPM_WORD_AW-1:0] tad_spm_evt_addr;
   input logic [TAD_SPM_PAIRS*LINE_CODE-1:0] tad_spm_pair_rdata;
   input logic tad_csr_scrub_en;
   input logic tad_res_st_busy;
@@ -160,6 +160,10 @@ module tad_spm_checker (
   else $error("DMA read data late");
   assert property (tad_spm_dma_rvalid |-> $past(tad_spm_dma_gnt && !tad_dma_spm_we, TAD_SPM_RD_LAT))
   else $error("DMA read data without a read grant");
+
+  // A corrected write-back request always writes a word
+  assert property (tad_spm_cwb_req |-> tad_spm_cwb_we != '0)
+  else $error("corrected write-back request with no word to write");
 
   // Nothing granted during the zero-fill, which runs once
   assert property (!tad_spm_filled |-> !(|tad_spm_arb_gnt))
@@ -238,7 +242,7 @@ module tad_spm_checker (
            && tad_dma_spm_addr[0] == word[1])
        || (tad_spm_wb_gnt && tad_ppu_wb_addr == scrub_row && tad_ppu_wb_mask[word])
        || (tad_spm_cwb_gnt && tad_spm_cwb_pair == scrub_pair && tad_spm_cwb_line == scrub_line
-           && tad_spm_cwb_word == word);
+           && tad_spm_cwb_we[word]);
       // The scrub leaves the word of the last injection alone; we take its record of that word
       assign scrub_injected[word] = u_scrub.tad_spm_scrub_inj_valid
                                  && u_scrub.tad_spm_scrub_inj_word == {scrub_row, word[1:0]};
@@ -297,9 +301,13 @@ module tad_spm_checker (
 
   // A port correction pushed at the scrub decode comes from a read granted on
   // another pair, so it never names a word of the scrub's row
-  assert property (scrub_rd_s3 && (|tad_spm_evt_single) |->
-                   tad_spm_ce_addr[TAD_SPM_WORD_AW-1:2] != scrub_row)
-  else $error("corrected write-back pushed for the scrub's row at its decode");
+  generate
+    for (genvar source = 0; source < EVT_NUM; source++) begin : g_push_row
+      assert property (scrub_rd_s3 && tad_spm_evt_single[source] |->
+                       tad_spm_evt_addr[source*TAD_SPM_WORD_AW+2+:TAD_SPM_ROW_AW] != scrub_row)
+      else $error("corrected write-back pushed for the scrub's row at its decode");
+    end
+  endgenerate
 
   // Reported-word table entries are distinct
   logic table_clash;

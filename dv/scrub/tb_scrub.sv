@@ -1340,11 +1340,14 @@ module tb_scrub;
     end_test("corrections", start);
   endtask
 
-  // A second flip in a word whose port correction waits in the queue
-  task automatic test_double_queued();
+  // A second flip in a word whose port correction waits in the queue. With
+  // pair set, the DMA read corrects both words of its beat, x and the word
+  // below it, and both take a second flip while their entry waits.
+  task automatic test_double_queued(input bit pair_words);
     longint start = cycle;
     int row;
     int x;
+    int x0;
     int x2;
     int pair;
     int busy_pair;
@@ -1357,6 +1360,7 @@ module tb_scrub;
     pair = pair_of(row);
     busy_pair = (pair + 3) % 8;
     x = row * 4 + 1;
+    x0 = row * 4;
     x2 = row * 4 + 3;
     for (int k = 0; k < 3; k++) begin
       y[k] = row_in_pair(busy_pair, 440 + 5 * k) * 4 + k;
@@ -1364,6 +1368,7 @@ module tb_scrub;
     end
     flip_bit(x, 20);
     flip_bit(x2, 68);
+    if (pair_words) flip_bit(x0, 33);
     events.delete();
 
     // A reads the three words on the busy pair first, so the correction of x
@@ -1386,6 +1391,7 @@ module tb_scrub;
       begin
         while (cycle + 1 < t_read - 1) idle(1);
         flip_bit(x, 45);
+        if (pair_words) flip_bit(x0, 50);
       end
     join
     idle(SETTLE);
@@ -1404,17 +1410,18 @@ module tb_scrub;
     check(events.size() == 4, $sformatf("%0d port ECC events, four corrected reads", events.size()
           ));
     for (int k = 0; k < 4 && k < events.size(); k++) begin
-      int word = (k < 3) ? y[k] : x;
-      int bit_index = (k < 3) ? 5 + k : 20;
+      int word = (k < 3) ? y[k] : pair_words ? x0 : x;
+      int bit_index = (k < 3) ? 5 + k : pair_words ? 33 : 20;
       check(
           events[k].ce && !events[k].ue && events[k].addr == word
             && events[k].syn == h_col[bit_index],
           $sformatf("port event %0d is the correction of word %0d", k, word));
     end
     check_word(x, "queued correction over a second flip");
+    if (pair_words) check_word(x0, "queued correction of the lower word over a second flip");
     check_word(x2, "scrub correction beside it");
     for (int k = 0; k < 3; k++) check_word(y[k], "queued correction");
-    end_test("double_queued", start);
+    end_test(pair_words ? "double_queued_pair" : "double_queued", start);
   endtask
 
   // A port write between a scrub read and its write-back. B holds the pair
@@ -1759,7 +1766,11 @@ module tb_scrub;
       known = 1'b1;
     end
     if (test_name == "all" || test_name == "double_queued") begin
-      test_double_queued();
+      test_double_queued(1'b0);
+      known = 1'b1;
+    end
+    if (test_name == "all" || test_name == "double_queued_pair") begin
+      test_double_queued(1'b1);
       known = 1'b1;
     end
     if (test_name == "all" || test_name == "newer_write") begin

@@ -39,10 +39,9 @@ module tad_scrub_fv (
   logic [LINE_WORDS-1:0] tad_spm_wb_mask_s1;
   logic tad_spm_inj_hit;
   logic [TAD_SPM_WORD_AW-1:0] tad_spm_inj_word;
-  logic [CWB_ENTRIES-1:0] tad_spm_cwb_held;
+  logic [CWB_ENTRIES*LINE_WORDS-1:0] tad_spm_cwb_held;
   logic [CWB_ENTRIES*PAIR_AW-1:0] tad_spm_cwb_held_pair;
   logic [CWB_ENTRIES*LINE_AW-1:0] tad_spm_cwb_held_line;
-  logic [CWB_ENTRIES*2-1:0] tad_spm_cwb_held_word;
   logic [REQ_CWB:0] port_req;
   logic [PAIR_AW-1:0] port_pair[0:REQ_CWB];
   logic [REQ_NUM-1:0] tad_spm_aged;
@@ -94,7 +93,6 @@ module tad_scrub_fv (
       .tad_spm_cwb_held      (tad_spm_cwb_held),
       .tad_spm_cwb_held_pair (tad_spm_cwb_held_pair),
       .tad_spm_cwb_held_line (tad_spm_cwb_held_line),
-      .tad_spm_cwb_held_word (tad_spm_cwb_held_word),
       .tad_spm_scrub_req     (tad_spm_scrub_req),
       .tad_spm_scrub_pair    (tad_spm_scrub_pair),
       .tad_spm_scrub_line    (tad_spm_scrub_line),

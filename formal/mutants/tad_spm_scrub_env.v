@@ -27,7 +27,6 @@ module tad_spm_scrub_env (
     tad_spm_cwb_held,
     tad_spm_cwb_held_pair,
     tad_spm_cwb_held_line,
-    tad_spm_cwb_held_word,
     tad_spm_scrub_req,
     tad_spm_scrub_pair,
     tad_spm_scrub_line,
@@ -73,10 +72,9 @@ module tad_spm_scrub_env (
   input wire [LINE_WORDS-1:0] tad_spm_wb_mask_s1;
   input wire tad_spm_inj_hit;
   input wire [TAD_SPM_WORD_AW-1:0] tad_spm_inj_word;
-  input wire [CWB_ENTRIES-1:0] tad_spm_cwb_held;
+  input wire [CWB_ENTRIES*LINE_WORDS-1:0] tad_spm_cwb_held;
   input wire [CWB_ENTRIES*PAIR_AW-1:0] tad_spm_cwb_held_pair;
   input wire [CWB_ENTRIES*LINE_AW-1:0] tad_spm_cwb_held_line;
-  input wire [CWB_ENTRIES*2-1:0] tad_spm_cwb_held_word;
   output wire tad_spm_scrub_req;
   output wire [PAIR_AW-1:0] tad_spm_scrub_pair;
   output wire [LINE_AW-1:0] tad_spm_scrub_line;
@@ -123,7 +121,6 @@ module tad_spm_scrub_env (
       .tad_spm_cwb_held(tad_spm_cwb_held),
       .tad_spm_cwb_held_pair(tad_spm_cwb_held_pair),
       .tad_spm_cwb_held_line(tad_spm_cwb_held_line),
-      .tad_spm_cwb_held_word(tad_spm_cwb_held_word),
       .tad_spm_scrub_req(tad_spm_scrub_req),
       .tad_spm_scrub_pair(tad_spm_scrub_pair),
       .tad_spm_scrub_line(tad_spm_scrub_line),

@@ -172,9 +172,33 @@ The (72,64) code keeps data in bits 63:0 and check bits in 71:64. The data
 columns of the check matrix are the 56 weight-3 vectors of 8 bits in
 lexicographic order followed by the eight rotations of 0x1F, and check bit
 ``j`` has the column ``1 << j``, so every column is distinct and of odd
-weight. A corrected word waits in a four-entry queue, oldest first; a word
-already queued is not queued twice, and when the queue is full the correction
-is dropped (the word stays correctable and is corrected at its next read).
+weight.
+
+Every corrected word of a read is written back through the corrected
+write-back queue ``tad_spm_cwb``. Its four entries each hold one row: the
+pair and line, a mask of the words to write and the corrected code word of
+each (the decoder's ``dec_code``). Each reading port pushes at most one entry
+per cycle, with all the corrected words of its read, up to four for an A or
+B row and two for a DMA beat, which sit at their own words of the row. The
+reads of DMA, A and B that decode in one cycle can therefore take three
+entries, and they take the free entries in that order. The oldest entry with
+a word left requests its pair and writes all its words in one grant, through
+the pair's word write enables. For example, an A read that corrects words 1
+and 3 of a row pushes one entry with mask 1010, and its grant writes both
+words.
+
+The cancel rule above applies word by word. A write granted in the two
+cycles after the read is still in the pair registers at the push and keeps
+its word out of the entry, a later one takes the word out of its entry, and
+a word that a live entry already holds is not pushed again. When fewer entries are free than ports push, the
+ports last in the order (B, then A) drop their rows. Those words stay
+correctable in the RAM and are corrected again at their next read, so a
+full queue costs a second correction but never data. The code registers have
+no reset and keep old rows, so the mask of each entry is kept twice
+(``tad_spm_cwb_mask`` and ``tad_spm_cwb_mask_copy``), both copies are set
+and cleared together, and a word is written only where both are set. An
+upset of either copy alone then writes nothing.
+
 Write residues are checked on the DMA port and, for the enabled words, on the
 WB port. When several errors are found in one cycle the report names an
 uncorrectable one first, then the lowest port (DMA, A, B), then the lowest

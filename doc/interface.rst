@@ -1301,6 +1301,15 @@ holds the difference of the two address folds, not a bit position. An
 accumulator word that missed its last write (a lost or misdirected write)
 is reported the same way, with 0x38 in ERR_DETAIL when the row is right.
 
+A port read corrects every scratchpad word that holds a single-bit error
+and writes every corrected word back, all those of an A or B row or a DMA
+beat and those of other ports' reads in the same cycle, so the next read of
+each finds no error. A cycle with corrected words counts once in ECC_CE
+however many words it corrects. The write-backs wait in a queue of four
+entries, one per read, and the reads of one cycle take free entries in the
+order DMA, A, B. A read that finds no free entry is not written back, and
+its words stay correctable and are corrected again at their next read.
+
 While INJ_CTRL.ARM is set, the next write to the target word flips code bit
 BIT0, and BIT1 as well when DOUBLE is set, and ARM then clears itself:
 

@@ -27,6 +27,11 @@
   cycle after it, now wins for both targets, and a re-armed scratchpad
   injection is taken by the next write to its word. `ecc_inj_write_race`
   passes and is no longer a known failure.
+- A scratchpad read writes back every word it corrects, all those of an A or
+  B row or a DMA beat and those of other ports' reads in the same cycle,
+  where only the first corrected word of a cycle was written back. The
+  corrected write-back queue holds four rows with a word mask each, kept
+  twice (`ecc_ce_two_words`).
 - Tests: the scrub's functional tests (`scrub_sweep_time`,
   `scrub_ctrl_changes`, `scrub_through_jobs`), its error tests
   (`scrub_ce_resident`, `scrub_misdirect`, `scrub_ue_once`,

@@ -107,7 +107,7 @@ ACTIONS = {
     "FAULT": 25, "FAULTOFF": 26, "WAITEV": 27, "RDSET": 28, "STWAIT": 29, "MEMIDLE": 30,
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
     "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46, "COVER": 47, "BLOST": 48,
-    "MARK": 49, "RDAT": 50, "SPMFLIP": 51, "SPMPEEK": 52,
+    "MARK": 49, "RDAT": 50, "SPMFLIP": 51, "SPMPEEK": 52, "RDWIN": 53,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -357,6 +357,7 @@ class Engine:
         self.acc_poison = False
         self.rd_errors = []
         self.wr_errors = []
+        self.rd_windows = []
         self.inj = None
         self.events = []
         # code bits flipped by the testbench, and the scrub's table of reported words
@@ -578,6 +579,10 @@ class Engine:
 
     # transfers as seen by error injection
     def _axi_check(self, reads, writes):
+        if self.rd_windows:
+            for addr, size in reads:
+                if not any(lo <= addr and addr + size <= hi for lo, hi in self.rd_windows):
+                    return JobError(CAUSE["RD_DECERR"], kind="rd", detail=RESP_DECERR)
         for ranges, regions, kind in ((self.rd_errors, reads, "rd"), (self.wr_errors, writes, "wr")):
             for lo, hi, resp in ranges:
                 for addr, size in regions:
@@ -1357,6 +1362,19 @@ class Test:
         self.act("ERRRANGE", slot, flags, addr, nbytes, note=kind)
         (self.engine.wr_errors if kind == "wr" else self.engine.rd_errors).append(
             (addr, addr + nbytes, resp))
+
+    def read_windows(self, *regions):
+        """Only the ring and the (addr, nbytes) regions may be read: any other
+        read burst fails the test and answers DECERR. No regions lifts the
+        limit."""
+        windows = [(self.ring_base, 128 * self.ring_size)] + list(regions) if regions else []
+        if len(windows) > 8:
+            raise ValueError("the memory model holds 8 read windows")
+        for slot in range(8):
+            addr, nbytes = windows[slot] if slot < len(windows) else (0, 0)
+            self.act("RDWIN", slot, (addr >> 32) & 0xFF, addr, nbytes,
+                     note="read window %d" % slot if nbytes else "no read window %d" % slot)
+        self.engine.rd_windows = [(addr, addr + nbytes) for addr, nbytes in windows]
 
     def clear_error_ranges(self):
         self.act("ERRCLR")

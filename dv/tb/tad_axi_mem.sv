@@ -68,6 +68,11 @@ module tad_axi_mem #(
   logic [1:0] range_resp[RANGES];
   logic [39:0] range_lo[RANGES];
   logic [39:0] range_hi[RANGES];
+  // Read windows: once one is set, a read burst that leaves every window is
+  // an error and answers DECERR
+  bit window_valid[RANGES];
+  logic [39:0] window_lo[RANGES];
+  logic [39:0] window_hi[RANGES];
 
   // Records
   int unsigned rd_hist[256];
@@ -130,6 +135,10 @@ module tad_axi_mem #(
     for (int i = 0; i < RANGES; i++) range_valid[i] = 0;
   endtask
 
+  task automatic clear_windows();
+    for (int i = 0; i < RANGES; i++) window_valid[i] = 0;
+  endtask
+
   task automatic clear_records();
     for (int i = 0; i < 256; i++) begin
       rd_hist[i] = 0;
@@ -153,6 +162,17 @@ module tad_axi_mem #(
         return range_resp[i];
     end
     return 2'b00;
+  endfunction
+
+  function automatic bit inside_windows(input logic [39:0] addr, input logic [7:0] len);
+    logic [39:0] last = addr + {28'd0, len, 4'd0} + 40'd15;
+    bit any = 0;
+    for (int i = 0; i < RANGES; i++) begin
+      if (!window_valid[i]) continue;
+      any = 1;
+      if (window_lo[i] <= addr && last < window_hi[i]) return 1;
+    end
+    return !any;
   endfunction
 
   function automatic int unsigned word_index(input logic [39:0] addr);
@@ -280,6 +300,12 @@ module tad_axi_mem #(
         rq_len[rq_tail] = m_axi_arlen;
         rq_id[rq_tail] = m_axi_arid;
         rq_resp[rq_tail] = burst_resp(m_axi_araddr, m_axi_arlen, 0);
+        if (!inside_windows(m_axi_araddr, m_axi_arlen)) begin
+          $display("ERROR: AR burst %h of %0d beats reads outside every read window at cycle %0d",
+                   m_axi_araddr, m_axi_arlen + 1, cycle);
+          errors++;
+          rq_resp[rq_tail] = 2'b11;
+        end
         rq_time[rq_tail] = cycle;
         rq_tail = (rq_tail + 1) % QUEUE;
         rq_count++;

@@ -17,7 +17,7 @@ module tb_top;
   localparam int A_STWAIT = 29, A_MEMIDLE = 30, A_ZEROSTRB = 31, A_RATE = 32;
   localparam int A_SKIPIF = 40, A_WRAT = 41, A_WEARLY = 42, A_CNTKEEP = 43, A_CNTREL = 44;
   localparam int A_EVCLR = 45, A_EVCHK = 46, A_COVER = 47, A_BLOST = 48;
-  localparam int A_MARK = 49, A_RDAT = 50, A_SPMFLIP = 51, A_SPMPEEK = 52;
+  localparam int A_MARK = 49, A_RDAT = 50, A_SPMFLIP = 51, A_SPMPEEK = 52, A_RDWIN = 53;
 
   // Checks of A_RDAT
   localparam int RDAT_EXACT = 0, RDAT_RANGE = 1, RDAT_RISE = 2, RDAT_KEEP = 3;
@@ -734,6 +734,11 @@ module tb_top;
           mem.range_hi[a] = {b[15:8], c} + 40'(d);
         end
         A_ERRCLR: mem.clear_ranges();
+        A_RDWIN: begin
+          mem.window_valid[a] = d != 0;
+          mem.window_lo[a] = {b[7:0], c};
+          mem.window_hi[a] = {b[7:0], c} + 40'(d);
+        end
         A_DOORBELL: begin
           host.write(CSR_RING_TAIL, a);
           doorbell_cycle = host.write_done_cycle;
@@ -1015,6 +1020,7 @@ module tb_top;
     for (int i = 0; i < MAX_EXPECT; i++) expected[i] = '1;
     mem.clear_memory();
     mem.clear_ranges();
+    mem.clear_windows();
     mem.clear_records();
     mem.load({case_dir, "/dram.hex"});
     $readmemh({case_dir, "/actions.hex"}, actions);

@@ -1920,6 +1920,16 @@ class Test:
         else:
             self.engine.spm_poison.discard(word)
 
+    def read_corrects(self, *byte_addrs):
+        """The next job to end reads these words, each with one flipped bit,
+        corrects them and writes them back, and raises alarm_ce."""
+        for addr in byte_addrs:
+            word = (addr % self.spm_bytes) >> 3
+            if len(self.engine.spm_flips.get(word, ())) != 1:
+                raise ValueError("word %05x holds no single flipped bit" % (word << 3))
+            del self.engine.spm_flips[word]
+        self.engine.events.append("ce")
+
     def spm_code(self, byte_addr, data=None):
         """The clean 72-bit code word that the model expects at byte_addr."""
         word = (byte_addr % self.spm_bytes) >> 3

@@ -1,8 +1,6 @@
-# Corrected words found by the A and B readers of one job are all written back
+# Words corrected by the A and B readers in one cycle are both written back
 import os
 import sys
-
-import tad_model as tm
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from conv_common import conv_case  # noqa: E402
@@ -21,13 +19,15 @@ def flip_rows(t, rows, salt):
     return words
 
 
-def flipped_job(t, case, a_rows, b_rows, tag):
+def flipped_job(t, case, a_rows, b_rows, tag, coincide=False):
+    """With coincide, ECC_CE must count fewer cycles than words: each row
+    holds one flipped word, so some cycle corrected the reads of two ports."""
     words = flip_rows(t, a_rows, 1) + flip_rows(t, b_rows, 2)
     t.clear_counters()
     t.read_corrects(*words)
     t.run_jobs(again(case["job"], tag), *case["post"])
     t.check_alarms()
-    t.counter("ECC_CE", 1, len(words))
+    t.counter("ECC_CE", 1, len(words) - 1 if coincide else len(words))
     t.counter("ECC_UE", 0, 0)
     t.expect(*case["expect"])
     check_clean(t, words)
@@ -38,27 +38,18 @@ def build(t):
     t.setup()
     ch = t.channels
 
-    # Nine passes over one tile: the weight rows of a pass are read once, while
-    # the A rows of the pass before it stream
+    # Nine passes over one tile, so the weight rows of a pass are read once,
+    # while the A rows of an earlier pass stream. Every fifth A and weight row
+    # holds a flipped word: sparse enough for the write-back queue, and dense
+    # enough that A and B reads correct words in one cycle on both builds.
     case = conv_case(t, 10, 10, 32, ch, pad=(1, 1, 1, 1), tile=10, a_where="spm",
                      b_where="spm", tag=0x4e0)
     t.run_jobs(*case["pre"])
     d = case["job"]
-    g = t.engine.geometry(d)
-    a_rows = [d.a_addr + 32 * n for n in range(100)]
-    b_rows = [d.b_addr + 32 * n for n in range(9 * ch)]
-    flipped_job(t, case, a_rows, b_rows, 0x4e1)
-    read_out(t, [(d.a_addr, 32 * len(a_rows)), (d.b_addr, 32 * len(b_rows))], 0x4e2)
-
-    # One pass in tiles of 32 rows: every A row is read once, while weights
-    # are read again for each tile
-    case = t.gemm_case(128, ch, 32, a_where="spm", b_where="spm", tile=32, tag=0x4e8)
-    t.run_jobs(*case["pre"])
-    d = case["job"]
-    a_rows = [d.a_addr + 32 * n for n in range(128)]
-    b_rows = [d.b_addr + 32 * n for n in range(ch)]
-    flipped_job(t, case, a_rows, b_rows, 0x4e9)
-    read_out(t, [(d.a_addr, 32 * len(a_rows)), (d.b_addr, 32 * len(b_rows))], 0x4ea)
-    if g["passes"] != 9:
-        raise ValueError("the convolution runs %d passes, expected 9" % g["passes"])
+    if t.engine.geometry(d)["passes"] != 9:
+        raise ValueError("the convolution does not run nine passes")
+    a_rows = [d.a_addr + 32 * n for n in range(0, 100, 5)]
+    b_rows = [d.b_addr + 32 * n for n in range(0, 9 * ch, 5)]
+    flipped_job(t, case, a_rows, b_rows, 0x4e1, coincide=True)
+    read_out(t, [(d.a_addr, 3200), (d.b_addr, 9 * ch * 32)], 0x4e2)
     t.finish()

@@ -108,7 +108,7 @@ ACTIONS = {
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
     "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46, "COVER": 47, "BLOST": 48,
     "MARK": 49, "RDAT": 50, "SPMFLIP": 51, "SPMPEEK": 52, "MEMHOLD": 53, "AXICNT": 54,
-    "DRAMWR": 55,
+    "DRAMWR": 55, "RDWIN": 56,
 }
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
@@ -367,6 +367,7 @@ class Engine:
         self.acc_poison = False
         self.rd_errors = []
         self.wr_errors = []
+        self.rd_windows = []
         self.inj = None
         self.events = []
         # code bits flipped by the testbench, and the scrub's table of reported words
@@ -589,6 +590,10 @@ class Engine:
 
     # transfers as seen by error injection
     def _axi_check(self, reads, writes):
+        if self.rd_windows:
+            for addr, size in reads:
+                if not any(lo <= addr and addr + size <= hi for lo, hi in self.rd_windows):
+                    return JobError(CAUSE["RD_DECERR"], kind="rd", detail=RESP_DECERR)
         for ranges, regions, kind in ((self.rd_errors, reads, "rd"), (self.wr_errors, writes, "wr")):
             for lo, hi, resp in ranges:
                 for addr, size in regions:
@@ -1391,6 +1396,18 @@ class Test:
     def axi_count(self, name, low, high=None):
         """Handshakes since axi_keep, from low to high (low alone: exactly)."""
         self.act("AXICNT", AXI_COUNTS[name], low, low if high is None else high, note=name)
+    def read_windows(self, *regions):
+        """Only the ring and the (addr, nbytes) regions may be read: any other
+        read burst fails the test and answers DECERR. No regions lifts the
+        limit."""
+        windows = [(self.ring_base, 128 * self.ring_size)] + list(regions) if regions else []
+        if len(windows) > 8:
+            raise ValueError("the memory model holds 8 read windows")
+        for slot in range(8):
+            addr, nbytes = windows[slot] if slot < len(windows) else (0, 0)
+            self.act("RDWIN", slot, (addr >> 32) & 0xFF, addr, nbytes,
+                     note="read window %d" % slot if nbytes else "no read window %d" % slot)
+        self.engine.rd_windows = [(addr, addr + nbytes) for addr, nbytes in windows]
 
     def clear_error_ranges(self):
         self.act("ERRCLR")
@@ -1982,6 +1999,16 @@ class Test:
             self.engine.spm_poison.add(word)
         else:
             self.engine.spm_poison.discard(word)
+
+    def read_corrects(self, *byte_addrs):
+        """The next job to end reads these words, each with one flipped bit,
+        corrects them and writes them back, and raises alarm_ce."""
+        for addr in byte_addrs:
+            word = (addr % self.spm_bytes) >> 3
+            if len(self.engine.spm_flips.get(word, ())) != 1:
+                raise ValueError("word %05x holds no single flipped bit" % (word << 3))
+            del self.engine.spm_flips[word]
+        self.engine.events.append("ce")
 
     def spm_code(self, byte_addr, data=None):
         """The clean 72-bit code word that the model expects at byte_addr."""

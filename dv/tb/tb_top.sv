@@ -18,7 +18,7 @@ module tb_top;
   localparam int A_SKIPIF = 40, A_WRAT = 41, A_WEARLY = 42, A_CNTKEEP = 43, A_CNTREL = 44;
   localparam int A_EVCLR = 45, A_EVCHK = 46, A_COVER = 47, A_BLOST = 48;
   localparam int A_MARK = 49, A_RDAT = 50, A_SPMFLIP = 51, A_SPMPEEK = 52;
-  localparam int A_MEMHOLD = 53, A_AXICNT = 54, A_DRAMWR = 55;
+  localparam int A_MEMHOLD = 53, A_AXICNT = 54, A_DRAMWR = 55, A_RDWIN = 56;
 
   // Handshake counts of A_AXICNT: AR of IDs 0 to 15, then AW and W
   localparam int AXICNT_AW = 16, AXICNT_W = 17;
@@ -783,6 +783,11 @@ module tb_top;
                   i, rise, a[4:0], b, c));
           end
         end
+        A_RDWIN: begin
+          mem.window_valid[a] = d != 0;
+          mem.window_lo[a] = {b[7:0], c};
+          mem.window_hi[a] = {b[7:0], c} + 40'(d);
+        end
         A_DOORBELL: begin
           host.write(CSR_RING_TAIL, a);
           doorbell_cycle = host.write_done_cycle;
@@ -1064,6 +1069,7 @@ module tb_top;
     for (int i = 0; i < MAX_EXPECT; i++) expected[i] = '1;
     mem.clear_memory();
     mem.clear_ranges();
+    mem.clear_windows();
     mem.clear_records();
     mem.load({case_dir, "/dram.hex"});
     $readmemh({case_dir, "/actions.hex"}, actions);

@@ -1343,12 +1343,13 @@ class Test:
         self.act("WAIT", cycles)
 
     def memcfg(self, latency=150, bp_aw=0, bp_w=0, bp_b=0, bp_ar=0, bp_r=0, seed=1, w_early=False,
-               hold_ar=False):
+               hold_ar=False, hold_w=False, hold_b=False, hold_r=False):
         """Latency in cycles, backpressure as stall probability out of 256.
-        With w_early the memory takes W beats before their AW, and with
-        hold_ar it takes no AR until the next memcfg."""
+        With w_early the memory takes W beats before their AW, and a hold
+        flag stops its channel (AR, W, B or R) until the next memcfg."""
         packed = bp_aw | bp_w << 8 | bp_b << 16 | bp_ar << 24
-        flags = (256 if w_early else 0) | (512 if hold_ar else 0)
+        flags = (256 if w_early else 0) | (512 if hold_ar else 0) | (1024 if hold_w else 0) \
+            | (2048 if hold_b else 0) | (4096 if hold_r else 0)
         self.act("MEMCFG", latency, packed, bp_r | flags, seed)
 
     def error_range(self, slot, kind, resp, addr, nbytes):

@@ -718,11 +718,11 @@ module tb_top;
         A_MEMCFG: begin
           mem.latency = a;
           mem.bp_aw = b[7:0];
-          mem.bp_w = b[15:8];
-          mem.bp_b = b[23:16];
-          // bit 9 of c holds AR until the next MEMCFG
+          // bits 9 to 12 of c hold AR, W, B and R until the next MEMCFG
+          mem.bp_w = c[10] ? 256 : b[15:8];
+          mem.bp_b = c[11] ? 256 : b[23:16];
           mem.bp_ar = c[9] ? 256 : b[31:24];
-          mem.bp_r = c[7:0];
+          mem.bp_r = c[12] ? 256 : c[7:0];
           mem.w_early = c[8];
           mem.lfsr = {32'h9e37_79b9, d} | 64'h1;
         end

@@ -67,6 +67,7 @@ module tad_dma (
     tad_dma_df_beat_last,
     tad_dma_df_resp,
     tad_cmd_dma_abort,
+    tad_safe_fatal,
     tad_dma_idle,
     tad_dma_spm_req,
     tad_dma_spm_we,
@@ -176,6 +177,7 @@ module tad_dma (
   output wire [1:0] tad_dma_df_resp;
   // abort and drain
   input wire tad_cmd_dma_abort;
+  input wire tad_safe_fatal;
   output wire tad_dma_idle;
   // scratchpad port
   output wire tad_dma_spm_req;
@@ -212,6 +214,13 @@ module tad_dma (
   output wire tad_dma_data_wr_granted;
   output wire tad_dma_data_r_empty;
   output wire tad_dma_data_w_idle;
+
+  // The abort is held through the fatal state, so that the DMA flushes what
+  // the aborted job left and never takes a beat of the drain. The burst
+  // tracker in tad_safe completes the bursts on m_axi by itself.
+  wire tad_dma_abort;
+
+  assign tad_dma_abort = tad_cmd_dma_abort || tad_safe_fatal;
 
   tad_dma_ctrl u_ctrl (
       .clk                    (clk),
@@ -270,7 +279,7 @@ module tad_dma (
       .tad_cmd_df_valid       (tad_cmd_df_valid),
       .tad_dma_df_ready       (tad_dma_df_ready),
       .tad_cmd_df_addr        (tad_cmd_df_addr),
-      .tad_cmd_dma_abort      (tad_cmd_dma_abort),
+      .tad_cmd_dma_abort      (tad_dma_abort),
       .tad_dma_idle           (tad_dma_idle),
       .tad_dma_ctrl_r_keep    (tad_dma_ctrl_r_keep),
       .tad_dma_ctrl_r_spm     (tad_dma_ctrl_r_spm),
@@ -306,7 +315,8 @@ module tad_dma (
       .tad_dma_df_beat        (tad_dma_df_beat),
       .tad_dma_df_beat_last   (tad_dma_df_beat_last),
       .tad_dma_df_resp        (tad_dma_df_resp),
-      .tad_cmd_dma_abort      (tad_cmd_dma_abort),
+      .tad_cmd_dma_abort      (tad_dma_abort),
+      .tad_safe_fatal         (tad_safe_fatal),
       .tad_dma_ctrl_r_keep    (tad_dma_ctrl_r_keep),
       .tad_dma_ctrl_r_spm     (tad_dma_ctrl_r_spm),
       .tad_dma_ctrl_r_done    (tad_dma_ctrl_r_done),

@@ -21,6 +21,7 @@ module tad_dma_data (
     tad_dma_df_beat_last,
     tad_dma_df_resp,
     tad_cmd_dma_abort,
+    tad_safe_fatal,
     tad_dma_ctrl_r_keep,
     tad_dma_ctrl_r_spm,
     tad_dma_ctrl_r_done,
@@ -90,6 +91,7 @@ module tad_dma_data (
   output wire tad_dma_df_beat_last;
   output wire [1:0] tad_dma_df_resp;
   input wire tad_cmd_dma_abort;
+  input wire tad_safe_fatal;
   // From the control
   input wire tad_dma_ctrl_r_keep;
   input wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_r_spm;
@@ -216,7 +218,9 @@ module tad_dma_data (
   end
 
   // R acceptance, descriptor beats bypass the FIFO
-  assign m_axi_rready = !tad_dma_data_r_full;
+  // No R beat is taken in the cycle the self-test beat enters the FIFO,
+  // because the self-test entry takes the push in place of the beat.
+  assign m_axi_rready = !tad_dma_data_r_full && !tad_res_st_dma_go;
   assign tad_dma_data_r_beat = m_axi_rvalid && m_axi_rready;
   assign tad_dma_data_r_desc = (m_axi_rid == TAD_ARID_DESC);
   assign tad_dma_data_r_push = (tad_dma_data_r_beat && !tad_dma_data_r_desc && tad_dma_ctrl_r_keep)
@@ -398,16 +402,22 @@ module tad_dma_data (
       .count    (tad_dma_data_wq_fifo_count_unused)
   );
 
-  // Beats left behind by an abort are dropped once no AW is left to serve
-  assign tad_dma_data_w_send = !tad_dma_data_wq_empty && !tad_dma_data_w_empty
+  // Beats left behind by an abort are dropped once no AW is left to serve.
+  // In the fatal state the burst tracker owns W, so every queued beat and
+  // burst length is dropped at once, except the self-test beat in its step.
+  assign tad_dma_data_w_send = !tad_safe_fatal && !tad_dma_data_wq_empty && !tad_dma_data_w_empty
                              && (!tad_dma_data_w_valid_s1 || m_axi_wready);
-  assign tad_dma_data_w_flush = tad_cmd_dma_abort && tad_dma_data_wq_empty && !tad_dma_data_w_empty;
+  assign tad_dma_data_w_flush = !tad_res_st_dma_step && !tad_dma_data_w_empty
+                              && (tad_safe_fatal || (tad_cmd_dma_abort && tad_dma_data_wq_empty));
   assign tad_dma_data_st_drop = tad_res_st_dma_step && tad_dma_data_wq_empty && !tad_dma_data_w_empty;
   assign tad_dma_data_w_pop = tad_dma_data_w_send || tad_dma_data_w_flush || tad_dma_data_st_drop;
-  assign tad_dma_data_wq_pop = tad_dma_data_w_send && (tad_dma_data_w_beat + 6'd1 == tad_dma_data_wq_head);
+  assign tad_dma_data_wq_pop = (tad_dma_data_w_send && (tad_dma_data_w_beat + 6'd1 == tad_dma_data_wq_head))
+                             || (tad_safe_fatal && !tad_dma_data_wq_empty);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tad_dma_data_w_beat <= {BEATS_BITS{1'b0}};
+    end else if (tad_safe_fatal) begin
       tad_dma_data_w_beat <= {BEATS_BITS{1'b0}};
     end else if (tad_dma_data_w_send) begin
       tad_dma_data_w_beat <= tad_dma_data_wq_pop ? {BEATS_BITS{1'b0}} : tad_dma_data_w_beat + 6'd1;

@@ -749,6 +749,11 @@ module tad_safe (
 
   assign tad_spm_scrub_ue = |tad_spm_scrub_ue_count;
 
+  // DMA abort, held through the fatal state as in tad_dma
+  wire tad_safe_dma_abort;
+
+  assign tad_safe_dma_abort = tad_cmd_dma_abort || tad_safe_fatal;
+
   tad_safe_alarm u_alarm (
       .clk(clk),
       .rst_n(rst_n),
@@ -973,7 +978,7 @@ module tad_safe (
       .tad_cmd_wr_spm_pstride(tad_cmd_wr_spm_pstride),
       .tad_cmd_df_valid(tad_cmd_df_valid),
       .tad_cmd_df_addr(tad_cmd_df_addr),
-      .tad_cmd_dma_abort(tad_cmd_dma_abort),
+      .tad_cmd_dma_abort(tad_safe_dma_abort),
       .tad_dma_data_wseq_ready(tad_dma_data_wseq_ready),
       .tad_dma_data_rd_done(tad_dma_data_rd_done),
       .tad_dma_data_wr_granted(tad_dma_data_wr_granted),

@@ -985,6 +985,7 @@ module tad_top (
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
+      .tad_safe_fatal(tad_safe_fatal),
       .tad_dma_idle(tad_dma_idle),
       .tad_dma_spm_req(tad_dma_spm_req),
       .tad_dma_spm_we(tad_dma_spm_we),

@@ -38,7 +38,13 @@ module tad_dma_checker #(
     input logic                 tad_spm_dma_gnt,
     input logic                 tad_dma_rd_done,
     input logic                 tad_dma_wr_done,
-    input logic                 tad_cmd_dma_abort
+    input logic                 tad_cmd_dma_abort,
+    input logic                 tad_safe_fatal,
+    input logic                 tad_dma_ctrl_r_keep,
+    input logic                 tad_res_st_dma_go,
+    input logic                 tad_dma_data_r_empty,
+    input logic                 tad_dma_data_w_empty,
+    input logic                 tad_dma_data_wq_empty
 );
 
   int rd_outstanding;
@@ -92,5 +98,21 @@ module tad_dma_checker #(
 
   a_no_done_in_abort :
   assert property (@(posedge clk) disable iff (!rst_n) tad_cmd_dma_abort |=> !(tad_dma_rd_done || tad_dma_wr_done));
+
+  // The self-test beat enters data FIFOs that hold nothing else, and no R
+  // beat is taken in its cycle
+  a_st_r_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_res_st_dma_go |-> !(m_axi_rvalid && m_axi_rready));
+  a_st_fifos_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_res_st_dma_go |-> tad_dma_data_r_empty && tad_dma_data_w_empty && tad_dma_data_wq_empty);
+
+  // In the fatal state no R beat is kept and no new W beat is offered
+  a_fatal_r_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_safe_fatal && m_axi_rvalid && m_axi_rready |-> !tad_dma_ctrl_r_keep);
+  a_fatal_w_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tad_safe_fatal && (!m_axi_wvalid || m_axi_wready) |=> !m_axi_wvalid);
 
 endmodule

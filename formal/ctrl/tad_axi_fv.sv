@@ -42,6 +42,7 @@ module tad_axi_fv (
   logic tad_cmd_df_valid;
   logic [39:0] tad_cmd_df_addr;
   logic tad_cmd_dma_abort;
+  logic tad_safe_fatal;
   logic tad_spm_dma_gnt;
   logic tad_spm_dma_rvalid;
   logic [127:0] tad_spm_dma_rdata;
@@ -182,6 +183,7 @@ module tad_axi_fv (
       .tad_dma_df_beat_last(tad_dma_df_beat_last),
       .tad_dma_df_resp(tad_dma_df_resp),
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
+      .tad_safe_fatal(tad_safe_fatal),
       .tad_dma_idle(tad_dma_idle),
       .tad_dma_spm_req(tad_dma_spm_req),
       .tad_dma_spm_we(tad_dma_spm_we),

@@ -1785,6 +1785,16 @@ keeps the channel until it is taken. Once nothing is owed it sets
 ``STATUS.DRAINED``. If its counts ever stop describing the bus (a response
 with none owed, or a beat count overflow) it never sets DRAINED.
 
+The DMA takes no part in this drain. ``tad_dma`` and the lockstep copy of its
+control see ``tad_cmd_dma_abort`` or ``tad_safe_fatal`` as their abort, so
+the abort stays on through the fatal state although the job has ended. The
+control keeps its queues flushed and drops every R beat, which therefore
+never reaches the scratchpad. The data path drops the W beats and burst
+lengths still queued and offers no further W beat. A beat it offered before
+the fatal state and that the tracker no longer passes stays in the output
+register, unused. The data path is thus empty within a few cycles of the
+fatal state, so a self-test can run at any point of the drain.
+
 For example, an upset that makes the DMA data path end a 32-beat burst after
 16 beats leaves the memory waiting. The tracker flags the missing ``wlast``,
 the job is aborted, and since the DMA cannot finish the burst the abort runs
@@ -2005,11 +2015,13 @@ After the element-wise pair has settled in the same way, the sequencer pulses
 ``tad_res_st_dma_go`` and
 holds ``tad_res_st_dma_step`` for the DMA step. ``tad_dma_data`` then takes
 a zero beat into the R FIFO in place of an R beat, through the same residue
-generator, and writes it to the first 16 bytes of the output row through
+generator, and keeps ``rready`` low in that cycle so that no R beat is lost
+to it. It writes the beat to the first 16 bytes of the output row through
 the scratchpad DMA port, whose write check is inverted. It also reads that
 beat back into the W FIFO with a request of its own, and drops it at the
-head with the W check inverted, instead of sending it on W. Neither
-transfer appears on ``m_axi`` or in the done and grant pulses that
+head with the W check inverted, instead of sending it on W. The W FIFO
+drop of an abort or of the fatal state leaves the beat alone during the
+step. Neither transfer appears on ``m_axi`` or in the done and grant pulses that
 ``tad_dma_ctrl`` counts. ``tad_spm_st_dma_all`` and ``tad_dma_st_w_all``
 pulse when all four words of the beat failed their check.
 

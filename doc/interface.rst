@@ -901,9 +901,11 @@ comparator, and it expects every one of these checkers to raise its alarm.
 Its steps are described in the microarchitecture document. It starts in the
 cycle after the zero-fill ends, and again when software writes
 ``CTRL.SELFTEST`` while no job is open, in the halted and the fatal state as
-well. An ignored write sets nothing, so a driver clears IRQ_STATUS.STDONE
-before the write and takes a STDONE that is still clear after the longest
-self-test time as an ignored request.
+well. In the fatal state it can run before, during or after the drain of the
+bus (see Fatal state), with the same result and timing. An ignored write
+sets nothing, so a driver clears IRQ_STATUS.STDONE before the write and
+takes a STDONE that is still clear after the longest self-test time as an
+ignored request.
 
 From a ``CTRL.SELFTEST`` write to IRQ_STATUS.STDONE it takes 1,053 cycles on
 the large build and 991 on the small, and STATUS.STDONE is first set about
@@ -1192,8 +1194,9 @@ In the fatal state the engine completes every burst already accepted on
 ``m_axi`` by itself: no new address is issued (one already presented stays
 valid until accepted), the missing write beats of each accepted burst are
 sent with all strobes low and ``wlast`` on the burst's last beat, and every
-read beat and write response is accepted. When nothing is in flight,
-``STATUS.DRAINED`` is set and the engine can be reset alone, without the
+read beat and write response is accepted. A read beat accepted in the fatal
+state is discarded and never written to the scratchpad. When nothing is in
+flight, ``STATUS.DRAINED`` is set and the engine can be reset alone, without the
 interconnect. DRAINED rises two cycles after the last response of those
 bursts, at most 16 reads and 8 writes of up to 32 beats, so a driver waits
 as long as its interconnect takes to complete that many. If the engine's

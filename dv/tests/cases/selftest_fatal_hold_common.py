@@ -28,12 +28,12 @@ def selftest(t, release, write):
     """release is "before", "after" or the cycles from the CTRL.SELFTEST
     response to the release. The self-test passes and leaves ALARM, the
     counters and the bus as they were."""
-    for name in KEPT:
-        t.act("CNTKEEP", tm.COUNTERS.index(name))
     drained = tm.ST_FATAL | tm.ST_DRAINED
     if release == "before":
         t.mem_hold(note="release")
         t.act("POLL", tm.CSR["STATUS"], drained, drained, 4000, note="drained before")
+    for name in KEPT:
+        t.act("CNTKEEP", tm.COUNTERS.index(name))
     t.axi_keep("ar_data", "ar_desc", "aw", "w")
 
     t.wr("IRQ_ENABLE", tm.IRQ_STDONE)
@@ -51,8 +51,13 @@ def selftest(t, release, write):
     t.rd("SELFTEST_FIRED", tm.FIRED_REACHED)
     t.rd("ALARM", t.alarm, note="ALARM as before")
     t.check_alarms()
+    # The memory held W from the job's first beat, so one W beat of the DMA
+    # was on the bus when the engine turned fatal. It counts in DMA_WR_BYTES
+    # when a release inside the self-test lets the memory take it.
     for name in KEPT:
-        t.act("CNTREL", tm.COUNTERS.index(name), 0, 0, note=name + " unchanged")
+        held_beat = 16 if (write and isinstance(release, int) and name == "DMA_WR_BYTES") else 0
+        t.act("CNTREL", tm.COUNTERS.index(name), held_beat, held_beat,
+              note=name + (" up by the held DMA beat" if held_beat else " unchanged"))
     t.axi_count("ar_data", 0)
     t.axi_count("ar_desc", 0)
     t.axi_count("aw", 0)

@@ -32,6 +32,22 @@
   where only the first corrected word of a cycle was written back. The
   corrected write-back queue holds four rows with a word mask each, kept
   twice (`ecc_ce_two_words`).
+- An AXI error response fails the running job from the cycle after its
+  handshake, where it used to count only once its side had drained. An abort
+  is then pending, so the watchdog covers a drain whose responses never come,
+  a later CTRL.ABORT leaves the job with the bus error, and the error's
+  address and response are kept. A later DECERR of the same transfer still
+  raises the cause to DECERR, and ERR_DETAIL then holds 3.
+- A job that is open when ENABLE rises ends without moving the head from
+  zero, so a restarted ring runs nothing stale, and every job end reports
+  the job's own ring index in LAST_JOB. A job that ends with DESC_RD reports
+  tag 0, whichever descriptor beat failed.
+- In the fatal state the DMA abort is held, so the DMA keeps no read beat
+  and drops its queued write beats and burst lengths while the burst
+  tracker completes the bus. A self-test run before, during or after that
+  drain passes and leaves ALARM and the counters as they were.
+- A tile that lies wholly in the bottom padding loads input row 0, as a tile
+  in the top padding does, instead of a row past the tensor.
 - Tests: the scrub's functional tests (`scrub_sweep_time`,
   `scrub_ctrl_changes`, `scrub_through_jobs`), its error tests
   (`scrub_ce_resident`, `scrub_misdirect`, `scrub_ue_once`,
@@ -42,6 +58,26 @@
   A control proof that the scrub is never granted a pair that another
   requester asks for (`spm_scrub_grant`). Twelve mutant rows drawn from the
   new and changed lines.
+- Tests of these mends, each failing on the earlier RTL:
+  `axi_err_read_then_abort`, `axi_err_write_then_abort`,
+  `axi_err_read_held`, `axi_err_write_held`, `ring_enable_restart`,
+  `desc_read_error_tag`, `selftest_fatal_read`, `selftest_fatal_write`,
+  `selftest_fatal_held_read`, `selftest_fatal_held_write`,
+  `conv_pad_only_tile`, `conv_pad_no_foreign_read`, `conv_pad_outer_tiles`,
+  `dwconv_pad_no_foreign_read`, `ecc_ce_two_words`, `ecc_ce_row_writeback`
+  and `ecc_ce_two_ports`, with new cases in the scratchpad and scrub unit
+  testbenches. `ecc_ce_dense_rows` (a corrected word in every row) is a
+  known failure, because reads that find the write-back queue full are not
+  written back. `desc_checks_zero_size` checks RANGE and SHAPE of resident
+  regions with a zero size, which the reference model now counts as one.
+  The memory model can hold a channel, fail a single read beat and refuse
+  reads outside given windows.
+- Constraints: a unit laid out alone times its synchronized reset as a
+  synchronous input, with recovery and removal checks at both corners, and
+  only the reset synchronizers' clears are false paths. Outputs have a
+  minimum delay of -50 ps, so the 50 ps that every input assumes is held by
+  its driver. The layout and synthesis reports fail on any miss beyond a
+  listed allowance.
 - Measured: GEMM 91.0% and convolution 76.7% with and without the scrub
   (`make test`); safety share 13.92% small and 12.04% large
   (`make synth-small`, `make synth-large`); `tad_res`, `tad_safe`,

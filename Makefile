@@ -202,13 +202,13 @@ pnr: $(addprefix pnr-small-,$(PNR_UNITS)) $(addprefix pnr-large-,$(PNR_LARGE_UNI
 pnr-small pnr-large: pnr-%:
 	$(call PNR_SYNTH,$*,tad_top,$(OUT)/pnr-$*)
 	$(call PNR_FLOW,tad_top,$(OUT)/pnr-$*)
-	$(PYTHON) syn/pnr/report.py $(OUT)/pnr-$* tad_top --summary $(OUT)/pnr-$*/summary.txt
+	$(PYTHON) syn/pnr/report.py $(OUT)/pnr-$* tad_top --build $* --summary $(OUT)/pnr-$*/summary.txt
 
 pnr-small-% pnr-large-%:
 	$(eval PNR_BUILD := $(word 2,$(subst -, ,$@)))
 	$(call PNR_SYNTH,$(PNR_BUILD),$*,$(OUT)/$@)
 	$(call PNR_FLOW,$*,$(OUT)/$@)
-	$(PYTHON) syn/pnr/report.py $(OUT)/$@ $* --summary $(OUT)/$@/summary.txt
+	$(PYTHON) syn/pnr/report.py $(OUT)/$@ $* --build $(PNR_BUILD) --summary $(OUT)/$@/summary.txt
 
 # Routed netlists against the RTL, after the layout of the same name
 eqcheck: $(addprefix eqcheck-small-,$(PNR_UNITS)) $(addprefix eqcheck-large-,$(PNR_LARGE_UNITS))

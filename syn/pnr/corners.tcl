@@ -1,17 +1,30 @@
-# Worst setup and hold slack of each corner apart, since the final report
-# gives only the worst path over both
+# Worst slack of each check at each corner apart, since the final report
+# gives only the worst path over both. Recovery and removal are the setup and
+# hold checks at the asynchronous clears, which the timer keeps in a path
+# group of their own, so they are reported apart from the data paths.
 
 set corner_file [open [file join $::env(REPORTS_DIR) 6_corners.rpt] w]
+puts $corner_file "recovery and removal checks $::sta_recovery_removal_checks_enabled"
+
+set async_groups {asynchronous}
+set data_groups {}
+foreach group [sta::path_group_names] {
+  if { $group ni {asynchronous unconstrained} } {
+    lappend data_groups $group
+  }
+}
 
 foreach corner $::env(CORNERS) {
-  foreach {delay check} {max setup min hold} {
-    set worst [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
-    set failing [find_timing_paths -path_delay $delay -corner $corner -slack_max 0.0 \
-      -group_path_count 1000000 -endpoint_path_count 1]
+  foreach {delay check groups} [list max setup $data_groups min hold $data_groups \
+                                  max recovery $async_groups min removal $async_groups] {
+    set worst [find_timing_paths -path_delay $delay -corner $corner -path_group $groups \
+      -group_path_count 1]
     if { [llength $worst] == 0 } {
       puts $corner_file "corner $corner $check none"
       continue
     }
+    set failing [find_timing_paths -path_delay $delay -corner $corner -path_group $groups \
+      -slack_max 0.0 -group_path_count 1000000 -endpoint_path_count 1]
     # one path per group, so the worst is the least of them
     set slack [get_property [lindex $worst 0] slack]
     foreach path $worst {
@@ -64,4 +77,15 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -from [all_inputs -no_clocks] -to [all_outputs] \
     -group_path_count 1 -endpoint_path_count 1 -format full_clock_expanded -fields {slew cap fanout} \
     -digits 1 >> $hold_file
+}
+
+# Worst recovery and removal path of each corner
+set reset_file [file join $::env(REPORTS_DIR) 6_reset_paths.rpt]
+close [open $reset_file w]
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -path_group asynchronous \
+      -group_path_count 1 -endpoint_path_count 1 -format full_clock_expanded \
+      -fields {slew cap fanout} -digits 1 >> $reset_file
+  }
 }

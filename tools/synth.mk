@@ -14,4 +14,5 @@ synth-large synth-small: synth-%:
 	TMPDIR=/tmp SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_SEED=$(SYNTH_SEED) $(SYNTH) tools/synth.tcl rtl/tad_$*.f tad_top \
 		$(OUT)/synth-$* $(SYNTH_SDC) > $(OUT)/synth-$*/synth.log 2>&1 \
 		|| (tail -20 $(OUT)/synth-$*/synth.log; exit 1)
-	$(PYTHON) tools/synth_report.py $(OUT)/synth-$* --log $(OUT)/synth-$*/synth.log --sources rtl/tad_$*.f
+	$(PYTHON) tools/synth_report.py $(OUT)/synth-$* --log $(OUT)/synth-$*/synth.log --sources rtl/tad_$*.f \
+		--build $*

@@ -21,6 +21,23 @@ SAFETY = re.compile(r"^(tad_res\w*|tad_secded\w+|tad_[a-z]+_res_\w+|tad_safe\w*|
 MACRO = re.compile(r"^(fakeram|fakeregfile)")
 FLOP = re.compile(r"^\s+((?:DFF|SDF|DHL|DLL)\w*)\s+(\\\S+|\S+)\s*\(")
 REGS = Path(__file__).resolve().parent.parent / "syn" / "safety_regs.txt"
+ALLOWANCES = Path(__file__).resolve().parent.parent / "syn" / "allowances.txt"
+SHARE_LIMIT = 15.0
+
+
+def read_allowances(path, build, top):
+    """Known setup miss of this run from syn/allowances.txt: (least slack, most ends, reason)."""
+    if not path.exists():
+        return None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split(None, 6)
+        if len(fields) < 7:
+            sys.exit(f"{path}:{number}: expected step, build, unit, check, slack, ends and reason")
+        if fields[:4] == ["synth", build, top, "setup"]:
+            return float(fields[4]), int(fields[5]), fields[6]
+    return None
 
 
 def base_name(module):
@@ -289,6 +306,8 @@ def main():
     parser.add_argument("--log", type=Path)
     parser.add_argument("--regs", type=Path, default=REGS)
     parser.add_argument("--sources", type=Path, help="file list of the run, to find safety modules not kept")
+    parser.add_argument("--build", required=True, help="build of the run, as the allowances name it")
+    parser.add_argument("--allowances", type=Path, default=ALLOWANCES)
     args = parser.parse_args()
     run = args.run_dir
     out = []
@@ -298,9 +317,13 @@ def main():
         for line in args.log.read_text().splitlines():
             if re.search(r"\[FLOW-04[02]\]", line):
                 out.append("estimate: " + line.split("] ", 1)[1])
+    worst = None
     for line in (run / "results.txt").read_text().splitlines():
         if re.match(r"^(worst|total negative) slack ", line):
             out.append(f"ideal-clock timing: {line}")
+        value = re.match(r"^worst slack (-?[\d.]+)$", line)
+        if value:
+            worst = float(value.group(1))
     failing = read_failing(run / "endpoints.txt")
     listed = len((run / "endpoints.txt").read_text().splitlines())
     out.append(f"ideal-clock failing endpoints: {sum(failing.values())}"
@@ -369,9 +392,28 @@ def main():
     out.append(f"safety logic {safety_total:.1f} um2 = {share:.2f}% of standard-cell area")
     out.append("not counted: check bits and residues stored in RAM macros, and residue logic"
                " written inline in other units")
-    out.append(f"target: safety logic under 15%: {'met' if share < 15 else 'missed'}")
+    out.append(f"target: safety logic under {SHARE_LIMIT:.0f}%: {'met' if share < SHARE_LIMIT else 'missed'}")
     for error in errors:
         out.append(f"error: {error}")
+    out.append("")
+
+    # Sign-off: the share under its limit, and no negative slack or failing
+    # endpoint beyond a known miss of syn/allowances.txt
+    misses = []
+    if share >= SHARE_LIMIT:
+        misses.append(f"safety share {share:.2f}%, not under {SHARE_LIMIT:.0f}%")
+    ends = sum(failing.values())
+    allowed = read_allowances(args.allowances, args.build, args.top)
+    if worst is None:
+        misses.append("no timed path, so the worst slack is unknown")
+    elif worst < 0 or ends:
+        least, most, reason = allowed or (0.0, 0, None)
+        if worst < least or ends > most:
+            misses.append(f"worst setup slack {worst:.1f} ps, {ends} failing endpoints")
+        else:
+            out.append(f"allowed: worst setup slack {worst:.1f} ps, {ends} failing endpoints"
+                       f" (at most {least:.1f} ps and {most}: {reason})")
+    out.append("sign-off: " + ("met" if not misses else "missed: " + "; ".join(misses)))
     out.append("")
 
     # Paths
@@ -387,6 +429,8 @@ def main():
     sys.stdout.write(text)
     if errors:
         sys.exit(f"{args.regs}: {len(errors)} errors in the register count")
+    if misses:
+        sys.exit("synthesis sign-off missed: " + "; ".join(misses))
 
 
 if __name__ == "__main__":

@@ -59,7 +59,10 @@ endif
 # routing and extraction take from hold after the last repair. The small
 # tad_acc reaches the cap as well, with outputs short at BC, and the large
 # tad_spm leaves its grants and outputs short at BC after the one repair.
-ifneq ($(filter $(TAD_RUN),pnr-large-tad_acc pnr-large-tad_opf pnr-small-tad_acc pnr-large-tad_spm),)
+# Outputs held for 50 ps take the small tad_opf to the cap too, and the small
+# tad_ppu, laid out after it, has the same settings.
+ifneq ($(filter $(TAD_RUN),pnr-large-tad_acc pnr-large-tad_opf pnr-small-tad_acc pnr-large-tad_spm \
+	pnr-small-tad_opf pnr-small-tad_ppu),)
 export POST_CTS_TCL       = $(abspath $(PNR_DIR)/hold_repair.tcl)
 export HOLD_SLACK_MARGIN  = 25
 endif

@@ -37,6 +37,13 @@
   A control proof that the scrub is never granted a pair that another
   requester asks for (`spm_scrub_grant`). Twelve mutant rows drawn from the
   new and changed lines.
+- Unit layouts time the synchronized reset. A unit's `rst_n` port has the
+  port budgets, so recovery and removal are checked at WC and BC, and only
+  the clears of the reset synchronizers are cut. Outputs are held for the
+  50 ps that inputs count on (output minimum delay -50 ps). The layout and
+  synthesis reports fail on any negative slack, failing endpoint, router
+  violation or unrouted net, and on a safety share of 15% or more, unless
+  `syn/allowances.txt` lists the miss with its figures.
 - Measured: GEMM 91.0% and convolution 76.7% with and without the scrub
   (`make test`); safety share 13.92% small and 12.04% large
   (`make synth-small`, `make synth-large`); `tad_res`, `tad_safe`,

@@ -195,7 +195,7 @@ upsets:
 # of the small build, with tad_array by stage (tad_mac), and the units of the
 # large build whose size differs.
 PNR_UNITS := tad_csr tad_cmd tad_dma tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe tad_res
-PNR_LARGE_UNITS := tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe tad_res
+PNR_LARGE_UNITS := tad_csr tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe tad_res
 
 pnr: $(addprefix pnr-small-,$(PNR_UNITS)) $(addprefix pnr-large-,$(PNR_LARGE_UNITS))
 

@@ -195,20 +195,20 @@ upsets:
 # of the small build, with tad_array by stage (tad_mac), and the units of the
 # large build whose size differs.
 PNR_UNITS := tad_csr tad_cmd tad_dma tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe tad_res
-PNR_LARGE_UNITS := tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe tad_res
+PNR_LARGE_UNITS := tad_csr tad_spm tad_opf tad_mac tad_acc tad_ppu tad_safe tad_res
 
 pnr: $(addprefix pnr-small-,$(PNR_UNITS)) $(addprefix pnr-large-,$(PNR_LARGE_UNITS))
 
 pnr-small pnr-large: pnr-%:
 	$(call PNR_SYNTH,$*,tad_top,$(OUT)/pnr-$*)
 	$(call PNR_FLOW,tad_top,$(OUT)/pnr-$*)
-	$(PYTHON) syn/pnr/report.py $(OUT)/pnr-$* tad_top --summary $(OUT)/pnr-$*/summary.txt
+	$(PYTHON) syn/pnr/report.py $(OUT)/pnr-$* tad_top --build $* --summary $(OUT)/pnr-$*/summary.txt
 
 pnr-small-% pnr-large-%:
 	$(eval PNR_BUILD := $(word 2,$(subst -, ,$@)))
 	$(call PNR_SYNTH,$(PNR_BUILD),$*,$(OUT)/$@)
 	$(call PNR_FLOW,$*,$(OUT)/$@)
-	$(PYTHON) syn/pnr/report.py $(OUT)/$@ $* --summary $(OUT)/$@/summary.txt
+	$(PYTHON) syn/pnr/report.py $(OUT)/$@ $* --build $(PNR_BUILD) --summary $(OUT)/$@/summary.txt
 
 # Routed netlists against the RTL, after the layout of the same name
 eqcheck: $(addprefix eqcheck-small-,$(PNR_UNITS)) $(addprefix eqcheck-large-,$(PNR_LARGE_UNITS))

@@ -72,12 +72,13 @@
   regions with a zero size, which the reference model now counts as one.
   The memory model can hold a channel, fail a single read beat and refuse
   reads outside given windows.
-- Constraints: a unit laid out alone times its synchronized reset as a
-  synchronous input, with recovery and removal checks at both corners, and
-  only the reset synchronizers' clears are false paths. Outputs have a
-  minimum delay of -50 ps, so the 50 ps that every input assumes is held by
-  its driver. The layout and synthesis reports fail on any miss beyond a
-  listed allowance.
+- Unit layouts time the synchronized reset. A unit's `rst_n` port has the
+  port budgets, so recovery and removal are checked at WC and BC, and only
+  the clears of the reset synchronizers are cut. Outputs are held for the
+  50 ps that inputs count on (output minimum delay -50 ps). The layout and
+  synthesis reports fail on any negative slack, failing endpoint, router
+  violation or unrouted net, and on a safety share of 15% or more, unless
+  `syn/allowances.txt` lists the miss with its figures.
 - Measured: GEMM 91.0% and convolution 76.7% with and without the scrub
   (`make test`); safety share 13.92% small and 12.04% large
   (`make synth-small`, `make synth-large`); `tad_res`, `tad_safe`,

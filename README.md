@@ -206,7 +206,27 @@ These figures have no stated target:
   `known-mac-fp_cancel-*`) fails on the example of the interface
   specification (Floating-point stage) and on the random stage vectors that
   meet its condition, because the one-ulp bound cannot hold when terms
-  inside the alignment window cancel exactly.
+  inside the alignment window cancel exactly. The stage needs a new
+  alignment mechanism, which is not designed yet, and with it new stage
+  proofs, model and layout of `tad_mac`.
+- Corrected write-back under dense errors: `ecc_ce_dense_rows` fails on
+  both builds and is listed known (`make test`). The write-back queue holds
+  four rows, and a read that finds it full is not written back, so with a
+  corrected word in every row read at full rate most of those words keep
+  their flipped bit until a later read or the scrub corrects them
+  (interface specification, ECC error injection).
+- In the fatal state a DMA write beat that was waiting for the bus, but not
+  yet offered on it, stays in the DMA's output register, so STATUS.IDLE can
+  stay clear there. A fatal entry through a lockstep mismatch soon
+  after an abort starts can leave rows in the array and the element lanes,
+  and a self-test started within about 100 cycles of it could meet them. No
+  test covers either case.
+- The reference model raises ALARM.CE when an injection is taken rather
+  than when the word is read, and sets IRQ_STATUS.ALARM_CE on every
+  corrected error where the interface specification sets it only when
+  `alarm_ce` rises. The tests that depend on this wait on the ring head
+  instead. The order among ports in which the error log takes one of
+  several uncorrectable scratchpad words is tested only in `tb_spm`.
 - Coverage: the large build's figures, from release 1.0, rest on 27 of its
   144 runs, because its model, compiled with `-O0` so that it builds in
   minutes, took over an hour for the longest test, and the rest of its list

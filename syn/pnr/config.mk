@@ -71,8 +71,10 @@ endif
 # and in one mode for both corners these see the whole spread of the port
 # clock between them. There every step that times the design from placement
 # on gives each corner a mode of its own, so the port clock follows that
-# corner's tree alone (corner_modes.tcl).
-ifeq ($(TAD_RUN),pnr-large-tad_spm)
+# corner's tree alone (corner_modes.tcl). With outputs held for 50 ps the
+# small tad_spm missed hold at BC on its grants by up to 101.4 ps in one mode,
+# because they were captured at the WC tree's time, so it has the modes too.
+ifneq ($(filter $(TAD_RUN),pnr-large-tad_spm pnr-small-tad_spm),)
 TAD_CORNER_MODES = 1
 endif
 

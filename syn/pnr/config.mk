@@ -60,9 +60,11 @@ endif
 # tad_acc reaches the cap as well, with outputs short at BC, and the large
 # tad_spm leaves its grants and outputs short at BC after the one repair.
 # Outputs held for 50 ps take the small tad_opf to the cap too, and the small
-# tad_ppu, laid out after it, has the same settings.
+# tad_ppu, laid out after it, has the same settings. The large tad_ppu reached
+# the cap after the clock tree as well, where the padding took setup slack
+# that setup repair did not win back.
 ifneq ($(filter $(TAD_RUN),pnr-large-tad_acc pnr-large-tad_opf pnr-small-tad_acc pnr-large-tad_spm \
-	pnr-small-tad_opf pnr-small-tad_ppu),)
+	pnr-small-tad_opf pnr-small-tad_ppu pnr-large-tad_ppu),)
 export POST_CTS_TCL       = $(abspath $(PNR_DIR)/hold_repair.tcl)
 export HOLD_SLACK_MARGIN  = 25
 endif
@@ -88,17 +90,11 @@ export PRE_DETAIL_ROUTE_TCL           = $(TAD_MODES_TCL)
 export PRE_FINAL_REPORT_TCL           = $(TAD_MODES_TCL)
 endif
 
-# The large tad_ppu closes hold on the global routes with the flow's repair
-# alone, and the margin keeps what detailed routing and extraction take.
-ifeq ($(TAD_RUN),pnr-large-tad_ppu)
-export HOLD_SLACK_MARGIN = 25
-endif
-
-# The small tad_spm is the same case, but there the flow's repair left every
-# end at least 15.5 ps on the global routes and two read data outputs of the
-# DMA port (tad_spm_dma_rdata) still missed by 9.3 ps at BC after detailed
-# routing. These lost at least 24.8 ps, which the usual 25 ps would barely
-# cover, so the margin is 40 ps.
+# The small tad_spm closes hold on the global routes with the flow's repair
+# alone, but there every end kept at least 15.5 ps and two read data outputs
+# of the DMA port (tad_spm_dma_rdata) still missed by 9.3 ps at BC after
+# detailed routing. These lost at least 24.8 ps, which the usual 25 ps would
+# barely cover, so the margin is 40 ps.
 ifeq ($(TAD_RUN),pnr-small-tad_spm)
 export HOLD_SLACK_MARGIN = 40
 endif

@@ -265,7 +265,8 @@ These figures have no stated target:
   choice to the DMA grant output (`tad_spm_dma_gnt`), which takes 1,067 ps
   where 832 ps are left after the port budgets. Hold, recovery, removal and
   the router are clean and the routed netlist is proved equal. The path must
-  be shortened in the RTL, so `make pnr-large-tad_spm` fails (one attempt,
+  be shortened in the RTL, and `make pnr-large-tad_spm` passes only through
+  the allowance of that figure in `syn/allowances.txt` (one attempt,
   `syn/pnr/README.rst`). `tad_mac` is not laid out under the present
   constraints, because its float stage is still to change, so its outputs
   have never been held for the 50 ps that its receivers count on.

@@ -89,6 +89,13 @@
   silent run in an element lane (`make upsets`); coverage of the changed
   units on the small build at least 97.9% line and 96.6% branch
   (`make coverage`, `dv/coverage/README.rst`).
+- Measured on the mended RTL: every top-level test of `make test` passes on
+  both builds but the known `upset_dw_elem_kind` and `ecc_ce_dense_rows`;
+  GEMM 91.0% (`gemm_resident_util`) and convolution 76.7% (`conv_util`);
+  every unit but `tad_mac` laid out on both builds under the present
+  constraints and proved equal to its RTL, all meeting both corners but the
+  large `tad_spm`, which misses setup at WC by 235.1 ps on an input to
+  output path (`make pnr-<build>-<unit>`, `make eqcheck-<build>-<unit>`).
 - Not met in this release (README, Known issues): the small build misses
   400 MHz in synthesis by 8.4 ps in the element lanes, the upset campaign
   has one silent run, and mutants m114 and m116 are neither killed nor

@@ -144,8 +144,8 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.0% MAC utilization, doorbell to interrupt, and 91.0% with the scrub at INTERVAL 1 | at least 90% | `make test` (gemm_resident_util, gemm_resident_util+scrub) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.7%, and 76.7% with the scrub at INTERVAL 1 | at least 75% | `make test` (conv_util, conv_util+scrub) |
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on release 1.0's stage, which this release does not change (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
-| safety logic share of standard-cell area, the scrub counted as safety logic | 13.92% small, 12.04% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
-| worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | -8.4 ps small (three endpoints of the element lanes' partial product, Known issues), +46.2 ps large with no failing endpoint (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
+| safety logic share of standard-cell area, the scrub counted as safety logic | 13.92% small, 12.04% large on the RTL before this release's mends of error handling, the fatal-state DMA, padding reads and corrected write-back; not measured again on the present RTL, because the run of the large build ran out of memory beside the layouts (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
+| worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | -8.4 ps small (three endpoints of the element lanes' partial product, Known issues), +46.2 ps large with no failing endpoint (`syn/README.rst`), on the same earlier RTL and not measured again | no negative slack | `make synth-small`, `make synth-large` |
 | line and branch coverage per unit, small build | in release 1.0, every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
 | line and branch coverage per unit, large build | in release 1.0, every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
 | line and branch coverage of the units changed in this release, small build | on the final RTL, 37 runs: `tad_spm` 100.0% line and 98.0% branch, `tad_csr` 100.0% and 96.6%, `tad_safe` 98.8% and 98.1%, `tad_res` 98.1% and 99.7%, `tad_acc` 100.0% and 100.0%, `tad_opf` 97.9% and 99.0%, the new bin `scrub_ue_point` hit (`dv/coverage/README.rst`) | 90% each | `make coverage` (the model), then `coverage.py --list dv/coverage/changed_units_final.txt --builds small` |
@@ -276,6 +276,14 @@ These figures have no stated target:
   a timing mode for each corner. The small `tad_spm` meets hold at BC only
   with a hold margin of 40 ps, and `tad_res` places its pins on every track
   (`syn/pnr/README.rst`, `syn/pnr/config.mk`).
+- Synthesis (`make synth-small`, `make synth-large`) was not run to its
+  end on the RTL with this release's mends of error handling, the
+  fatal-state DMA, padding reads and corrected write-back: the large build
+  ran out of memory on a machine running layouts and tests beside it. The
+  safety share and the worst raw slack above are from the RTL before those
+  mends, and the new failing checks of `tools/synth_report.py` have not yet
+  run on a real synthesis. A synthesis of `tad_spm` alone gave +0.3 ps
+  small and +14 ps large by the synthesis tool's layout estimate.
 - The gate-level tests were not run on this release's RTL.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers, fault sites and upset

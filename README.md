@@ -282,8 +282,7 @@ These figures have no stated target:
   ran out of memory on a machine running layouts and tests beside it. The
   safety share and the worst raw slack above are from the RTL before those
   mends, and the new failing checks of `tools/synth_report.py` have not yet
-  run on a real synthesis. A synthesis of `tad_spm` alone gave +0.3 ps
-  small and +14 ps large by the synthesis tool's layout estimate.
+  run on a real synthesis.
 - The gate-level tests were not run on this release's RTL.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers, fault sites and upset

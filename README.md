@@ -158,7 +158,7 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | not run on this release's RTL; in release 1.0 gemm_groups, conv_bf16 and selftest passed on the synthesized netlist with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in how two partial products of the element lanes are written, which gives the same function | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
-| lint, elaboration, tests and mutants, both builds | on this release's RTL (the RTL of d1ab59d, which later commits leave unchanged): lint and elaboration of both builds pass, and `make test` passes with 626 register header checks, the unit tests (`mac` fp_cancel known) and 368 top-level runs passed, 0 failed and 3 known (`upset_dw_elem_kind`, `ecc_ce_dense_rows` on both builds); `make formal-ctrl-ci` proved its 8 tasks on the branches of the mends before they were merged. `make mutants` on a clean clone of 0d161e2 had run 73 of its 122 rows when this was written, each killed or a row that the table proves or waives, and its end, with the proofs, was not seen here. `.ci/run` as a whole was not completed on this RTL; the last whole run passed on d6b4962 in 40 min | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
+| lint, elaboration, tests and mutants, both builds | on this release's RTL (the RTL of d1ab59d, which later commits leave unchanged): lint and elaboration of both builds pass, and `make test` passes with 626 register header checks, the unit tests (`mac` fp_cancel known) and 368 top-level runs passed, 0 failed and 3 known (`upset_dw_elem_kind`, `ecc_ce_dense_rows` on both builds); `make formal-ctrl-ci` proved its 8 tasks on the branches of the mends before they were merged. `make mutants` on a clean clone of 0d161e2 had run 73 of its 120 rows when this was written, each killed or a row that the table proves or waives, and its end, with the proofs, was not seen here. `.ci/run` as a whole was not completed on this RTL; the last whole run passed on d6b4962 in 40 min | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
 
 These figures have no stated target:
 

@@ -1660,9 +1660,14 @@ BF16 or FP16 multiply-accumulates per cycle.
   unbiased exponents, kept in a wide signed field, so a product below the
   FP32 normal range (exponent below -126) still takes part in the sum.
 - The products and the incoming value are aligned to the largest exponent
-  ``E`` among them, in a window of W = 49 bits from bit position ``E + 4``
-  down to ``E - 44``. A term's bits shifted below the window are ORed into
+  ``E`` among them, in a window of W = 97 bits from bit position ``E + 4``
+  down to ``E - 92``. A term's bits shifted below the window are ORed into
   its bottom bit (the sticky rule), before the term is negated for the sum.
+  A term with a bit below the window is called cut.
+- When exactly one term is cut and the other terms add up to exactly zero,
+  the stage takes that term alone in place of the window sum (the isolated
+  term rule). A term has at most 24 significant bits, so it passes the
+  rounding unchanged and only the range check applies to it.
 - The sum is rounded once, to nearest even, to FP32.
 - The range is checked after rounding. A result below the FP32 normal range
   is flushed to a zero with the sign of the sum; no stage emits a denormal. An exact zero sum is +0.
@@ -1684,14 +1689,28 @@ once. Between K passes the FP32 value is held in the accumulator buffer
 unchanged, so the result does not depend on how the passes are split into K
 runs or tiles.
 
-Error bound. When no term has a bit below the window, the stage result is the
-exact sum correctly rounded. Otherwise the bits dropped are less than
-``5 x 2^(E-44)`` in total, and the result is within one ulp of the exactly
-rounded sum whenever the exact sum ``S`` satisfies ``|S| >= 2^(E-17)``. When
-terms inside the window cancel so that ``|S|`` falls below that, a term that
-fell below the window decides the result and the one-ulp bound does not hold.
+Error bound. When no term is cut, the stage result is the exactly rounded
+sum. Otherwise every normal result is within one ulp of the exactly rounded
+sum ``S``, for the following reasons. The term that sets ``E`` is never cut,
+and a cut term lies below ``2^(E-68)``.
+
+- A BF16 or FP16 stage has three terms. With two of them cut, the third
+  outweighs them and the sum cannot cancel. With one cut, the other two
+  either add up to exactly zero, and the isolated term rule returns ``S``
+  itself, or their sum is at least ``2^(E-24)``: two terms cancel only when
+  their leading bits are at most one position apart, and then neither has a
+  bit below ``2^(E-24)``. So ``|S| >= 2^(E-25)``, and the bits dropped, less
+  than ``2^(E-92)``, are far below an ulp of ``S``.
+- An FP8 stage has four products, which all lie between ``2^-32`` and
+  ``2^32`` on a grid of ``2^-32``. While ``E`` is 36 or less, the window
+  reaches below ``2^-56``, so no product is cut and only the incoming value
+  can be. The products then add up either to zero, and the isolated term rule
+  returns the incoming value, or to at least ``2^-32``, while a cut incoming
+  value lies below ``2^-33``. The bits dropped are then less than ``2^-56``,
+  which is an ulp of ``2^-33``. When ``E`` is above 36, the incoming value
+  sets it and outweighs the four products together, so the sum cannot cancel.
+
 For example, with BF16 terms ``c = 1 + 2^-4 + 2^-10``, one product exactly
-``-c``, the incoming value ``c`` and another product ``2^-100``, the exact sum
-is ``2^-100`` but the stage returns a result set by the sticky bit alone. This
-case misses the requirement that every normal result be within one ulp. It
-is a known issue of this release, and the test ``mac_fp_cancel`` keeps it.
+``-c``, the incoming value ``c`` and another product ``2^-100``, the product
+``2^-100`` is the only cut term and the stage returns it exactly
+(0x0D800000).

@@ -1,5 +1,6 @@
 """Float reference of one array stage, and the element format conversions."""
 
+import math
 from fractions import Fraction
 from functools import lru_cache
 
@@ -38,10 +39,10 @@ FP32_INF = 0x7F800000
 MIN_NORMAL = 0x00800000
 FLAG_ZERO, FLAG_INF, FLAG_NAN = 1, 2, 4
 
-# Alignment window: bit positions E + 4 down to E - 44
+# Alignment window: bit positions E + 4 down to E - 92
 WINDOW_TOP = 4
-WINDOW_BOTTOM = -44
-BOUND_REACH = -17
+WINDOW_BOTTOM = -92
+WINDOW = WINDOW_TOP - WINDOW_BOTTOM + 1
 
 softfloatpy.set_rounding_mode(softfloatpy.RoundingMode.NEAR_EVEN)
 
@@ -162,34 +163,60 @@ def terms(fmt, a_word, b_word, acc_word):
     return found
 
 
-@lru_cache(maxsize=None)
-def stage(fmt, a_word, b_word, acc_word):
-    """(sum word, flags) of one stage, bit-exact to the specified algorithm."""
+def window_terms(found):
+    """Terms aligned to the window as (sign, magnitude, cut), in units of its bottom bit."""
+    top = max(t[3] for t in found)
+    bottom = top + WINDOW_BOTTOM
+    aligned = []
+    for sign, significand, lsb, _ in found:
+        shift = lsb - bottom
+        if shift >= 0:
+            aligned.append((sign, significand << shift, False))
+        else:
+            dropped = significand & ((1 << -shift) - 1) != 0
+            aligned.append((sign, (significand >> -shift) | dropped, dropped))
+    return aligned, bottom
+
+
+def window_sum(found):
+    """(total, scale, kind) of finite terms: the window sum, or the cut term
+    alone under the isolated term rule; kind is "whole", "cut" or "isolated"."""
+    aligned, bottom = window_terms(found)
+    signed = [-magnitude if sign else magnitude for sign, magnitude, _ in aligned]
+    total = sum(signed)
+    assert abs(total) < 1 << WINDOW
+    cut = [index for index, term in enumerate(aligned) if term[2]]
+    if len(cut) == 1 and total == signed[cut[0]]:
+        sign, significand, lsb, _ = found[cut[0]]
+        return (-significand if sign else significand), lsb, "isolated"
+    return total, bottom, ("cut" if cut else "whole")
+
+
+def special_word(fmt, a_word, b_word, acc_word):
     decoded_a = [decode(fmt, c) for c in elements(fmt, a_word)]
     decoded_b = [decode(fmt, c) for c in elements(fmt, b_word)]
     acc_kind, acc_sign, _, _ = decode(FP32, acc_word)
-    result = special([d[0] for d in decoded_a], [d[0] for d in decoded_b], acc_kind,
-                     [d[1] for d in decoded_a], [d[1] for d in decoded_b], acc_sign)
+    return special([d[0] for d in decoded_a], [d[0] for d in decoded_b], acc_kind,
+                   [d[1] for d in decoded_a], [d[1] for d in decoded_b], acc_sign)
+
+
+@lru_cache(maxsize=None)
+def stage(fmt, a_word, b_word, acc_word):
+    """(sum word, flags) of one stage, bit-exact to the specified algorithm."""
+    result = special_word(fmt, a_word, b_word, acc_word)
     if result is None:
         found = terms(fmt, a_word, b_word, acc_word)
-        if not found:
-            result = 0
-        else:
-            top = max(t[3] for t in found)
-            bottom = top + WINDOW_BOTTOM
-            total = 0
-            for sign, significand, lsb, _ in found:
-                shift = lsb - bottom
-                if shift >= 0:
-                    aligned = significand << shift
-                else:
-                    aligned = significand >> -shift
-                    if significand & ((1 << -shift) - 1):
-                        aligned |= 1
-                assert aligned < 1 << (WINDOW_TOP - WINDOW_BOTTOM + 1)
-                total += -aligned if sign else aligned
-            result = round_fp32(total, bottom)
+        result = round_fp32(*window_sum(found)[:2]) if found else 0
     return result, flags_of(result)
+
+
+def window_case(fmt, a_word, b_word, acc_word):
+    """How the stage takes its terms: "special", "zero" (no finite term),
+    "whole" (none cut), "cut" or "isolated"."""
+    if special_word(fmt, a_word, b_word, acc_word) is not None:
+        return "special"
+    found = terms(fmt, a_word, b_word, acc_word)
+    return window_sum(found)[2] if found else "zero"
 
 
 # Values through ml_dtypes, used by the exact sum
@@ -201,38 +228,52 @@ def value(fmt, code):
     return float(raw)
 
 
+@lru_cache(maxsize=None)
 def flushed(fmt, code):
     """Value with denormals taken as zero."""
     number = value(fmt, code)
     bias = LAYOUT[fmt][2]
-    if np.isfinite(number) and abs(number) < 2.0 ** (1 - bias):
+    if math.isfinite(number) and abs(number) < 2.0 ** (1 - bias):
         return 0.0
     return number
 
 
+@lru_cache(maxsize=None)
 def exact_terms(fmt, a_word, b_word, acc_word):
     """Products and incoming value as floats after the flush."""
-    products = [(flushed(fmt, x), flushed(fmt, y))
-                for x, y in zip(elements(fmt, a_word), elements(fmt, b_word))]
+    products = tuple((flushed(fmt, x), flushed(fmt, y))
+                     for x, y in zip(elements(fmt, a_word), elements(fmt, b_word)))
     return products, flushed(FP32, acc_word)
 
 
 def exact_special(products, acc):
-    if any(np.isnan(x) or np.isnan(y) for x, y in products) or np.isnan(acc):
+    if any(math.isnan(x) or math.isnan(y) for x, y in products) or math.isnan(acc):
         return FP32_QNAN
     signs = set()
     for x, y in products:
-        if np.isinf(x) or np.isinf(y):
+        if math.isinf(x) or math.isinf(y):
             if x == 0.0 or y == 0.0:
                 return FP32_QNAN
-            signs.add(np.signbit(x) != np.signbit(y))
-    if np.isinf(acc):
-        signs.add(bool(np.signbit(acc)))
+            signs.add((math.copysign(1.0, x) < 0) != (math.copysign(1.0, y) < 0))
+    if math.isinf(acc):
+        signs.add(acc < 0)
     if len(signs) == 2:
         return FP32_QNAN
     if signs:
         return FP32_INF | (int(signs.pop()) << 31)
     return None
+
+
+def dyadic(number):
+    """(odd integer, exponent) of a finite float; the products of two
+    elements are exact in a Python float."""
+    numerator, denominator = number.as_integer_ratio()
+    if denominator > 1:
+        return numerator, 1 - denominator.bit_length()
+    if numerator == 0:
+        return 0, 0
+    shift = (numerator & -numerator).bit_length() - 1
+    return numerator >> shift, shift
 
 
 @lru_cache(maxsize=None)
@@ -241,7 +282,9 @@ def exact_sum(fmt, a_word, b_word, acc_word):
     products, acc = exact_terms(fmt, a_word, b_word, acc_word)
     if exact_special(products, acc) is not None:
         return None
-    return sum((Fraction(x) * Fraction(y) for x, y in products), Fraction(acc))
+    values = [dyadic(x * y) for x, y in products] + [dyadic(acc)]
+    scale = min(exponent for _, exponent in values)
+    return Fraction(sum(odd << (exponent - scale) for odd, exponent in values)) * Fraction(2) ** scale
 
 
 def fp32_from_fraction(number):
@@ -287,31 +330,24 @@ def exact(fmt, a_word, b_word, acc_word):
 def largest_exponent(fmt, a_word, b_word, acc_word):
     """E of the alignment, from the values, or None when every term is zero."""
     products, acc = exact_terms(fmt, a_word, b_word, acc_word)
-    exponents = [int(np.frexp(x)[1]) - 1 + int(np.frexp(y)[1]) - 1
+    exponents = [math.frexp(x)[1] - 1 + math.frexp(y)[1] - 1
                  for x, y in products if x != 0.0 and y != 0.0]
     if acc != 0.0:
-        exponents.append(int(np.frexp(acc)[1]) - 1)
+        exponents.append(math.frexp(acc)[1] - 1)
     return max(exponents) if exponents else None
 
 
 @lru_cache(maxsize=None)
 def fits_window(fmt, a_word, b_word, acc_word):
     """True when no term has a bit below the window."""
-    top = largest_exponent(fmt, a_word, b_word, acc_word)
-    if top is None or exact_sum(fmt, a_word, b_word, acc_word) is None:
+    if exact_sum(fmt, a_word, b_word, acc_word) is None:
         return True
-    unit = Fraction(2) ** (top + WINDOW_BOTTOM)
+    top = largest_exponent(fmt, a_word, b_word, acc_word)
+    if top is None:
+        return True
     products, acc = exact_terms(fmt, a_word, b_word, acc_word)
-    values = [Fraction(x) * Fraction(y) for x, y in products] + [Fraction(acc)]
-    return all((term / unit).denominator == 1 for term in values)
-
-
-def bound_applies(fmt, a_word, b_word, acc_word):
-    """The specification's condition for the one-ulp bound."""
-    if fits_window(fmt, a_word, b_word, acc_word):
-        return True
-    top = largest_exponent(fmt, a_word, b_word, acc_word)
-    return abs(exact_sum(fmt, a_word, b_word, acc_word)) >= Fraction(2) ** (top + BOUND_REACH)
+    values = [x * y for x, y in products] + [acc]
+    return all(term == 0.0 or dyadic(term)[1] >= top + WINDOW_BOTTOM for term in values)
 
 
 def ulp_distance(first, second):
@@ -330,8 +366,9 @@ def is_normal(word):
 def check_bound(fmt, a_word, b_word, acc_word):
     """Checks the stage result against the exactly rounded sum.
 
-    Returns (status, text) with status "ok", "known" (a miss under the
-    cancellation that the specification allows) or "fail".
+    Returns (status, text) with status "ok" or "fail". A normal result must be
+    within one ulp, and equal when no term is cut; a zero result stands for
+    anything up to the smallest normal.
     """
     result, _ = stage(fmt, a_word, b_word, acc_word)
     reference = exact(fmt, a_word, b_word, acc_word)
@@ -340,19 +377,15 @@ def check_bound(fmt, a_word, b_word, acc_word):
     if FP32_QNAN in (result, reference):
         good = result == reference
     elif (result & 0x7FFFFFFF) == 0:
-        # A flushed or zero result stands for anything up to the smallest normal
         magnitude = reference & 0x7FFFFFFF
         good = magnitude <= MIN_NORMAL and (magnitude == 0 or reference >> 31 == result >> 31)
     elif fits:
         good = result == reference
-        text += " (all terms in the window)"
+        text += " (no term cut)"
     else:
         good = ulp_distance(result, reference) <= 1
-    if good:
-        return "ok", text
-    if not bound_applies(fmt, a_word, b_word, acc_word):
-        return "known", text + " (cancellation below the window's reach)"
-    return "fail", text
+        text += " (a term cut)"
+    return ("ok" if good else "fail"), text
 
 
 # Conversions of the post-processor

@@ -1122,6 +1122,20 @@ def float_fields(codes, fmt):
     return sign, field - bias, sig, zero, inf, nan
 
 
+LIMB = 49
+
+
+def limb_carry(high, low):
+    """Carries a signed low part into the high part, leaving 0 <= low < 2^LIMB."""
+    carry = low >> LIMB
+    return high + carry, low - (carry << LIMB)
+
+
+def bit_length(values):
+    """Bit lengths of nonnegative integers below 2^53, which float64 holds exactly."""
+    return np.where(values > 0, np.frexp(values.astype(np.float64))[1], 0).astype(np.int64)
+
+
 def fp_stage_array(fmt, a_words, b_words, acc):
     """One stage on arrays of 32-bit words, as the specification's
     Floating-point stage section states it; returns FP32 words."""
@@ -1162,19 +1176,60 @@ def fp_stage_array(fmt, a_words, b_words, acc):
     top = np.full(acc.shape, floor, dtype=np.int64)
     for sign, exponent, lsb, sig, live in terms:
         top = np.where(live, np.maximum(top, exponent), top)
-    base = top - 44
-    total = np.zeros(acc.shape, dtype=np.int64)
+    base = top - 92
+
+    # The 97-bit window sum does not fit an int64, so each aligned term is
+    # split at bit 49 into a high and a low part, summed apart
+    cut_count = np.zeros(acc.shape, dtype=np.int64)
+    cut_sign = np.zeros(acc.shape, dtype=np.int64)
+    cut_sig = np.zeros(acc.shape, dtype=np.int64)
+    cut_lsb = np.zeros(acc.shape, dtype=np.int64)
+    high = np.zeros(acc.shape, dtype=np.int64)
+    low = np.zeros(acc.shape, dtype=np.int64)
+    kept_high = np.zeros(acc.shape, dtype=np.int64)
+    kept_low = np.zeros(acc.shape, dtype=np.int64)
     for sign, exponent, lsb, sig, live in terms:
-        shift = np.where(live, base - lsb, 0)
-        left = np.clip(-shift, 0, 62)
-        right = np.clip(shift, 0, 62)
-        kept = np.where(shift <= 0, sig << left,
-                        (sig >> right) | ((sig & ((np.int64(1) << right) - 1)) != 0))
-        total += np.where(sign == 1, -kept, kept)
+        shift = np.where(live, lsb - base, 0)
+        right = np.clip(-shift, 0, 62)
+        dropped = (sig & ((np.int64(1) << right) - 1)) != 0
+        up = np.clip(shift, 0, 96)
+        upper = np.clip(up - LIMB, 0, 62)
+        lower = np.clip(LIMB - up, 0, 62)
+        term_high = np.where(up >= LIMB, sig << upper, sig >> lower)
+        term_low = np.where(up >= LIMB, 0, (sig & ((np.int64(1) << lower) - 1)) << np.minimum(up, LIMB))
+        term_low = np.where(shift < 0, (sig >> right) | dropped, term_low)
+        term_high = np.where(shift < 0, 0, term_high)
+        negate = np.where(sign == 1, -1, 1)
+        high += negate * term_high
+        low += negate * term_low
+        kept_high += np.where(dropped, 0, negate * term_high)
+        kept_low += np.where(dropped, 0, negate * term_low)
+        cut_count += dropped
+        cut_sign = np.where(dropped, sign, cut_sign)
+        cut_sig = np.where(dropped, sig, cut_sig)
+        cut_lsb = np.where(dropped, lsb, cut_lsb)
+    high, low = limb_carry(high, low)
+    kept_high, kept_low = limb_carry(kept_high, kept_low)
+
+    # magnitude of the sum, or the cut term alone under the isolated term rule
+    negative = high < 0
+    magnitude_high = np.where(negative, np.where(low == 0, -high, -high - 1), high)
+    magnitude_low = np.where(negative & (low != 0), (np.int64(1) << LIMB) - low, low)
+    isolated = (cut_count == 1) & (kept_high == 0) & (kept_low == 0)
+    negative = np.where(isolated, cut_sign == 1, negative)
+    magnitude_high = np.where(isolated, 0, magnitude_high)
+    magnitude_low = np.where(isolated, cut_sig, magnitude_low)
+    base = np.where(isolated, cut_lsb, base)
+
+    # down to 61 bits with a sticky bit, which rounds the same
+    msb = np.where(magnitude_high > 0, LIMB + bit_length(magnitude_high), bit_length(magnitude_low)) - 1
+    squeeze = np.clip(msb - 60, 0, LIMB)
+    magnitude = ((magnitude_high << (LIMB - squeeze)) | (magnitude_low >> squeeze)
+                 | ((magnitude_low & ((np.int64(1) << squeeze) - 1)) != 0))
+    msb -= squeeze
+    base = base + squeeze
 
     # one rounding to nearest even
-    magnitude = np.abs(total)
-    msb = np.frexp(magnitude.astype(np.float64))[1].astype(np.int64) - 1
     drop = msb - 23
     down = np.clip(drop, 0, 62)
     quotient = np.where(drop > 0, magnitude >> down, magnitude << np.clip(-drop, 0, 62))
@@ -1184,11 +1239,11 @@ def fp_stage_array(fmt, a_words, b_words, acc):
     carry = quotient >> 24
     quotient >>= carry
     biased = msb + carry + base + 127
-    sign = (total < 0).astype(np.int64)
+    sign = negative.astype(np.int64)
     word = sign << 31 | biased << 23 | (quotient & 0x7FFFFF)
     word = np.where(biased >= 255, sign << 31 | 0x7F800000, word)
     word = np.where(biased < 1, sign << 31, word)
-    word = np.where(total == 0, 0, word)
+    word = np.where(magnitude == 0, 0, word)
 
     # specials
     word = np.where(pos_inf, 0x7F800000, word)

@@ -34,6 +34,7 @@ test: test-sw test-unit test-top
 
 test-sw:
 	$(PYTHON) sw/check_regs.py
+	$(PYTHON) dv/model/check_fp_bound.py
 
 UNITS := spm scrub dma mac opf elem
 # Known unit failures as unit:test, with the error each one is known for

@@ -517,7 +517,8 @@ def main():
 
     for line in misses[:40]:
         print("FAIL " + line)
-    print("check_fp_bound: %d rows, %d failures, %.1f s" % (count, len(misses), time.time() - start))
+    print("check_fp_bound: %d rows, %d failures, %.1f s" % (count, len(misses),
+                                                           time.time() - start))
     return 1 if misses else 0
 
 

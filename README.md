@@ -202,13 +202,14 @@ These figures have no stated target:
   scrub read is not specified, so `scrub_ctrl_changes` checks the row
   reached soon after an enable only within 16 cycles; every rate and sweep
   check after that is exact.
-- Float rounding bound: `mac_fp_cancel` (`make test`, targets
-  `known-mac-fp_cancel-*`) fails on the example of the interface
-  specification (Floating-point stage) and on the random stage vectors that
-  meet its condition, because the one-ulp bound cannot hold when terms
-  inside the alignment window cancel exactly. The stage needs a new
-  alignment mechanism, which is not designed yet, and with it new stage
-  proofs, model and layout of `tad_mac`.
+- Float stage window: the interface specification (Floating-point stage)
+  now aligns the terms in a 97-bit window and takes a lone cut term in place
+  of an exactly cancelled sum, and the testbench model follows it, but the
+  RTL still has the 49-bit window without that rule. Until the RTL takes
+  them, `gemm_bf16_cancel`, `gemm_e5m2_cancel` and `gemm_fp16_cancel` fail
+  on both builds with wrong result words and are listed known (`make
+  test`), and `tb_mac` fails on its stage vectors with a cut term as well
+  as on `mac_fp_cancel`.
 - Corrected write-back under dense errors: `ecc_ce_dense_rows` fails on
   both builds and is listed known (`make test`). The write-back queue holds
   four rows, and a read that finds it full is not written back, so with a

@@ -1,9 +1,10 @@
 // Floating-point path of one stage, beside the integer path of tad_mac.
 // s2 holds the decoded elements, the product exponents and the bypass classes
-// of the row, s3 the exact significand products, the largest exponent E and
-// each term's shift. tad_mac_fp_align then aligns, compresses and adds the
-// terms into s5, and tad_mac_fp_round normalizes and rounds to FP32 for the
-// s8 register of tad_mac. The incoming value is classed by its flags only.
+// of the row, s3 the exact significand products, the largest exponent E, each
+// term's shift and the candidate for the isolated term rule. tad_mac_fp_align
+// then aligns, compresses and adds the terms into s5, and tad_mac_fp_round
+// normalizes and rounds to FP32 for the s8 register of tad_mac. The incoming
+// value is classed by its flags only.
 module tad_mac_fp (
     clk,
     tad_mac_valid_s1,
@@ -34,8 +35,10 @@ module tad_mac_fp (
   localparam TAD_MAC_FP_SIG_BITS = 11;
   localparam TAD_MAC_FP_PROD_BITS = 22;
   localparam TAD_MAC_FP_FP8_BITS = 4;
-  localparam TAD_MAC_FP_SHIFT_BITS = 6;
+  localparam TAD_MAC_FP_SHIFT_BITS = 7;
   localparam TAD_MAC_FP_ACC_SIG_BITS = 24;
+  localparam TAD_MAC_FP_BF16 = 2;
+  localparam TAD_MAC_FP_FP16 = 3;
 
   localparam [TAD_MAC_FP_EXP_BITS-1:0] TAD_MAC_FP_EXP_NONE = {
     1'b1, {(TAD_MAC_FP_EXP_BITS - 1) {1'b0}}
@@ -241,6 +244,36 @@ module tad_mac_fp (
     end
   end
 
+  // Isolated term candidate
+  // When two of c, p0 and p1 cancel, they are at most one place apart and one
+  // of them sets E, while a cut term lies below 2^(E-68). So the term that the
+  // rule can take has the smallest exponent of the three. In an FP8 row only c
+  // can be cut alone. The compares are written as those of E above, so that
+  // synthesis shares them. Bits: p0, p1, c.
+  localparam TAD_MAC_FP_CAND = 3;
+  localparam TAD_MAC_FP_CAND_ACC = 2;
+
+  reg tad_mac_fp_p0_low;
+  reg tad_mac_fp_p1_low;
+  reg tad_mac_fp_half_fmt;
+  reg [TAD_MAC_FP_CAND-1:0] tad_mac_fp_cand;
+  reg [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_cand_exp;
+
+  always @(*) begin
+    tad_mac_fp_p0_low = !($signed(tad_mac_fp_term_exp[0]) >= $signed(tad_mac_fp_term_exp[1])) &&
+        !($signed(tad_mac_fp_term_exp[0]) >= $signed(tad_mac_fp_term_exp[TAD_MAC_FP_SLOTS]));
+    tad_mac_fp_p1_low = ($signed(tad_mac_fp_term_exp[0]) >= $signed(tad_mac_fp_term_exp[1])) &&
+        !($signed(tad_mac_fp_term_exp[1]) >= $signed(tad_mac_fp_term_exp[TAD_MAC_FP_SLOTS]));
+    tad_mac_fp_half_fmt = tad_mac_fp_fmt_s2[TAD_MAC_FP_BF16] | tad_mac_fp_fmt_s2[TAD_MAC_FP_FP16];
+    tad_mac_fp_cand[0] = tad_mac_fp_half_fmt & tad_mac_fp_p0_low;
+    tad_mac_fp_cand[1] = tad_mac_fp_half_fmt & tad_mac_fp_p1_low;
+    tad_mac_fp_cand[TAD_MAC_FP_CAND_ACC] = ~tad_mac_fp_cand[0] & ~tad_mac_fp_cand[1];
+    tad_mac_fp_cand_exp = ({TAD_MAC_FP_EXP_BITS{tad_mac_fp_cand[0]}} & tad_mac_fp_term_exp[0]) |
+        ({TAD_MAC_FP_EXP_BITS{tad_mac_fp_cand[1]}} & tad_mac_fp_term_exp[1]) |
+        ({TAD_MAC_FP_EXP_BITS{tad_mac_fp_cand[TAD_MAC_FP_CAND_ACC]}} &
+         tad_mac_fp_term_exp[TAD_MAC_FP_SLOTS]);
+  end
+
   function automatic [TAD_MAC_FP_SHIFT_BITS-1:0] tad_mac_fp_shift;
     input [TAD_MAC_FP_EXP_BITS-1:0] top;
     input [TAD_MAC_FP_EXP_BITS-1:0] own;
@@ -264,6 +297,8 @@ module tad_mac_fp (
   reg tad_mac_fp_acc_sign_s3;
   reg tad_mac_fp_acc_live_s3;
   reg [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s3;
+  reg [TAD_MAC_FP_CAND-1:0] tad_mac_fp_cand_s3;
+  reg [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_cand_exp_s3;
   reg [TAD_MAC_FP_SLOTS*TAD_MAC_FP_FMTS-1:0] tad_mac_fp_fmt_s3;
   reg tad_mac_fp_nan_s3;
   reg tad_mac_fp_pos_inf_s3;
@@ -287,6 +322,8 @@ module tad_mac_fp (
       tad_mac_fp_acc_sign_s3 <= tad_mac_fp_acc_sign_s2;
       tad_mac_fp_acc_live_s3 <= tad_mac_fp_acc_live_s2;
       tad_mac_fp_max_s3 <= tad_mac_fp_max;
+      tad_mac_fp_cand_s3 <= tad_mac_fp_cand;
+      tad_mac_fp_cand_exp_s3 <= tad_mac_fp_cand_exp;
       tad_mac_fp_nan_s3 <= tad_mac_fp_nan_s2;
       tad_mac_fp_pos_inf_s3 <= tad_mac_fp_pos_inf_s2;
       tad_mac_fp_neg_inf_s3 <= tad_mac_fp_neg_inf_s2;
@@ -334,6 +371,8 @@ module tad_mac_fp (
       .tad_mac_fp_acc_sign_s3  (tad_mac_fp_acc_sign_s3),
       .tad_mac_fp_acc_live_s3  (tad_mac_fp_acc_live_s3),
       .tad_mac_fp_max_s3       (tad_mac_fp_max_s3),
+      .tad_mac_fp_cand_s3      (tad_mac_fp_cand_s3),
+      .tad_mac_fp_cand_exp_s3  (tad_mac_fp_cand_exp_s3),
       .tad_mac_fp_nan_s3       (tad_mac_fp_nan_s3),
       .tad_mac_fp_pos_inf_s3   (tad_mac_fp_pos_inf_s3),
       .tad_mac_fp_neg_inf_s3   (tad_mac_fp_neg_inf_s3),

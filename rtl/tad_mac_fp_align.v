@@ -1,8 +1,10 @@
 // Alignment and sum of the float stage terms.
 // In s4 we place each significand product and the incoming FP32 value in the
-// 49-bit window below E+4, shift it right by its distance from E with the lost
+// 97-bit window below E+4, shift it right by its distance from E with the lost
 // bits ORed into a sticky bottom bit, and compress the five signed terms to
-// carry-save form. s5 adds the two words into the signed window sum.
+// carry-save form. s5 adds the two words into the signed window sum, or takes
+// the candidate term alone when it is the only cut term and the others add up
+// to zero (the isolated term rule).
 module tad_mac_fp_align (
     clk,
     tad_mac_valid_s3,
@@ -17,6 +19,8 @@ module tad_mac_fp_align (
     tad_mac_fp_acc_sign_s3,
     tad_mac_fp_acc_live_s3,
     tad_mac_fp_max_s3,
+    tad_mac_fp_cand_s3,
+    tad_mac_fp_cand_exp_s3,
     tad_mac_fp_nan_s3,
     tad_mac_fp_pos_inf_s3,
     tad_mac_fp_neg_inf_s3,
@@ -35,15 +39,21 @@ module tad_mac_fp_align (
   localparam TAD_MAC_FP_FMTS = 4;
   localparam TAD_MAC_FP_EXP_BITS = 10;
   localparam TAD_MAC_FP_PROD_BITS = 22;
-  localparam TAD_MAC_FP_SHIFT_BITS = 6;
+  localparam TAD_MAC_FP_SHIFT_BITS = 7;
   localparam TAD_MAC_FP_ACC_SIG_BITS = 24;
   localparam TAD_MAC_FP_SUM_BITS = TAD_FP_WINDOW + 1;
   localparam TAD_MAC_FP_E4M3 = 0;
   localparam TAD_MAC_FP_E5M2 = 1;
   localparam TAD_MAC_FP_BF16 = 2;
   localparam TAD_MAC_FP_FP16 = 3;
+  localparam TAD_MAC_FP_CAND = 3;
+  localparam TAD_MAC_FP_CAND_ACC = 2;
+  localparam TAD_MAC_FP_CAND_BITS = TAD_MAC_FP_ACC_SIG_BITS + 2;
+  localparam TAD_MAC_FP_ZERO_GROUP = 8;
+  localparam TAD_MAC_FP_ZERO_GROUPS =
+      (TAD_MAC_FP_SUM_BITS + TAD_MAC_FP_ZERO_GROUP - 1) / TAD_MAC_FP_ZERO_GROUP;
 
-  // Bit 44 of the window is the position E, so a term whose leading bit has
+  // Bit 92 of the window is the position E, so a term whose leading bit has
   // the weight of E lands there. The product of two m-bit fractions has 2m
   // fraction bits and the FP32 significand has 23.
   localparam TAD_MAC_FP_LEAD = TAD_FP_WINDOW - 5;
@@ -66,6 +76,8 @@ module tad_mac_fp_align (
   input wire tad_mac_fp_acc_sign_s3;
   input wire tad_mac_fp_acc_live_s3;
   input wire [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s3;
+  input wire [TAD_MAC_FP_CAND-1:0] tad_mac_fp_cand_s3;
+  input wire [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_cand_exp_s3;
   input wire tad_mac_fp_nan_s3;
   input wire tad_mac_fp_pos_inf_s3;
   input wire tad_mac_fp_neg_inf_s3;
@@ -80,7 +92,7 @@ module tad_mac_fp_align (
   integer i;
 
   // Placement
-  // Each term is placed with its leading bit at window bit 44 or 45 for a
+  // Each term is placed with its leading bit at window bit 92 or 93 for a
   // zero shift. The one-hot format bits select the place as an AND-OR.
   reg [TAD_FP_WINDOW-1:0] tad_mac_fp_placed[0:TAD_MAC_FP_SLOTS-1];
   reg [TAD_MAC_FP_PROD_BITS-1:0] tad_mac_fp_slot_prod;
@@ -119,19 +131,23 @@ module tad_mac_fp_align (
   };
 
   // Alignment with sticky
-  function automatic [TAD_FP_WINDOW-1:0] tad_mac_fp_align;
+  // The top bit returned is set when the term is cut, that is when a bit of
+  // it was shifted out below the window.
+  function automatic [TAD_FP_WINDOW:0] tad_mac_fp_align;
     input [TAD_FP_WINDOW-1:0] placed;
     input [TAD_MAC_FP_SHIFT_BITS-1:0] shift;
     reg [TAD_FP_WINDOW-1:0] lost;
     begin
       lost = placed & ~({TAD_FP_WINDOW{1'b1}} << shift);
-      tad_mac_fp_align = (placed >> shift) | {{(TAD_FP_WINDOW - 1) {1'b0}}, |lost};
+      tad_mac_fp_align = {|lost, (placed >> shift) | {{(TAD_FP_WINDOW - 1) {1'b0}}, |lost}};
     end
   endfunction
 
   // Signed terms in carry-save form
-  // Each term enters as its one's complement when negative, and the count of
-  // negative terms supplies the missing ones through a fourth 3:2 layer.
+  // Each term enters as its one's complement when negative. The products go
+  // first, with the count of negative products in the third layer, so that
+  // layer 2 holds their sum P. The incoming value comes last, and the one its
+  // negation lacks takes the free bottom bit of the last carry word.
   function automatic [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_compress;
     input [TAD_MAC_FP_SUM_BITS-1:0] x;
     input [TAD_MAC_FP_SUM_BITS-1:0] y;
@@ -145,6 +161,8 @@ module tad_mac_fp_align (
     end
   endfunction
 
+  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_aligned[0:TAD_MAC_FP_SLOTS];
+  reg [TAD_MAC_FP_SLOTS:0] tad_mac_fp_cut;
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_addend[0:TAD_MAC_FP_SLOTS];
   reg [TAD_MAC_FP_SLOTS:0] tad_mac_fp_negative;
   reg [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_layer0;
@@ -156,18 +174,21 @@ module tad_mac_fp_align (
   always @(*) begin
     for (i = 0; i < TAD_MAC_FP_SLOTS; i = i + 1) begin
       tad_mac_fp_negative[i] = tad_mac_fp_prod_sign_s3[i];
-      tad_mac_fp_addend[i] = {1'b0, tad_mac_fp_align(
+      {tad_mac_fp_cut[i], tad_mac_fp_aligned[i]} = tad_mac_fp_align(
         tad_mac_fp_placed[i],
         tad_mac_fp_prod_shift_s3[TAD_MAC_FP_SHIFT_BITS*i+:TAD_MAC_FP_SHIFT_BITS]
-      )} ^ {TAD_MAC_FP_SUM_BITS{tad_mac_fp_negative[i]}};
+      );
+      tad_mac_fp_addend[i] = {1'b0, tad_mac_fp_aligned[i]} ^
+          {TAD_MAC_FP_SUM_BITS{tad_mac_fp_negative[i]}};
     end
     tad_mac_fp_negative[TAD_MAC_FP_SLOTS] = tad_mac_fp_acc_sign_s3;
-    tad_mac_fp_addend[TAD_MAC_FP_SLOTS] =
-        {1'b0, tad_mac_fp_align(tad_mac_fp_acc_placed, tad_mac_fp_acc_shift_s3)} ^
+    {tad_mac_fp_cut[TAD_MAC_FP_SLOTS], tad_mac_fp_aligned[TAD_MAC_FP_SLOTS]} =
+        tad_mac_fp_align(tad_mac_fp_acc_placed, tad_mac_fp_acc_shift_s3);
+    tad_mac_fp_addend[TAD_MAC_FP_SLOTS] = {1'b0, tad_mac_fp_aligned[TAD_MAC_FP_SLOTS]} ^
         {TAD_MAC_FP_SUM_BITS{tad_mac_fp_negative[TAD_MAC_FP_SLOTS]}};
 
     tad_mac_fp_negatives = 3'd0;
-    for (i = 0; i <= TAD_MAC_FP_SLOTS; i = i + 1) begin
+    for (i = 0; i < TAD_MAC_FP_SLOTS; i = i + 1) begin
       tad_mac_fp_negatives = tad_mac_fp_negatives + {2'd0, tad_mac_fp_negative[i]};
     end
 
@@ -181,20 +202,114 @@ module tad_mac_fp_align (
     tad_mac_fp_layer2 = tad_mac_fp_compress(
       tad_mac_fp_layer1[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS],
       tad_mac_fp_layer1[TAD_MAC_FP_SUM_BITS-1:0],
-      tad_mac_fp_addend[TAD_MAC_FP_SLOTS]
-    );
-    tad_mac_fp_layer3 = tad_mac_fp_compress(
-      tad_mac_fp_layer2[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS],
-      tad_mac_fp_layer2[TAD_MAC_FP_SUM_BITS-1:0],
       {
         {(TAD_MAC_FP_SUM_BITS - 3) {1'b0}}, tad_mac_fp_negatives
       }
     );
+    tad_mac_fp_layer3 = tad_mac_fp_compress(
+      tad_mac_fp_layer2[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS],
+      tad_mac_fp_layer2[TAD_MAC_FP_SUM_BITS-1:0],
+      tad_mac_fp_addend[TAD_MAC_FP_SLOTS]
+    ) | {{(2 * TAD_MAC_FP_SUM_BITS - 1) {1'b0}}, tad_mac_fp_negative[TAD_MAC_FP_SLOTS]};
+  end
+
+  // Product sum zero test
+  // Two words add up to zero modulo 2^n exactly when each bit of their XOR
+  // equals the carry into it, and that carry is then the OR of the bits below.
+  // A set bit of prod_nonzero shows that P is not zero. It is ORed in groups
+  // here and the groups in s5, beside the window adder.
+  wire [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_prod_sum =
+      tad_mac_fp_layer2[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS];
+  wire [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_prod_carry = tad_mac_fp_layer2[TAD_MAC_FP_SUM_BITS-1:0];
+  wire [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_prod_nonzero = tad_mac_fp_prod_sum ^
+      tad_mac_fp_prod_carry ^ ((tad_mac_fp_prod_sum | tad_mac_fp_prod_carry) << 1);
+
+  reg [TAD_MAC_FP_ZERO_GROUPS*TAD_MAC_FP_ZERO_GROUP-1:0] tad_mac_fp_prod_nonzero_wide;
+  reg [TAD_MAC_FP_ZERO_GROUPS-1:0] tad_mac_fp_prod_nonzero_group;
+
+  always @(*) begin
+    tad_mac_fp_prod_nonzero_wide = {
+      {(TAD_MAC_FP_ZERO_GROUPS * TAD_MAC_FP_ZERO_GROUP - TAD_MAC_FP_SUM_BITS) {1'b0}},
+      tad_mac_fp_prod_nonzero
+    };
+    for (i = 0; i < TAD_MAC_FP_ZERO_GROUPS; i = i + 1) begin
+      tad_mac_fp_prod_nonzero_group[i] =
+          |tad_mac_fp_prod_nonzero_wide[TAD_MAC_FP_ZERO_GROUP*i+:TAD_MAC_FP_ZERO_GROUP];
+    end
+  end
+
+  // Isolated term rule
+  // When the candidate is c, the products must add up to zero, which s5
+  // settles. When it is p0 or p1, which only a BF16 or FP16 row has, slots 2
+  // and 3 are dead and c must cancel the other product, so their aligned
+  // magnitudes are equal and their signs differ. No other term then needs a
+  // test of its own for the cut: the term that sets E is never cut, a term
+  // that cancels it lies within one place of E and has no bit below E-24, and
+  // in an FP8 row a product can only be cut when c sets E.
+  reg tad_mac_fp_acc_cancels_p0;
+  reg tad_mac_fp_acc_cancels_p1;
+  reg tad_mac_fp_lone_acc;
+  reg tad_mac_fp_lone_prod;
+
+  always @(*) begin
+    tad_mac_fp_acc_cancels_p0 =
+        (tad_mac_fp_aligned[TAD_MAC_FP_SLOTS] == tad_mac_fp_aligned[0]) &&
+        (tad_mac_fp_negative[TAD_MAC_FP_SLOTS] != tad_mac_fp_negative[0]);
+    tad_mac_fp_acc_cancels_p1 =
+        (tad_mac_fp_aligned[TAD_MAC_FP_SLOTS] == tad_mac_fp_aligned[1]) &&
+        (tad_mac_fp_negative[TAD_MAC_FP_SLOTS] != tad_mac_fp_negative[1]);
+    tad_mac_fp_lone_acc = tad_mac_fp_cand_s3[TAD_MAC_FP_CAND_ACC] & tad_mac_fp_cut[TAD_MAC_FP_SLOTS];
+    tad_mac_fp_lone_prod =
+        (tad_mac_fp_cand_s3[0] & tad_mac_fp_cut[0] & tad_mac_fp_acc_cancels_p1) |
+        (tad_mac_fp_cand_s3[1] & tad_mac_fp_cut[1] & tad_mac_fp_acc_cancels_p0);
+  end
+
+  // Candidate significand, signed, with its bottom bit on the place of the
+  // bottom bit of c for a zero shift, so a product is shifted up to it. The
+  // negation keeps every bit up to the lowest one and inverts the rest.
+  reg [TAD_MAC_FP_CAND_BITS-1:0] tad_mac_fp_cand_mag;
+  reg [TAD_MAC_FP_CAND_BITS-1:0] tad_mac_fp_cand_scan;
+  reg [TAD_MAC_FP_CAND_BITS-1:0] tad_mac_fp_cand_sig;
+  reg tad_mac_fp_cand_sign;
+  reg [TAD_MAC_FP_PROD_BITS-1:0] tad_mac_fp_cand_prod;
+  reg [TAD_MAC_FP_FMTS-1:0] tad_mac_fp_cand_fmt;
+  integer k;
+
+  always @(*) begin
+    tad_mac_fp_cand_prod = ({TAD_MAC_FP_PROD_BITS{tad_mac_fp_cand_s3[0]}} &
+                            tad_mac_fp_prod_s3[0+:TAD_MAC_FP_PROD_BITS]) |
+        ({TAD_MAC_FP_PROD_BITS{tad_mac_fp_cand_s3[1]}} &
+         tad_mac_fp_prod_s3[TAD_MAC_FP_PROD_BITS+:TAD_MAC_FP_PROD_BITS]);
+    tad_mac_fp_cand_fmt = ({TAD_MAC_FP_FMTS{tad_mac_fp_cand_s3[0]}} &
+                           tad_mac_fp_fmt_s3[0+:TAD_MAC_FP_FMTS]) |
+        ({TAD_MAC_FP_FMTS{tad_mac_fp_cand_s3[1]}} & tad_mac_fp_fmt_s3[TAD_MAC_FP_FMTS+:TAD_MAC_FP_FMTS]);
+    tad_mac_fp_cand_mag = ({TAD_MAC_FP_CAND_BITS{tad_mac_fp_cand_s3[TAD_MAC_FP_CAND_ACC]}} & {
+      2'b00, tad_mac_fp_acc_live_s3, tad_mac_fp_acc_frac_s3
+    }) | ({TAD_MAC_FP_CAND_BITS{tad_mac_fp_cand_fmt[TAD_MAC_FP_BF16]}} & {
+      1'b0, tad_mac_fp_cand_prod[15:0], {(TAD_MAC_FP_PLACE_BF16 - TAD_MAC_FP_PLACE_ACC) {1'b0}}
+    }) | ({TAD_MAC_FP_CAND_BITS{tad_mac_fp_cand_fmt[TAD_MAC_FP_FP16]}} & {
+      1'b0, tad_mac_fp_cand_prod, {(TAD_MAC_FP_PLACE_FP16 - TAD_MAC_FP_PLACE_ACC) {1'b0}}
+    });
+    tad_mac_fp_cand_sign = (tad_mac_fp_cand_s3[0] & tad_mac_fp_negative[0]) |
+        (tad_mac_fp_cand_s3[1] & tad_mac_fp_negative[1]) |
+        (tad_mac_fp_cand_s3[TAD_MAC_FP_CAND_ACC] & tad_mac_fp_negative[TAD_MAC_FP_SLOTS]);
+
+    tad_mac_fp_cand_scan = tad_mac_fp_cand_mag;
+    for (k = 1; k < TAD_MAC_FP_CAND_BITS; k = k * 2) begin
+      tad_mac_fp_cand_scan = tad_mac_fp_cand_scan | (tad_mac_fp_cand_scan << k);
+    end
+    tad_mac_fp_cand_sig = tad_mac_fp_cand_mag ^
+        ({TAD_MAC_FP_CAND_BITS{tad_mac_fp_cand_sign}} & (tad_mac_fp_cand_scan << 1));
   end
 
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_part_sum_s4;
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_part_carry_s4;
   reg [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
+  reg [TAD_MAC_FP_ZERO_GROUPS-1:0] tad_mac_fp_prod_nonzero_s4;
+  reg tad_mac_fp_lone_acc_s4;
+  reg tad_mac_fp_lone_prod_s4;
+  reg [TAD_MAC_FP_CAND_BITS-1:0] tad_mac_fp_cand_sig_s4;
+  reg [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_cand_exp_s4;
   reg tad_mac_fp_nan_s4;
   reg tad_mac_fp_pos_inf_s4;
   reg tad_mac_fp_neg_inf_s4;
@@ -205,6 +320,11 @@ module tad_mac_fp_align (
       tad_mac_fp_part_sum_s4 <= tad_mac_fp_layer3[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS];
       tad_mac_fp_part_carry_s4 <= tad_mac_fp_layer3[TAD_MAC_FP_SUM_BITS-1:0];
       tad_mac_fp_max_s4 <= tad_mac_fp_max_s3;
+      tad_mac_fp_prod_nonzero_s4 <= tad_mac_fp_prod_nonzero_group;
+      tad_mac_fp_lone_acc_s4 <= tad_mac_fp_lone_acc;
+      tad_mac_fp_lone_prod_s4 <= tad_mac_fp_lone_prod;
+      tad_mac_fp_cand_sig_s4 <= tad_mac_fp_cand_sig;
+      tad_mac_fp_cand_exp_s4 <= tad_mac_fp_cand_exp_s3;
       tad_mac_fp_nan_s4 <= tad_mac_fp_nan_s3;
       tad_mac_fp_pos_inf_s4 <= tad_mac_fp_pos_inf_s3;
       tad_mac_fp_neg_inf_s4 <= tad_mac_fp_neg_inf_s3;
@@ -213,14 +333,13 @@ module tad_mac_fp_align (
   end
 
   // s5 signed sum
-  // Five terms below 2^46 each cannot reach 2^49, so one sign bit above the
+  // Five terms below 2^94 each cannot reach 2^97, so one sign bit above the
   // window is enough and the carry out of the top is dropped. The carries
   // come from a log-depth generate and propagate scan, because the adder the
   // synthesis tool built from a plain add missed the cycle inside the array.
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_generate;
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_propagate;
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum;
-  integer k;
 
   always @(*) begin
     tad_mac_fp_generate  = tad_mac_fp_part_sum_s4 & tad_mac_fp_part_carry_s4;
@@ -234,6 +353,18 @@ module tad_mac_fp_align (
     tad_mac_fp_sum = tad_mac_fp_part_sum_s4 ^ tad_mac_fp_part_carry_s4 ^ (tad_mac_fp_generate << 1);
   end
 
+  // The candidate alone, in place of the window sum. Its exponent takes the
+  // place of E, so its leading bit stands where a term of E stands.
+  wire tad_mac_fp_isolated = tad_mac_fp_lone_prod_s4 |
+      (tad_mac_fp_lone_acc_s4 & ~|tad_mac_fp_prod_nonzero_s4);
+  wire [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_cand_window = {
+    {(TAD_MAC_FP_SUM_BITS - TAD_MAC_FP_CAND_BITS - TAD_MAC_FP_PLACE_ACC) {
+      tad_mac_fp_cand_sig_s4[TAD_MAC_FP_CAND_BITS-1]
+    }},
+    tad_mac_fp_cand_sig_s4,
+    {TAD_MAC_FP_PLACE_ACC{1'b0}}
+  };
+
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum_q_s5;
   reg [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_q_s5;
   reg tad_mac_fp_nan_q_s5;
@@ -243,8 +374,8 @@ module tad_mac_fp_align (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s4) begin
-      tad_mac_fp_sum_q_s5 <= tad_mac_fp_sum;
-      tad_mac_fp_max_q_s5 <= tad_mac_fp_max_s4;
+      tad_mac_fp_sum_q_s5 <= tad_mac_fp_isolated ? tad_mac_fp_cand_window : tad_mac_fp_sum;
+      tad_mac_fp_max_q_s5 <= tad_mac_fp_isolated ? tad_mac_fp_cand_exp_s4 : tad_mac_fp_max_s4;
       tad_mac_fp_nan_q_s5 <= tad_mac_fp_nan_s4;
       tad_mac_fp_pos_inf_q_s5 <= tad_mac_fp_pos_inf_s4;
       tad_mac_fp_neg_inf_q_s5 <= tad_mac_fp_neg_inf_s4;

@@ -23,11 +23,12 @@ module tad_mac_fp_round (
 
   localparam TAD_MAC_FP_EXP_BITS = 10;
   localparam TAD_MAC_FP_SUM_BITS = TAD_FP_WINDOW + 1;
-  localparam TAD_MAC_FP_LZC_BITS = 6;
+  localparam TAD_MAC_FP_LZC_BITS = 7;
   localparam TAD_MAC_FP_MANT_BITS = 24;
   localparam TAD_MAC_FP_WIDE_BITS = TAD_MAC_FP_EXP_BITS + 1;
 
-  localparam [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_TOP_OFFSET = TAD_FP_WINDOW - 45;
+  // The window's top bit stands at E+4
+  localparam [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_TOP_OFFSET = 4;
   localparam [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_FP32_BIAS = 127;
   localparam signed [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_FP32_FIELD_MAX = 255;
   localparam signed [TAD_MAC_FP_WIDE_BITS-1:0] TAD_MAC_FP_FIELD_MIN = 0;
@@ -47,7 +48,7 @@ module tad_mac_fp_round (
   output wire [2:0] tad_mac_fp_flags;
 
   // Magnitude and leading zeros
-  // The sum stays inside 2^49, so its negation fits the window width. The
+  // The sum stays inside 2^97, so its negation fits the window width. The
   // negation, the leading zero count and the trailing zero count are built
   // from log-depth OR scans, because the plain subtract and priority loop
   // became ripple chains that missed the cycle at the slow corner.
@@ -146,7 +147,7 @@ module tad_mac_fp_round (
   wire tad_mac_fp_sticky = !tad_mac_fp_zero_s6 && !tad_mac_fp_pow2_s6 &&
       (tad_mac_fp_low_place <= TAD_FP_WINDOW - 2 - TAD_MAC_FP_MANT_BITS);
 
-  // The leading one of bit k stands for 2^(E-44+k), so its exponent is E+4
+  // The leading one of bit k stands for 2^(E-92+k), so its exponent is E+4
   // less the leading zeros. The field is formed here for both outcomes of
   // the rounding, so s8 only selects.
   wire signed [TAD_MAC_FP_WIDE_BITS-1:0] tad_mac_fp_field_even =

@@ -82,7 +82,7 @@ localparam [3:0] TAD_FMT_INT32 = 4'd6;
 localparam [3:0] TAD_FMT_FP32  = 4'd7;
 
 // Floating point
-localparam TAD_FP_WINDOW          = 49;
+localparam TAD_FP_WINDOW          = 97;
 localparam [31:0] TAD_FP32_QNAN   = 32'h7FC0_0000;
 localparam [15:0] TAD_BF16_QNAN   = 16'h7FC0;
 localparam [15:0] TAD_FP16_QNAN   = 16'h7E00;

@@ -5,6 +5,7 @@ import argparse
 import importlib.util
 import os
 import sys
+from fractions import Fraction
 
 import numpy as np
 
@@ -15,7 +16,7 @@ sys.dont_write_bytecode = True
 
 import tad_fp as fp  # noqa: E402
 
-BOUND_NONE, BOUND_ULP, BOUND_EXACT, BOUND_KNOWN = 0, 1, 2, 3
+BOUND_NONE, BOUND_ULP, BOUND_EXACT = 0, 1, 2
 STAGES = 8
 
 
@@ -151,6 +152,65 @@ class Drawer:
             return None
         return (word + self.integer(-3, 3)) & 0xFFFFFFFF
 
+    def product_exponent(self, code_a, code_b):
+        _, _, _, exp_a = fp.decode(self.fmt, code_a)
+        _, _, _, exp_b = fp.decode(self.fmt, code_b)
+        return exp_a + exp_b
+
+    def pair(self, target):
+        """Two elements whose exponents add up to target, as near as the format allows."""
+        low, high = 1 - self.bias, self.top_field - self.bias
+        exp_a = min(max(target - self.integer(low, high), low), high)
+        exp_b = min(max(target - exp_a, low), high)
+        return self.element(exp_a + self.bias), self.element(exp_b + self.bias)
+
+    def isolated(self):
+        """(category, a word, b word, incoming word) with terms that cancel, or
+        nearly, beside one term far below them."""
+        near = self.rng.random() < 0.3
+        # Only a BF16 product reaches far enough below another to be cut
+        if self.fmt == fp.BF16 and self.rng.random() < 0.5:
+            category = "acc_cancels"
+        else:
+            category = "products_cancel"
+        if category == "acc_cancels":
+            # c is minus one product and the other product lies below the
+            # window, often straddling its bottom
+            keep = self.integer(0, 1)
+            a_codes = [0, 0]
+            b_codes = [0, 0]
+            a_codes[keep], b_codes[keep] = self.pair(self.integer(-100, 100))
+            total = fp.exact_sum(self.fmt, fp.pack(self.fmt, a_codes), fp.pack(self.fmt, b_codes), 0)
+            top = self.product_exponent(a_codes[keep], b_codes[keep])
+            a_codes[1 - keep], b_codes[1 - keep] = self.pair(top - 60 - self.integer(0, 80))
+            acc = fp.fp32_from_fraction(-total)
+            if near:
+                acc = (acc + self.integer(-3, 3)) & 0xFFFFFFFF
+        else:
+            # Products in pairs of opposite sign, and c below the window
+            fields = self.fields("any")
+            a_codes = [self.element(f) for f in fields]
+            b_codes = [self.element(f) for f in self.fields("any")]
+            for first in range(0, self.count, 2):
+                if self.rng.random() < 0.5:
+                    a_codes[first + 1] = self.negate(a_codes[first])
+                    b_codes[first + 1] = b_codes[first]
+                else:
+                    a_codes[first + 1] = b_codes[first]
+                    b_codes[first + 1] = self.negate(a_codes[first])
+                if first > 0 and self.rng.random() < 0.3:
+                    a_codes[first] = a_codes[first + 1] = 0
+            if near:
+                slot = self.integer(0, self.count - 1)
+                a_codes[slot] = (a_codes[slot] & ~1) | (1 - (a_codes[slot] & 1))
+                if fp.decode(self.fmt, a_codes[slot])[0] != "normal":
+                    a_codes[slot] = 0
+            exponents = [self.product_exponent(x, y) for x, y in zip(a_codes, b_codes)
+                         if fp.decode(self.fmt, x)[0] == fp.decode(self.fmt, y)[0] == "normal"]
+            top = max(exponents) if exponents else 0
+            acc = self.fp32(top - 69 - self.integer(0, 60))
+        return category, fp.pack(self.fmt, a_codes), fp.pack(self.fmt, b_codes), acc
+
 
 def line(name, fmt, a_word, b_word, acc, bound):
     result, flags = fp.stage(fmt, a_word, b_word, acc)
@@ -159,19 +219,54 @@ def line(name, fmt, a_word, b_word, acc, bound):
                                                      reference, bound)
 
 
-def bound_code(fmt, a_word, b_word, acc, failures, known):
+def bound_code(fmt, a_word, b_word, acc, failures):
     status, text = fp.check_bound(fmt, a_word, b_word, acc)
-    case = "%s a %08x b %08x incoming %08x: %s" % (fp.NAMES[fmt], a_word, b_word, acc, text)
-    if status == "fail":
-        failures.append("model against the exact sum, " + case)
+    if status != "ok":
+        failures.append("model against the exact sum, %s a %08x b %08x incoming %08x: %s" % (
+            fp.NAMES[fmt], a_word, b_word, acc, text))
         return BOUND_NONE
-    if status == "known":
-        known.append(case)
-        return BOUND_KNOWN
     result, _ = fp.stage(fmt, a_word, b_word, acc)
     if not fp.is_normal(result):
         return BOUND_NONE
     return BOUND_EXACT if fp.fits_window(fmt, a_word, b_word, acc) else BOUND_ULP
+
+
+def isolated_rule(fmt, a_word, b_word, acc):
+    """True when exactly one term has a bit below the window and the others add up to zero."""
+    if fp.exact_sum(fmt, a_word, b_word, acc) is None:
+        return False
+    top = fp.largest_exponent(fmt, a_word, b_word, acc)
+    if top is None:
+        return False
+    unit = Fraction(2) ** (top + fp.WINDOW_BOTTOM)
+    products, incoming = fp.exact_terms(fmt, a_word, b_word, acc)
+    values = [Fraction(x) * Fraction(y) for x, y in products] + [Fraction(incoming)]
+    cut = [value for value in values if (value / unit).denominator != 1]
+    return len(cut) == 1 and sum(values) == cut[0]
+
+
+def tally_row(tally, category, fmt, a_word, b_word, acc):
+    result, _ = fp.stage(fmt, a_word, b_word, acc)
+    keys = [category]
+    if isolated_rule(fmt, a_word, b_word, acc):
+        keys.append("isolated")
+    if fp.is_normal(result):
+        keys.append("normal")
+        keys.append("in window" if fp.fits_window(fmt, a_word, b_word, acc) else "cut")
+        top = fp.largest_exponent(fmt, a_word, b_word, acc)
+        total = fp.exact_sum(fmt, a_word, b_word, acc)
+        if abs(total) < 2.0 ** (top - 10):
+            keys.append("cancelled 10+ bits")
+    else:
+        keys.append({0: "zero", fp.FLAG_ZERO: "zero", fp.FLAG_INF: "inf",
+                     fp.FLAG_NAN: "nan"}[fp.flags_of(result)])
+    for key in keys:
+        tally[key] = tally.get(key, 0) + 1
+
+
+def print_tally(title, fmt, tally):
+    counts = ", ".join("%s %d" % item for item in sorted(tally.items()))
+    print("%s %s: %s" % (title, fp.NAMES[fmt], counts))
 
 
 def conversion_misses(count, seed):
@@ -200,7 +295,6 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     failures = []
-    known = []
 
     # Directed, then random rows of every format in a shuffled order
     rows = []
@@ -215,41 +309,32 @@ def main():
             category, a_word, b_word, acc = drawer.draw()
             drawn.append(("%s_%s_%04d" % (fp.NAMES[fmt].lower(), category, index), fmt, a_word,
                           b_word, acc))
-            result, _ = fp.stage(fmt, a_word, b_word, acc)
-            keys = [category]
-            if fp.is_normal(result):
-                keys.append("normal")
-                keys.append("in window" if fp.fits_window(fmt, a_word, b_word, acc) else "sticky")
-                top = fp.largest_exponent(fmt, a_word, b_word, acc)
-                total = fp.exact_sum(fmt, a_word, b_word, acc)
-                if abs(total) < 2.0 ** (top - 10):
-                    keys.append("cancelled 10+ bits")
-            else:
-                keys.append({0: "zero", fp.FLAG_ZERO: "zero", fp.FLAG_INF: "inf",
-                             fp.FLAG_NAN: "nan"}[fp.flags_of(result)])
-            for key in keys:
-                tally[key] = tally.get(key, 0) + 1
-        counts = ", ".join("%s %d" % item for item in sorted(tally.items()))
-        print("%s: %s" % (fp.NAMES[fmt], counts))
+            tally_row(tally, category, fmt, a_word, b_word, acc)
+        print_tally("random", fmt, tally)
     order = np.random.default_rng(plan.ORDER_SEED).permutation(len(drawn))
     rows += [drawn[i] for i in order]
 
-    known_rows = []
     with open(os.path.join(args.out, "fp_vectors.txt"), "w") as vectors:
         for row in rows:
-            bound = bound_code(*row[1:], failures, known)
-            vectors.write(line(*row, bound) + "\n")
-            if bound == BOUND_KNOWN:
-                known_rows.append(row)
+            vectors.write(line(*row, bound_code(*row[1:], failures)) + "\n")
 
-    # The requirement's bound on the cases where the specification expects a miss
-    cancel_known = []
+    # Cancellation beside a cut term: directed rows, then random rows of
+    # terms that cancel, or nearly, beside one term far below them
+    cancel = list(named(load("mac_fp_cancel").CASES))
+    for fmt, seed in sorted(plan.SEEDS.items()):
+        drawer = Drawer(fmt, seed + plan.ISOLATED_SEED_OFFSET)
+        tally = {}
+        for index in range(plan.ISOLATED_COUNT):
+            category, a_word, b_word, acc = drawer.isolated()
+            cancel.append(("%s_%s_%04d" % (fp.NAMES[fmt].lower(), category, index), fmt, a_word,
+                           b_word, acc))
+            tally_row(tally, category, fmt, a_word, b_word, acc)
+        print_tally("cancellation", fmt, tally)
     with open(os.path.join(args.out, "fp_cancel.txt"), "w") as vectors:
-        for row in named(load("mac_fp_cancel").CASES):
-            bound_code(*row[1:], failures, cancel_known)
-            vectors.write(line(*row, BOUND_KNOWN) + "\n")
-        for row in known_rows:
-            vectors.write(line(*row, BOUND_KNOWN) + "\n")
+        for row in cancel:
+            vectors.write(line(*row, bound_code(*row[1:], failures)) + "\n")
+    with open(os.path.join(args.out, "fp_cancel_isolated.txt"), "w") as count:
+        count.write("%d\n" % sum(isolated_rule(*row[1:]) for row in cancel))
 
     # Array rows: one A row per row, 32 channels of a seed and B row each,
     # and the model's sum after stage 7
@@ -269,9 +354,7 @@ def main():
                 vectors.write(" ".join(fields) + "\n")
 
     failures += ["conversion " + miss for miss in conversion_misses(2000, plan.ORDER_SEED)]
-    print("%d vectors, %d within the bound's exception" % (len(rows), len(known)))
-    for case in known + cancel_known:
-        print("KNOWN one-ulp miss: " + case)
+    print("%d vectors, %d cancellation vectors" % (len(rows), len(cancel)))
     for case in failures:
         print("FAIL " + case)
     return 1 if failures else 0

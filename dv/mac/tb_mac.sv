@@ -153,16 +153,14 @@ module tb_mac;
     int bound;
   } fp_vector_t;
 
-  // Bound codes: none, within one ulp, equal, and a miss the specification allows
+  // Bound codes: none (not a normal result), within one ulp, equal
   localparam int BoundNone = 0;
   localparam int BoundUlp = 1;
   localparam int BoundExact = 2;
-  localparam int BoundKnown = 3;
 
   fp_vector_t fp_none = '{name: "", fmt: '0, a: '0, b: '0, acc: '0, sum: '0, flags: '0, exact: '0,
                           bound: BoundNone};
   string vector_dir = ".";
-  bit fp_known_run = 1'b0;
 
   task automatic fp_read(string file_name, ref fp_vector_t list[$]);
     int fd;
@@ -335,7 +333,7 @@ module tb_mac;
   // Float results against the model, and against the exact sum where the
   // requirement's bound applies
   int fp_rows = 0;
-  int fp_bound_rows[4] = '{0, 0, 0, 0};
+  int fp_bound_rows[3] = '{0, 0, 0};
 
   function automatic void fp_result(mac_expect_t row);
     string stimulus;
@@ -353,11 +351,22 @@ module tb_mac;
             "%s: result %h, exactly rounded sum %h with every term in the window", stimulus,
             mac_sum, row.exact));
     end
-    if (row.bound == BoundUlp || (row.bound == BoundKnown && fp_known_run)) begin
+    if (row.bound == BoundUlp) begin
       check(steps <= 1, $sformatf("%s: result %h is %0d steps from the exactly rounded sum %h",
                                   stimulus, mac_sum, steps, row.exact));
     end
   endfunction
+
+  // Rows for which the stage takes the isolated term alone, counted in s4
+  int fp_isolated_rows = 0;
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && u_mac.tad_mac_valid_s4 && u_mac.u_fp.u_align.tad_mac_fp_s4 &&
+        u_mac.u_fp.u_align.tad_mac_fp_isolated === 1'b1) begin
+      fp_isolated_rows++;
+    end
+  end
 
   // Output monitor, one cycle at a time
   always @(posedge clk) begin
@@ -629,6 +638,32 @@ module tb_mac;
     mac_drain();
   endtask
 
+  // Cancellation beside a cut term, directed and random
+  // The generator counts the rows under the isolated term rule from the exact
+  // values, and the stage must take the term alone on exactly those.
+  task automatic fp_cancel_test();
+    fp_vector_t vectors[$];
+    int rows_before;
+    int isolated_before;
+    int expected;
+    int fd;
+    fp_read("fp_cancel.txt", vectors);
+    fd = $fopen({vector_dir, "/fp_cancel_isolated.txt"}, "r");
+    if (fd == 0 || $fscanf(fd, "%d", expected) != 1) begin
+      $fatal(1, "tb_mac: no count in %s/fp_cancel_isolated.txt", vector_dir);
+    end
+    $fclose(fd);
+    rows_before = fp_rows;
+    isolated_before = fp_isolated_rows;
+    mac_float(vectors, 0);
+    check(fp_isolated_rows - isolated_before == expected, $sformatf(
+          "the stage took the isolated term alone on %0d rows, the rule covers %0d",
+          fp_isolated_rows - isolated_before, expected));
+    check(expected > 0, "no cancellation row falls under the isolated term rule");
+    $display("tb_mac: cancellation rows %0d, the isolated term taken alone on %0d",
+             fp_rows - rows_before, fp_isolated_rows - isolated_before);
+  endtask
+
   // Significand multiplier faults. A row whose elements are all normal goes
   // through the stage alone; in the cycle its multiplier output is on the
   // wire, one bit of the bus is forced (flipped, stuck at 0 or stuck at 1)
@@ -897,6 +932,7 @@ module tb_mac;
       mac_mult_faults(vectors);
       mac_a_branch_sweep(vectors);
     end
+    fp_cancel_test();
 
     // Datapath faults behind the input registers
     for (int i = 0; i < 20; i++) begin
@@ -933,8 +969,6 @@ module tb_mac;
     $display("tb_mac: float rows %0d, exact %0d, within one ulp %0d, not bounded %0d",
              fp_rows, fp_bound_rows[BoundExact], fp_bound_rows[BoundUlp],
              fp_bound_rows[BoundNone]);
-    $display("tb_mac: float rows past the bound's reach %0d (the known test checks them)",
-             fp_bound_rows[BoundKnown]);
     $display("tb_mac: float faults by kind %0d/%0d/%0d/%0d/%0d, integer rows between %0d",
              fp_fault_kinds[1], fp_fault_kinds[2], fp_fault_kinds[3], fp_fault_kinds[4],
              fp_fault_kinds[5], fp_int_rows);
@@ -1253,11 +1287,7 @@ module tb_mac;
     rst_n = 1'b1;
     tick();
     if (test_name == "fp_cancel") begin
-      fp_vector_t vectors[$];
-      fp_known_run = 1'b1;
-      fp_read("fp_cancel.txt", vectors);
-      mac_float(vectors, 0);
-      $display("tb_mac: %0d rows past the bound's reach checked against the exact sum", fp_rows);
+      fp_cancel_test();
     end else if (test_name == "all") begin
       mac_test();
       array_test();

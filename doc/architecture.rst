@@ -527,10 +527,12 @@ s1     B word, incoming sum and         same registers with the incoming flags; 
        format registered                word comes registered from its column
 s2     5x5 sub-products                 element decode, exponent sums, NaN and infinity
 s3     sub-products and incoming sum    significand products, largest exponent E, the
-       in carry-save form               shift of each term
+       in carry-save form               shift of each term, the candidate term
 s4     untruncated sum                  alignment into the window with the sticky bit,
-                                        then the five terms in carry-save form
-s5     carried                          carry-propagate sum
+                                        the five terms in carry-save form, the zero
+                                        test of the products and the candidate alone
+s5     carried                          carry-propagate sum, or the candidate in its
+                                        place
 s6     carried                          magnitude, leading and trailing zero counts
 s7     carried                          leading-one shift, sticky bit, exponent field
 s8     output register                  rounding, range and bypass selection into the
@@ -551,15 +553,41 @@ exponents, even when its significand product is 2 or more, because E has to
 be known before the multiply ends. The sums are kept in a 10-bit signed
 field, so a BF16 product down at 2^-252 is still aligned correctly. The
 incoming value keeps its own exponent, and zero terms do not take part. E is
-the largest of these exponents, and the window has bit 0 at position E-44
-and bit 48 at E+4. With a shift of zero, a product's leading bit lands in
-window bit 44 or 45 and the incoming value's in bit 44. Each term is shifted
-right by its distance from E (saturated at 63, where the whole term is
+the largest of these exponents, and the window has bit 0 at position E-92
+and bit 96 at E+4. With a shift of zero, a product's leading bit lands in
+window bit 92 or 93 and the incoming value's in bit 92. Each term is shifted
+right by its distance from E (saturated at 127, where the whole term is
 sticky), and the bits shifted out are ORed into window bit 0 before the
-term's sign is applied. Five terms below 2^46 cannot reach 2^49, so the sum
-is 50 bits signed. A negative term enters the carry-save layers as its one's
-complement, and a fourth carry-save layer adds the count of negative terms,
-so s5 adds just two words.
+term's sign is applied. A term that loses bits this way is cut. Five terms
+below 2^94 cannot reach 2^97, so the sum is 98 bits signed. A negative term
+enters the carry-save layers as its one's complement. The products go
+first, and the third layer adds the count of negative products, so that
+layer holds the product sum P in carry-save form. The fourth layer adds the
+incoming value, whose missing one for the negation takes the free bottom bit
+of that layer's carry word, so s5 adds just two words.
+
+Cancellation in the window can leave a cut term as most of the sum, of
+which the window holds only the top bits and the sticky bit. So when exactly
+one term is cut and the others add up to zero, the stage takes that term
+alone (the isolated term rule). Two terms that cancel lie within one place
+of each other and one of them sets E, while a cut term lies below
+2^(E-68), so the candidate is the one of c, p0 and p1 with the smallest
+exponent, picked in s2 beside E. In an FP8 row it is always c, because a
+product can only be cut when c sets E. s4 registers the candidate's signed
+significand on the grid of c's bottom bit, beside the tests of its partners.
+For c, P must be zero, which holds exactly when every bit of ``S ^ C``
+equals that of ``(S | C) << 1`` for the pair (S, C) of layer 2. s4 ORs these
+bits in groups of 8 and s5 ORs the groups. For p0 or p1, c must have the
+other product's aligned magnitude and the opposite sign. No other term needs
+a test for its cut, because the term that sets E is never cut and a term
+that cancels it has no bit below E-24. When the rule holds, s5 takes the
+candidate in place of the window sum, with its leading bit where that of a
+term of E stands, and its exponent in place of E. s6 to s8 then treat it as
+any sum, and the rounding leaves it unchanged because it has at most 24
+bits. For example, a BF16 row with the incoming value 0x3F882000
+(``1 + 2^-4 + 2^-10``), A word 0 = (``1 + 2^-5``, ``2^-50``) and B word 0 =
+(``-(1 + 2^-5)``, ``2^-50``) has p0 = -c and p1 = 2^-100 cut, and the stage
+returns 2^-100 (0x0D800000).
 
 The sum's magnitude is normalized to 24 bits with a guard and a sticky bit
 and rounded once to nearest even. The leading zeros are counted beside the

@@ -98,13 +98,12 @@ First review
        2^-100; any finite window has dropped the small term into the sticky
        bit, so the result is far more than one ulp off.
      - high
-     - The window and sticky rule are fixed and the bound is stated with the
-       exact condition under which it holds; the case is named. The
-       requirement is not rewritten.
-     - ``mac_fp_cancel`` in ``tb_mac`` (make targets
-       ``known-mac-fp_cancel-large`` and ``-small``), which reports the miss
-       against the rational sum; listed as a known issue against the
-       requirement
+     - The window is 97 bits, and when exactly one term is cut and the
+       others add up to zero the stage takes that term alone (the isolated
+       term rule), so every normal result is within one ulp.
+     - ``mac_fp_cancel`` and random rows of terms that cancel beside a cut
+       term in ``tb_mac`` (``make unit-mac-large`` and ``-small``), against
+       the model and the rational sum
    * - 11
      - FP8 with a channel count that is not a multiple of the row: a stale
        padding byte can be an E4M3 NaN and poisons the sum.

@@ -2,6 +2,11 @@
 
 ## 1.1.0 (not yet released)
 
+- The float stage aligns in a window of 97 bits (E+4 down to E-92), and
+  when exactly one term is cut and the others add up to zero it takes that
+  term alone (the isolated term rule), so every normal stage result is
+  within one ulp of the exactly rounded sum. The stage latency is
+  unchanged. `mac_fp_cancel` passes and is no longer a known failure.
 - Background scrubbing of the scratchpad. A scrub engine in `tad_spm`
   (`tad_spm_scrub`) reads one 32-byte row at a time as the lowest-priority
   requester of its bank pair, granted only in cycles in which no port asks

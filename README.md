@@ -88,9 +88,9 @@ Each feature below is exercised by at least one top-level test of `make test`.
   with their own residue checks and are requantized to INT8, INT4 or INT32.
   Element-wise output may overwrite input A.
 - E4M3, E5M2, BF16 and FP16 operands into FP32, with exact products,
-  alignment in a 49-bit window with a sticky bit, one rounding to nearest
-  even per stage, zero, infinity and NaN bypass, and denormal inputs
-  flushed. FP32 bias, FP32 sums held across K passes, and conversion to
+  alignment in a 97-bit window with a sticky bit, a cut term taken alone
+  when the others cancel, one rounding to nearest even per stage, zero,
+  infinity and NaN bypass, and denormal inputs flushed. FP32 bias, FP32 sums held across K passes, and conversion to
   BF16, FP16, E4M3, E5M2 or FP32 with round to nearest even, output
   subnormals and a saturate choice, after ReLU or clamp. Elements beyond the
   channel count and K read as zero, so stale NaN bytes in padding never
@@ -202,13 +202,6 @@ These figures have no stated target:
   scrub read is not specified, so `scrub_ctrl_changes` checks the row
   reached soon after an enable only within 16 cycles; every rate and sweep
   check after that is exact.
-- Float rounding bound: `mac_fp_cancel` (`make test`, targets
-  `known-mac-fp_cancel-*`) fails on the example of the interface
-  specification (Floating-point stage) and on the random stage vectors that
-  meet its condition, because the one-ulp bound cannot hold when terms
-  inside the alignment window cancel exactly. The stage needs a new
-  alignment mechanism, which is not designed yet, and with it new stage
-  proofs, model and layout of `tad_mac`.
 - Corrected write-back under dense errors: `ecc_ce_dense_rows` fails on
   both builds and is listed known (`make test`). The write-back queue holds
   four rows, and a read that finds it full is not written back, so with a

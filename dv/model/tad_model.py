@@ -108,8 +108,11 @@ ACTIONS = {
     "ZEROSTRB": 31, "RATE": 32, "SKIPIF": 40, "WRAT": 41, "WEARLY": 42,
     "CNTKEEP": 43, "CNTREL": 44, "EVCLR": 45, "EVCHK": 46, "COVER": 47, "BLOST": 48,
     "MARK": 49, "RDAT": 50, "SPMFLIP": 51, "SPMPEEK": 52, "MEMHOLD": 53, "AXICNT": 54,
-    "DRAMWR": 55, "RDWIN": 56,
+    "DRAMWR": 55, "RDWIN": 56, "STAMPCLR": 57, "GAP": 58, "ATSTAMP": 59,
 }
+
+# Port events that the testbench stamps with their cycle
+STAMPS = {"irq": 0, "alarm_ue": 1, "resp": 2, "err": 3, "csr_b": 4}
 
 # Fault sites of the testbench (dv/tb/tb_faults.sv) and how they are driven
 SITES = {
@@ -2127,6 +2130,25 @@ class Test:
             flags |= offset_from << 25 | 1 << 28
             b, c = b & 0xFFFFFFFF, c & 0xFFFFFFFF
         self.act("RDAT", addr | flags, b, c, cycles or 0, note=note or str(reg))
+
+    # port event timing
+    def stamps_clear(self):
+        """Forgets the stamped port events: irq and alarm_ue rises, the last
+        response and first error response on m_axi, and the s_axil BVALID rise."""
+        self.act("STAMPCLR", note="clear stamps")
+
+    def gap(self, first, then, low, high=None, note=""):
+        """Cycles from the stamped event first to the event then, from low
+        to high (low alone: exactly)."""
+        self.act("GAP", STAMPS[first], STAMPS[then], low, low if high is None else high,
+                 note=note or "%s to %s" % (first, then))
+
+    def at_stamp(self, event, offset, timeout=200000, note=""):
+        """Waits for the cycle offset cycles after the stamped event, so
+        that the next action acts in it (a memory hold released there gives
+        its first response a cycle later)."""
+        self.act("ATSTAMP", STAMPS[event], offset, timeout,
+                 note=note or "%s + %d" % (event, offset))
 
     def counter_addr(self, name):
         """Low word of a counter, for rd_at."""

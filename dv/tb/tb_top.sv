@@ -19,6 +19,15 @@ module tb_top;
   localparam int A_EVCLR = 45, A_EVCHK = 46, A_COVER = 47, A_BLOST = 48;
   localparam int A_MARK = 49, A_RDAT = 50, A_SPMFLIP = 51, A_SPMPEEK = 52;
   localparam int A_MEMHOLD = 53, A_AXICNT = 54, A_DRAMWR = 55, A_RDWIN = 56;
+  localparam int A_STAMPCLR = 57, A_GAP = 58, A_ATSTAMP = 59;
+
+  // Port events stamped for A_GAP and A_ATSTAMP
+  localparam int STAMP_IRQ = 0, STAMP_UE = 1, STAMP_RESP = 2, STAMP_ERR = 3, STAMP_CSR_B = 4;
+  localparam int STAMPS = 5;
+  localparam string STAMP_NAMES[STAMPS] = '{
+      "irq rise", "alarm_ue rise", "last m_axi response", "first error response",
+      "s_axil BVALID rise"
+  };
 
   // Handshake counts of A_AXICNT: AR of IDs 0 to 15, then AW and W
   localparam int AXICNT_AW = 16, AXICNT_W = 17;
@@ -525,6 +534,65 @@ module tb_top;
     irq_q <= irq;
     if (irq && !irq_q) irq_rise_cycle <= cycle;
   end
+
+  // Cycles of the port events since the last A_STAMPCLR, zero while unseen.
+  // The error response keeps its first cycle, the others their latest.
+  longint unsigned stamp[STAMPS] = '{default: 0};
+  logic stamp_ue_q = 1'b0;
+  logic stamp_csr_b_q = 1'b0;
+  always @(posedge clk) begin
+    stamp_ue_q <= alarm_ue;
+    stamp_csr_b_q <= s_axil_bvalid;
+    if (irq && !irq_q) stamp[STAMP_IRQ] = cycle;
+    if (alarm_ue && !stamp_ue_q) stamp[STAMP_UE] = cycle;
+    if (m_axi_rvalid && m_axi_rready || m_axi_bvalid && m_axi_bready) stamp[STAMP_RESP] = cycle;
+    if ((m_axi_rvalid && m_axi_rready && m_axi_rresp[1] ||
+         m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) && stamp[STAMP_ERR] == 0)
+      stamp[STAMP_ERR] = cycle;
+    if (s_axil_bvalid && !stamp_csr_b_q) stamp[STAMP_CSR_B] = cycle;
+  end
+
+  task automatic stamps_clear();
+    @(negedge clk);
+    stamp = '{default: 0};
+    $display("stamps cleared at cycle %0d", cycle);
+  endtask
+
+  // Cycles from one stamped event to another, within low to high
+  task automatic gap(input int action, input int unsigned from, input int unsigned to,
+                     input int unsigned low, input int unsigned high);
+    longint cycles = longint'(stamp[to]) - longint'(stamp[from]);
+    if (stamp[from] == 0 || stamp[to] == 0) begin
+      check(0, $sformatf("action %0d: %s or %s not seen since the stamps were cleared", action,
+                         STAMP_NAMES[from], STAMP_NAMES[to]));
+    end else begin
+      $display("MEASURED %s: %0d cycles from the %s to the %s", test_name, cycles,
+               STAMP_NAMES[from], STAMP_NAMES[to]);
+      check(cycles >= longint'(low) && cycles <= longint'(high), $sformatf(
+            "action %0d: %0d cycles from the %s to the %s, expected %0d to %0d", action, cycles,
+            STAMP_NAMES[from], STAMP_NAMES[to], low, high));
+    end
+  endtask
+
+  // Waits for the negative edge in the cycle offset cycles after a stamped
+  // event, so that the next actions act in that cycle
+  task automatic at_stamp(input int action, input int unsigned which, input int unsigned offset,
+                          input int unsigned limit);
+    longint unsigned start = cycle;
+    @(negedge clk);
+    while (stamp[which] == 0 && cycle - start < limit) @(negedge clk);
+    if (stamp[which] == 0) begin
+      check(0, $sformatf("action %0d: no %s within %0d cycles", action, STAMP_NAMES[which],
+                         limit));
+    end else if (cycle > stamp[which] + offset) begin
+      check(0, $sformatf("action %0d: already %0d cycles after the %s, %0d wanted", action,
+                         cycle - stamp[which], STAMP_NAMES[which], offset));
+    end else begin
+      while (cycle < stamp[which] + offset) @(negedge clk);
+      $display("action %0d: cycle %0d, %0d after the %s", action, cycle, offset,
+               STAMP_NAMES[which]);
+    end
+  endtask
 
   task automatic wait_event(input int action, input int unsigned kind, input int unsigned count,
                             input int unsigned detail, input int unsigned limit);
@@ -1042,6 +1110,9 @@ module tb_top;
           end
         end
         A_MARK: mark();
+        A_STAMPCLR: stamps_clear();
+        A_GAP: gap(i, a, b, c, d);
+        A_ATSTAMP: at_stamp(i, a, b, c);
         A_RDAT: timed_read(i, a, b, c, d);
         A_SPMFLIP: spm_flip(a, b, c);
         A_SPMPEEK: spm_peek(i, a, b, c, d);

@@ -763,11 +763,29 @@ the cycle after the response's handshake at ``m_axi`` (RVALID and RREADY, or
 BVALID and BREADY), so the abort is pending from the cycle after that (see
 Fatal state) and an abort or error that comes later leaves the cause as it
 is. The job then drains like any abort (``STATUS.ABORTING``) and ends once
-every burst already issued has completed, or at once when the watchdog makes
-the engine fatal. The cause is DECERR if any response from the first failing
-one to the end of its transfer was DECERR, and SLVERR otherwise. ERR_ADDR is
-the address of the first failing burst, and ERR_DETAIL is the response that
-gave the cause (3 for DECERR).
+every burst already issued has completed (see Descriptor ring and doorbell),
+or earlier when the watchdog makes the engine fatal (see Fatal state).
+
+The cause is DECERR if any response of the failing transfer, from the first
+failing one to the last, was DECERR, and SLVERR otherwise. Each R beat has
+a response of its own, and a write burst has one. A transfer is the set of
+bursts that the engine issues for one of the following:
+
+- a COPY, with all its planes and lines;
+- the A band of a tile, and the B band of an ELTWISE tile;
+- a B loaded once, which comes as two transfers when A streams and B has
+  more than one group (the first group, then the others);
+- a run of a streamed B, with the group's parameter block when the run is
+  the whole group (after a shorter run, the parameter block that comes with
+  the group's first run of each tile is a transfer of its own);
+- a C tile written to DRAM.
+
+A DECERR of a later transfer does not count, even when its burst was issued
+before the failing response. For example, a COPY of two planes of two lines
+whose first line answers SLVERR on one beat and whose last line answers
+DECERR on another ends with RD_DECERR. A GEMM whose B, loaded once, answers
+SLVERR on its last beat, and whose A band answers DECERR on its first,
+ends with RD_SLVERR.
 
 Control and status registers
 ----------------------------
@@ -1096,18 +1114,18 @@ sees ALARM.UE rise while STATUS.BUSY is set waits for the job to end (ERROR,
 or BUSY clear) before it reads and clears the log, so that it reads both.
 ERR_ADDR is the 40-bit value of ERR_ADDR_HI and ERR_ADDR_LO:
 
-======================  =====================================  ============
-cause                   ERR_ADDR                               ERR_DETAIL
-======================  =====================================  ============
-OPCODE to UNSUPPORTED   address of the descriptor              not defined
-RD_SLVERR to WR_DECERR  AXI address of the failing burst       AXI response
-DESC_RD                 AXI address of the failing burst       AXI response
-ECC_UE, scratchpad      byte address of the 64-bit word        syndrome
-ECC_UE, accumulator     row in bits 7:0, channel in bits 15:8  syndrome
-ABORT                   zero                                   not defined
-RESIDUE to LOCKSTEP     not defined                            not defined
-WATCHDOG                not defined                            not defined
-======================  =====================================  ============
+======================  ======================================  =====================================================
+cause                   ERR_ADDR                                ERR_DETAIL
+======================  ======================================  =====================================================
+OPCODE to UNSUPPORTED   address of the descriptor               not defined
+RD_SLVERR to WR_DECERR  AXI address of the first failing burst  the response that gave the cause, 3 when it is DECERR
+DESC_RD                 AXI address of the failing burst        AXI response
+ECC_UE, scratchpad      byte address of the 64-bit word         syndrome
+ECC_UE, accumulator     row in bits 7:0, channel in bits 15:8   syndrome
+ABORT                   zero                                    not defined
+RESIDUE to LOCKSTEP     not defined                             not defined
+WATCHDOG                not defined                             not defined
+======================  ======================================  =====================================================
 
 Software must not rely on a field marked not defined.
 

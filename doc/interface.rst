@@ -320,14 +320,19 @@ descriptor with an illegal opcode and every other field zero ends with ABORT
 when the handshakes of the ``CTRL.ABORT`` write are taken 28 cycles after
 its last beat, and with OPCODE when they are taken 29 cycles after it.
 
-Job end waits for the safety checks of the job. A job ends only after its
-last write response has returned (or, with resident output, its last
-write-back has been committed) and a further 16 cycles have passed; the
-longest latency from a datapath fault or a lockstep mismatch to its
+Job end waits for the safety checks of the job. A job that passes ends only
+after its last write response has returned (or, with resident output, its
+last write-back has been committed) and a further 16 cycles have passed.
+The longest latency from a datapath fault or a lockstep mismatch to its
 abort request is shorter than that (a lockstep comparator raises the abort
-request four cycles after the outputs of a pair differ). An
-alarm in that window fails the job, so the log and the interrupt name the
-job that was running.
+request four cycles after the outputs of a pair differ). An alarm in that
+window fails the job, so the log and the interrupt name the job that was
+running. A failed job has no such window and ends once its abort has
+drained. When the drain waits for bursts, IRQ_STATUS.ERROR is set, and
+``irq`` rises where ERROR is enabled, 4 cycles after the handshake of the
+last response, or 5 cycles after it when that response belongs to the
+transfer whose error response failed the job (see Errors during a job). The
+watchdog bounds how late that response may come (see Fatal state).
 
 Descriptor format
 -----------------

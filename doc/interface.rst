@@ -1218,11 +1218,16 @@ its handshake. This includes the wait of an abort during a descriptor fetch for 
 last beat as well as the drain (STATUS.ABORTING), so no abort keeps
 STATUS.BUSY set for longer than the watchdog. When the watchdog expires,
 ALARM.WATCHDOG and ALARM.UE are set and the error log records WATCHDOG if it
-is empty. A lockstep mismatch during the drain sets ALARM.LOCKSTEP and
-ALARM.UE instead, and is logged as LOCKSTEP. In both cases
-STATUS.FATAL and IRQ_STATUS.FATAL are set, the running job ends at once with
-the cause of its abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even
-when it still waits for a descriptor beat, and no job runs until reset. A job
+is empty. It expires in the 4,097th cycle of the pending abort, so
+``alarm_ue`` rises 4,099 cycles after the handshake of a failing response,
+or 4,098 cycles after BVALID rises on a ``CTRL.ABORT`` write. A lockstep
+mismatch during the drain sets ALARM.LOCKSTEP and ALARM.UE instead, and is
+logged as LOCKSTEP. In both cases STATUS.FATAL and IRQ_STATUS.FATAL are set,
+the running job ends at once with the cause of its abort (HALTED,
+``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even when it still waits for a
+descriptor beat, and no job runs until reset. Its ERROR interrupt comes 3
+cycles after ``alarm_ue`` rises when the job was draining its abort, and 7
+cycles after when it was waiting for a descriptor beat. A job
 ended so before its descriptor arrived reports tag 0 in ``LAST_JOB``, and
 the late beats are taken by the drain of the bus described below. A
 mismatch before the abort only aborts the job. An upset of the
@@ -1232,6 +1237,18 @@ the job runs and while it waits out its end window, such an upset only
 aborts the job with LOCKSTEP. During an abort drain it can make the engine
 fatal. With no job open, it sets the LOCKSTEP alarm, logged against the ring
 head, and no job ends.
+
+A drain leaves the engine out of the fatal state only if its end comes in
+time: the ERROR interrupt (see Descriptor ring and doorbell for its cycle)
+must come no later than ``alarm_ue`` would rise. The job reports its own
+cause either way. For example, a job whose failing response and last
+response belong to one transfer stays out of the fatal state when the last
+response is taken at most 4,094 cycles after the failing one, and so does a
+drain after a ``CTRL.ABORT`` write whose last response is taken at most
+4,094 cycles after the write's BVALID rises. A last response one cycle
+later lets the watchdog expire in the cycle in which the job ends. The
+engine then becomes fatal and logs WATCHDOG, and the job's ERROR interrupt
+comes 1 cycle after ``alarm_ue`` rises.
 
 The command processor keeps two flags of its own beside the job state (a job
 is open, and a descriptor fetch is owed) in two flops each. An upset of

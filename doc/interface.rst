@@ -320,14 +320,19 @@ descriptor with an illegal opcode and every other field zero ends with ABORT
 when the handshakes of the ``CTRL.ABORT`` write are taken 28 cycles after
 its last beat, and with OPCODE when they are taken 29 cycles after it.
 
-Job end waits for the safety checks of the job. A job ends only after its
-last write response has returned (or, with resident output, its last
-write-back has been committed) and a further 16 cycles have passed; the
-longest latency from a datapath fault or a lockstep mismatch to its
+Job end waits for the safety checks of the job. A job that passes ends only
+after its last write response has returned (or, with resident output, its
+last write-back has been committed) and a further 16 cycles have passed.
+The longest latency from a datapath fault or a lockstep mismatch to its
 abort request is shorter than that (a lockstep comparator raises the abort
-request four cycles after the outputs of a pair differ). An
-alarm in that window fails the job, so the log and the interrupt name the
-job that was running.
+request four cycles after the outputs of a pair differ). An alarm in that
+window fails the job, so the log and the interrupt name the job that was
+running. A failed job has no such window and ends once its abort has
+drained. When the drain waits for bursts, IRQ_STATUS.ERROR is set, and
+``irq`` rises where ERROR is enabled, 4 cycles after the handshake of the
+last response, or 5 cycles after it when that response belongs to the
+transfer whose error response failed the job (see Errors during a job). The
+watchdog bounds how late that response may come (see Fatal state).
 
 Descriptor format
 -----------------
@@ -763,11 +768,29 @@ the cycle after the response's handshake at ``m_axi`` (RVALID and RREADY, or
 BVALID and BREADY), so the abort is pending from the cycle after that (see
 Fatal state) and an abort or error that comes later leaves the cause as it
 is. The job then drains like any abort (``STATUS.ABORTING``) and ends once
-every burst already issued has completed, or at once when the watchdog makes
-the engine fatal. The cause is DECERR if any response from the first failing
-one to the end of its transfer was DECERR, and SLVERR otherwise. ERR_ADDR is
-the address of the first failing burst, and ERR_DETAIL is the response that
-gave the cause (3 for DECERR).
+every burst already issued has completed (see Descriptor ring and doorbell),
+or earlier when the watchdog makes the engine fatal (see Fatal state).
+
+The cause is DECERR if any response of the failing transfer, from the first
+failing one to the last, was DECERR, and SLVERR otherwise. Each R beat has
+a response of its own, and a write burst has one. A transfer is the set of
+bursts that the engine issues for one of the following:
+
+- a COPY, with all its planes and lines;
+- the A band of a tile, and the B band of an ELTWISE tile;
+- a B loaded once, which comes as two transfers when A streams and B has
+  more than one group (the first group, then the others);
+- a run of a streamed B, with the group's parameter block when the run is
+  the whole group (after a shorter run, the parameter block that comes with
+  the group's first run of each tile is a transfer of its own);
+- a C tile written to DRAM.
+
+A DECERR of a later transfer does not count, even when its burst was issued
+before the failing response. For example, a COPY of two planes of two lines
+whose first line answers SLVERR on one beat and whose last line answers
+DECERR on another ends with RD_DECERR. A GEMM whose B, loaded once, answers
+SLVERR on its last beat, and whose A band answers DECERR on its first,
+ends with RD_SLVERR.
 
 Control and status registers
 ----------------------------
@@ -1096,18 +1119,18 @@ sees ALARM.UE rise while STATUS.BUSY is set waits for the job to end (ERROR,
 or BUSY clear) before it reads and clears the log, so that it reads both.
 ERR_ADDR is the 40-bit value of ERR_ADDR_HI and ERR_ADDR_LO:
 
-======================  =====================================  ============
-cause                   ERR_ADDR                               ERR_DETAIL
-======================  =====================================  ============
-OPCODE to UNSUPPORTED   address of the descriptor              not defined
-RD_SLVERR to WR_DECERR  AXI address of the failing burst       AXI response
-DESC_RD                 AXI address of the failing burst       AXI response
-ECC_UE, scratchpad      byte address of the 64-bit word        syndrome
-ECC_UE, accumulator     row in bits 7:0, channel in bits 15:8  syndrome
-ABORT                   zero                                   not defined
-RESIDUE to LOCKSTEP     not defined                            not defined
-WATCHDOG                not defined                            not defined
-======================  =====================================  ============
+======================  ======================================  =====================================================
+cause                   ERR_ADDR                                ERR_DETAIL
+======================  ======================================  =====================================================
+OPCODE to UNSUPPORTED   address of the descriptor               not defined
+RD_SLVERR to WR_DECERR  AXI address of the first failing burst  the response that gave the cause, 3 when it is DECERR
+DESC_RD                 AXI address of the failing burst        AXI response
+ECC_UE, scratchpad      byte address of the 64-bit word         syndrome
+ECC_UE, accumulator     row in bits 7:0, channel in bits 15:8   syndrome
+ABORT                   zero                                    not defined
+RESIDUE to LOCKSTEP     not defined                             not defined
+WATCHDOG                not defined                             not defined
+======================  ======================================  =====================================================
 
 Software must not rely on a field marked not defined.
 
@@ -1195,11 +1218,16 @@ its handshake. This includes the wait of an abort during a descriptor fetch for 
 last beat as well as the drain (STATUS.ABORTING), so no abort keeps
 STATUS.BUSY set for longer than the watchdog. When the watchdog expires,
 ALARM.WATCHDOG and ALARM.UE are set and the error log records WATCHDOG if it
-is empty. A lockstep mismatch during the drain sets ALARM.LOCKSTEP and
-ALARM.UE instead, and is logged as LOCKSTEP. In both cases
-STATUS.FATAL and IRQ_STATUS.FATAL are set, the running job ends at once with
-the cause of its abort (HALTED, ``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even
-when it still waits for a descriptor beat, and no job runs until reset. A job
+is empty. It expires in the 4,097th cycle of the pending abort, so
+``alarm_ue`` rises 4,099 cycles after the handshake of a failing response,
+or 4,098 cycles after BVALID rises on a ``CTRL.ABORT`` write. A lockstep
+mismatch during the drain sets ALARM.LOCKSTEP and ALARM.UE instead, and is
+logged as LOCKSTEP. In both cases STATUS.FATAL and IRQ_STATUS.FATAL are set,
+the running job ends at once with the cause of its abort (HALTED,
+``LAST_CAUSE``, ``IRQ_STATUS.ERROR``), even when it still waits for a
+descriptor beat, and no job runs until reset. Its ERROR interrupt comes 3
+cycles after ``alarm_ue`` rises when the job was draining its abort, and 7
+cycles after when it was waiting for a descriptor beat. A job
 ended so before its descriptor arrived reports tag 0 in ``LAST_JOB``, and
 the late beats are taken by the drain of the bus described below. A
 mismatch before the abort only aborts the job. An upset of the
@@ -1209,6 +1237,18 @@ the job runs and while it waits out its end window, such an upset only
 aborts the job with LOCKSTEP. During an abort drain it can make the engine
 fatal. With no job open, it sets the LOCKSTEP alarm, logged against the ring
 head, and no job ends.
+
+A drain leaves the engine out of the fatal state only if its end comes in
+time: the ERROR interrupt (see Descriptor ring and doorbell for its cycle)
+must come no later than ``alarm_ue`` would rise. The job reports its own
+cause either way. For example, a job whose failing response and last
+response belong to one transfer stays out of the fatal state when the last
+response is taken at most 4,094 cycles after the failing one, and so does a
+drain after a ``CTRL.ABORT`` write whose last response is taken at most
+4,094 cycles after the write's BVALID rises. A last response one cycle
+later lets the watchdog expire in the cycle in which the job ends. The
+engine then becomes fatal and logs WATCHDOG, and the job's ERROR interrupt
+comes 1 cycle after ``alarm_ue`` rises.
 
 The command processor keeps two flags of its own beside the job state (a job
 is open, and a descriptor fetch is owed) in two flops each. An upset of

@@ -153,8 +153,8 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs, on release 1.0's stage, which this release does not change (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 8 tasks proved unbounded, `spm_scrub_grant` (no scrub grant on a pair that another requester asks for) among them, 40 s for the CI run on 2 jobs; the cover task reached in 829 s outside CI in release 1.0 (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | mutants | 120 rows: 99 killed, 17 proved equivalent, m17 and m23 waived, m114 and m116 known (Known issues, `dv/mutants/README.rst`) | every row killed or proved, at most two waived | `make mutants` |
-| routed setup, hold, recovery and removal slack at WC and BC, and router violations, by unit | under the present constraints (reset of a unit timed, outputs held for 50 ps) every unit but `tad_mac` on both builds, each with every net routed and no router violation: all meet at both corners but the large `tad_spm`, which misses setup at WC by 235.1 ps on four ends of a path from its A address input to its DMA grant output (Known issues); least met setup +77.7 ps at WC (large `tad_ppu`), least hold +0.8 ps at BC (small `tad_cmd`), least removal +13.7 ps at WC (small `tad_res`); `tad_mac` is from release 1.0 under the earlier constraints; some units meet only with the layout settings under Known issues (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
-| routed netlist against RTL | proved for every unit laid out under the present constraints, the large `tad_spm` included (`tad_safe` with plain controls in place of the control rule, `syn/pnr/README.rst`), and in release 1.0 for `tad_mac` | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
+| routed setup, hold, recovery and removal slack at WC and BC, and router violations, by unit | under the present constraints (reset of a unit timed, outputs held for 50 ps) every unit on both builds, each with every net routed and no router violation: all meet at both corners but the large `tad_spm`, which misses setup at WC by 235.1 ps on four ends of a path from its A address input to its DMA grant output (Known issues); least met setup +77.7 ps at WC (large `tad_ppu`), least hold +0.8 ps at BC (small `tad_cmd`), least removal +13.7 ps at WC (small `tad_res`); `tad_mac` on the RTL with the 97-bit float window; some units meet only with the layout settings under Known issues (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
+| routed netlist against RTL | proved for every unit laid out under the present constraints, the large `tad_spm` included (`tad_safe` with plain controls in place of the control rule, `syn/pnr/README.rst`) | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | not run on this release's RTL; in release 1.0 gemm_groups, conv_bf16 and selftest passed on the synthesized netlist with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in how two partial products of the element lanes are written, which gives the same function | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
@@ -260,9 +260,7 @@ These figures have no stated target:
   the router are clean and the routed netlist is proved equal. The path must
   be shortened in the RTL, and `make pnr-large-tad_spm` passes only through
   the allowance of that figure in `syn/allowances.txt` (one attempt,
-  `syn/pnr/README.rst`). `tad_mac` is not laid out under the present
-  constraints, because its float stage is still to change, so its outputs
-  have never been held for the 50 ps that its receivers count on.
+  `syn/pnr/README.rst`).
 - Layout settings: `tad_acc`, `tad_opf` and `tad_ppu` of both builds and the
   large `tad_spm` meet hold only with a second hold repair, because the
   flow's repair stops at 20% new buffers, and both builds of `tad_spm` need

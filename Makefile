@@ -39,7 +39,6 @@ test-sw:
 UNITS := spm scrub dma mac opf elem
 # Known unit failures as unit:test, with the error each one is known for
 UNIT_KNOWN :=
-KNOWN_ERROR_fp_cancel := steps from the exactly rounded sum
 test-unit: $(foreach u,$(UNITS),$(foreach b,$(BUILDS),unit-$(u)-$(b))) \
 	$(foreach k,$(UNIT_KNOWN),$(foreach b,$(BUILDS),known-$(subst :,-,$(k))-$(b)))
 

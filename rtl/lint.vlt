@@ -1,6 +1,8 @@
 `verilator_config
 // The scratchpad takes the 64-bit word address bits of the injection byte address
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_spm.v" -match "*tad_csr_inj_addr*"
+// Each port's own copy of the pair arbiter gives the grant of that port alone
+lint_off -rule UNUSEDSIGNAL -file "rtl/tad_spm.v" -match "*tad_spm_peer_gnt*"
 // tad_opf derives rows from pixels and the kernel height from the pass count; an uncorrectable
 // read reaches the safety path through the scratchpad's own report, not through the requester
 lint_off -rule UNUSEDSIGNAL -file "rtl/tad_opf.v" -match "*tad_cmd_tile_rows*"

@@ -392,10 +392,6 @@ module tad_spm (
   wire [TAD_SPM_PAIRS*LINE_AW-1:0] tad_spm_pair_line_s1;
   wire [TAD_SPM_PAIRS*LINE_WORDS-1:0] tad_spm_pair_we_s2;
   wire [TAD_SPM_PAIRS*LINE_AW-1:0] tad_spm_pair_line_s2;
-  wire [TAD_SPM_PAIRS-1:0] tad_spm_a_gnt_pair;
-  wire [TAD_SPM_PAIRS-1:0] tad_spm_b_gnt_pair;
-  wire [TAD_SPM_PAIRS-1:0] tad_spm_dma_gnt_pair;
-  wire [TAD_SPM_PAIRS-1:0] tad_spm_wb_gnt_pair;
   wire [TAD_SPM_PAIRS-1:0] tad_spm_cwb_gnt_pair;
   wire [TAD_SPM_PAIRS-1:0] tad_spm_scrub_gnt_pair;
   wire tad_spm_scrub_req;
@@ -439,10 +435,6 @@ module tad_spm (
           .tad_spm_arb_gnt (tad_spm_arb_gnt[pair*REQ_NUM+:REQ_NUM])
       );
 
-      assign tad_spm_a_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_A];
-      assign tad_spm_b_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_B];
-      assign tad_spm_dma_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_DMA];
-      assign tad_spm_wb_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_WB];
       assign tad_spm_cwb_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_CWB];
       assign tad_spm_scrub_gnt_pair[pair] = tad_spm_arb_gnt[pair*REQ_NUM+REQ_SCRUB];
 
@@ -477,12 +469,61 @@ module tad_spm (
     end
   endgenerate
 
-  assign tad_spm_a_gnt = |tad_spm_a_gnt_pair;
-  assign tad_spm_b_gnt = |tad_spm_b_gnt_pair;
-  assign tad_spm_dma_gnt = |tad_spm_dma_gnt_pair;
-  assign tad_spm_wb_gnt = |tad_spm_wb_gnt_pair;
   assign tad_spm_cwb_gnt = |tad_spm_cwb_gnt_pair;
   assign tad_spm_scrub_gnt = |tad_spm_scrub_gnt_pair;
+
+  // Port grants
+  // Each port has its own copy of the pair arbiter, fed with the requests that
+  // share the port's pair, so no pair decode or OR over the eight pairs lies
+  // between an address input and a grant output. Two rows share a pair when
+  // the hash of their XOR is zero. The pair arbiters give the same grants and
+  // only steer the RAM inputs.
+  localparam PORT_NUM = REQ_CWB;
+
+  wire [PORT_NUM-1:0] tad_spm_port_req;
+  wire [PORT_NUM*TAD_SPM_ROW_AW-1:0] tad_spm_port_row;
+  wire [PORT_NUM-1:0] tad_spm_port_gnt;
+
+  // In requester order
+  assign tad_spm_port_req = {tad_dma_spm_req, tad_opf_spmb_req, tad_ppu_wb_req, tad_opf_spma_req};
+  assign tad_spm_port_row = {tad_spm_dma_row, tad_opf_spmb_addr, tad_ppu_wb_addr, tad_opf_spma_addr};
+
+  genvar port;
+  genvar peer;
+  generate
+    for (port = 0; port < PORT_NUM; port = port + 1) begin : g_port_gnt
+      wire [TAD_SPM_ROW_AW-1:0] tad_spm_own_row;
+      wire [REQ_NUM-1:0] tad_spm_peer_req;
+      wire [REQ_NUM-1:0] tad_spm_peer_gnt;
+
+      assign tad_spm_own_row = tad_spm_port_row[port*TAD_SPM_ROW_AW+:TAD_SPM_ROW_AW];
+
+      for (peer = 0; peer < PORT_NUM; peer = peer + 1) begin : g_peer
+        assign tad_spm_peer_req[peer] = tad_spm_port_req[peer] & ~(|tad_spm_hash(
+            tad_spm_own_row ^ tad_spm_port_row[peer*TAD_SPM_ROW_AW+:TAD_SPM_ROW_AW]
+        ));
+      end
+
+      assign tad_spm_peer_req[REQ_CWB] = tad_spm_cwb_req
+                                       & (tad_spm_hash(tad_spm_own_row) == tad_spm_cwb_pair);
+      // The scrub never takes a grant from a port
+      assign tad_spm_peer_req[REQ_SCRUB] = 1'b0;
+
+      tad_spm_arb u_arb (
+          .tad_spm_arb_en  (tad_spm_fill_done),
+          .tad_spm_arb_req (tad_spm_peer_req),
+          .tad_spm_arb_aged(tad_spm_aged),
+          .tad_spm_arb_gnt (tad_spm_peer_gnt)
+      );
+
+      assign tad_spm_port_gnt[port] = tad_spm_peer_gnt[port];
+    end
+  endgenerate
+
+  assign tad_spm_a_gnt = tad_spm_port_gnt[REQ_A];
+  assign tad_spm_b_gnt = tad_spm_port_gnt[REQ_B];
+  assign tad_spm_dma_gnt = tad_spm_port_gnt[REQ_DMA];
+  assign tad_spm_wb_gnt = tad_spm_port_gnt[REQ_WB];
 
   // Read tracking up to the RAM data
   reg tad_spm_a_valid_s1;

@@ -45,6 +45,10 @@ module tad_spm_checker (
 
   `include "tad_defs.vh"
 
+  localparam REQ_A = 0;
+  localparam REQ_WB = 1;
+  localparam REQ_B = 2;
+  localparam REQ_DMA = 3;
   localparam REQ_SCRUB = 5;
   localparam REQ_NUM = 6;
   localparam LINE_AW = $clog2(TAD_SPM_DEPTH);
@@ -115,6 +119,25 @@ module tad_spm_checker (
       else $error("pair %0d granted more than one requester", pair);
     end
   endgenerate
+
+  // Each port's grant is the one its pair arbiter gives
+  logic [REQ_NUM-1:0] pair_gnt_any;
+
+  always_comb begin
+    pair_gnt_any = '0;
+    for (int pair = 0; pair < TAD_SPM_PAIRS; pair++) begin
+      pair_gnt_any = pair_gnt_any | tad_spm_arb_gnt[pair*REQ_NUM+:REQ_NUM];
+    end
+  end
+
+  assert property (tad_spm_a_gnt == pair_gnt_any[REQ_A])
+  else $error("A grant differs from the pair arbiters");
+  assert property (tad_spm_wb_gnt == pair_gnt_any[REQ_WB])
+  else $error("WB grant differs from the pair arbiters");
+  assert property (tad_spm_b_gnt == pair_gnt_any[REQ_B])
+  else $error("B grant differs from the pair arbiters");
+  assert property (tad_spm_dma_gnt == pair_gnt_any[REQ_DMA])
+  else $error("DMA grant differs from the pair arbiters");
 
   // Grant only with a request
   assert property (tad_spm_dma_gnt |-> tad_dma_spm_req)

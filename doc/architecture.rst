@@ -168,6 +168,15 @@ granted a write to the same 64-bit word after the read that found the error,
 so stale data can never overwrite newer data. A read granted after a write to
 the same word, in any port, returns the new data.
 
+The grant outputs of the four ports do not come from the pair arbiters. Each
+port has its own copy of the arbiter (``tad_spm_arb``), which sees the port's
+request and every other request on the same pair, and that copy's grant of the
+port equals the pair's. Two rows share a pair when the hash of their XOR is
+zero, so an address input reaches a grant output through one XOR, the hash and
+the arbiter, with no pair decode and no OR over the eight pairs. The pair
+arbiters steer the RAM inputs, and the scratchpad checker asserts in every
+cycle that each port's grant equals the OR of its pair grants.
+
 The (72,64) code keeps data in bits 63:0 and check bits in 71:64. The data
 columns of the check matrix are the 56 weight-3 vectors of 8 bits in
 lexicographic order followed by the eight rotations of 0x1F, and check bit

@@ -1849,10 +1849,18 @@ control see ``tad_cmd_dma_abort`` or ``tad_safe_fatal`` as their abort, so
 the abort stays on through the fatal state although the job has ended. The
 control keeps its queues flushed and drops every R beat, which therefore
 never reaches the scratchpad. The data path drops the W beats and burst
-lengths still queued and offers no further W beat. A beat it offered before
-the fatal state and that the tracker no longer passes stays in the output
-register, unused. The data path is thus empty within a few cycles of the
-fatal state, so a self-test can run at any point of the drain.
+lengths still queued and offers no further W beat. A beat that was on the
+bus at the fatal entry keeps W until its handshake. A beat in the output
+register that was not on the bus at the fatal entry never will be, so the
+tracker tells the data path (``tad_safe_w_own``, high while the tracker
+drives W itself) and the data path drops it in the next cycle, without a
+handshake and without a count in DMA_WR_BYTES. The data path is thus empty
+within a few cycles of the fatal state, so a self-test can run at any point
+of the drain, and once the tracker has nothing owed the DMA is idle. The
+test ``fatal_w_stage_idle`` makes the engine fatal while the write beats of
+an aborted COPY stream. The bus drained about 60 cycles after the fatal
+entry there, and STATUS.IDLE rose 7 cycles later, when the discard window
+of ``tad_ppu`` closed.
 
 For example, an upset that makes the DMA data path end a 32-beat burst after
 16 beats leaves the memory waiting. The tracker flags the missing ``wlast``,

@@ -1233,9 +1233,12 @@ In the fatal state the engine completes every burst already accepted on
 valid until accepted), the missing write beats of each accepted burst are
 sent with all strobes low and ``wlast`` on the burst's last beat, and every
 read beat and write response is accepted. A read beat accepted in the fatal
-state is discarded and never written to the scratchpad. When nothing is in
+state is discarded and never written to the scratchpad, and a write beat of
+the job that was not yet on the bus is dropped. When nothing is in
 flight, ``STATUS.DRAINED`` is set and the engine can be reset alone, without the
-interconnect. DRAINED rises two cycles after the last response of those
+interconnect. STATUS.IDLE rises once DRAINED is set and the rows of the
+ended job have left the datapath (see Self-test), so an SoC that waits for
+it may gate the clock (see Clock). DRAINED rises two cycles after the last response of those
 bursts, at most 16 reads and 8 writes of up to 32 beats, so a driver waits
 as long as its interconnect takes to complete that many. If the engine's
 own count of the bus goes wrong (a response arrives with none owed),

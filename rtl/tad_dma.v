@@ -68,6 +68,7 @@ module tad_dma (
     tad_dma_df_resp,
     tad_cmd_dma_abort,
     tad_safe_fatal,
+    tad_safe_w_own,
     tad_dma_idle,
     tad_dma_spm_req,
     tad_dma_spm_we,
@@ -178,6 +179,7 @@ module tad_dma (
   // abort and drain
   input wire tad_cmd_dma_abort;
   input wire tad_safe_fatal;
+  input wire tad_safe_w_own;
   output wire tad_dma_idle;
   // scratchpad port
   output wire tad_dma_spm_req;
@@ -317,6 +319,7 @@ module tad_dma (
       .tad_dma_df_resp        (tad_dma_df_resp),
       .tad_cmd_dma_abort      (tad_dma_abort),
       .tad_safe_fatal         (tad_safe_fatal),
+      .tad_safe_w_own         (tad_safe_w_own),
       .tad_dma_ctrl_r_keep    (tad_dma_ctrl_r_keep),
       .tad_dma_ctrl_r_spm     (tad_dma_ctrl_r_spm),
       .tad_dma_ctrl_r_done    (tad_dma_ctrl_r_done),

@@ -22,6 +22,7 @@ module tad_dma_data (
     tad_dma_df_resp,
     tad_cmd_dma_abort,
     tad_safe_fatal,
+    tad_safe_w_own,
     tad_dma_ctrl_r_keep,
     tad_dma_ctrl_r_spm,
     tad_dma_ctrl_r_done,
@@ -92,6 +93,7 @@ module tad_dma_data (
   output wire [1:0] tad_dma_df_resp;
   input wire tad_cmd_dma_abort;
   input wire tad_safe_fatal;
+  input wire tad_safe_w_own;
   // From the control
   input wire tad_dma_ctrl_r_keep;
   input wire [TAD_SPM_BEAT_AW-1:0] tad_dma_ctrl_r_spm;
@@ -404,7 +406,9 @@ module tad_dma_data (
 
   // Beats left behind by an abort are dropped once no AW is left to serve.
   // In the fatal state the burst tracker owns W, so every queued beat and
-  // burst length is dropped at once, except the self-test beat in its step.
+  // burst length is dropped at once, except the self-test beat in its step,
+  // and so is a beat in the output register that the tracker never let onto
+  // the bus (tad_safe_w_own).
   assign tad_dma_data_w_send = !tad_safe_fatal && !tad_dma_data_wq_empty && !tad_dma_data_w_empty
                              && (!tad_dma_data_w_valid_s1 || m_axi_wready);
   assign tad_dma_data_w_flush = !tad_res_st_dma_step && !tad_dma_data_w_empty
@@ -441,7 +445,9 @@ module tad_dma_data (
       tad_dma_data_ev_wr_s1    <= 1'b0;
       tad_dma_data_st_w_all_s1 <= 1'b0;
     end else begin
-      if (tad_dma_data_w_send) begin
+      if (tad_safe_w_own) begin
+        tad_dma_data_w_valid_s1 <= 1'b0;
+      end else if (tad_dma_data_w_send) begin
         tad_dma_data_w_valid_s1 <= 1'b1;
         tad_dma_data_w_last_s1  <= tad_dma_data_wq_pop;
       end else if (m_axi_wready) begin

@@ -349,6 +349,7 @@ module tad_safe (
     tad_dma_axi_wlast,
     tad_dma_axi_wvalid,
     tad_safe_axi_wready,
+    tad_safe_w_own,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_wdata,
@@ -729,6 +730,7 @@ module tad_safe (
   input wire tad_dma_axi_wlast;
   input wire tad_dma_axi_wvalid;
   output wire tad_safe_axi_wready;
+  output wire tad_safe_w_own;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [127:0] m_axi_wdata;
@@ -1220,6 +1222,7 @@ module tad_safe (
       .tad_dma_axi_wlast(tad_dma_axi_wlast),
       .tad_dma_axi_wvalid(tad_dma_axi_wvalid),
       .tad_safe_axi_wready(tad_safe_axi_wready),
+      .tad_safe_w_own(tad_safe_w_own),
       .tad_dma_axi_bready(tad_dma_axi_bready),
       .tad_dma_axi_arvalid(tad_dma_axi_arvalid),
       .tad_safe_axi_arready(tad_safe_axi_arready),

@@ -14,6 +14,7 @@ module tad_safe_burst (
     tad_dma_axi_wlast,
     tad_dma_axi_wvalid,
     tad_safe_axi_wready,
+    tad_safe_w_own,
     tad_dma_axi_bready,
     tad_dma_axi_arvalid,
     tad_safe_axi_arready,
@@ -61,6 +62,7 @@ module tad_safe_burst (
   input wire tad_dma_axi_wlast;
   input wire tad_dma_axi_wvalid;
   output wire tad_safe_axi_wready;
+  output wire tad_safe_w_own;
   input wire tad_dma_axi_bready;
   input wire tad_dma_axi_arvalid;
   output wire tad_safe_axi_arready;
@@ -230,7 +232,8 @@ module tad_safe_burst (
 
   // Write channel, taken over in the fatal state. A DMA beat already on the
   // bus keeps the channel until it is taken, so no W beat changes before
-  // its handshake.
+  // its handshake. Once we own the channel the DMA drops any beat it still
+  // holds, because that beat was never on the bus.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tad_safe_burst_w_held <= 1'b0;
@@ -250,6 +253,7 @@ module tad_safe_burst (
   assign m_axi_wlast = (tad_safe_burst_own_w || !tad_safe_burst_len_empty) ? tad_safe_burst_last_due
                                                                             : tad_dma_axi_wlast;
   assign tad_safe_axi_wready = m_axi_wready && !tad_safe_burst_own_w && tad_safe_burst_w_room;
+  assign tad_safe_w_own = tad_safe_burst_own_w;
 
   // Responses
   assign m_axi_bready = tad_safe_fatal || tad_dma_axi_bready;

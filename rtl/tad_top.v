@@ -472,6 +472,7 @@ module tad_top (
   wire tad_dma_axi_rready;
   wire tad_safe_axi_awready;
   wire tad_safe_axi_wready;
+  wire tad_safe_w_own;
   wire tad_safe_axi_arready;
 
   // DMA control and data path, seen by the lockstep copy
@@ -986,6 +987,7 @@ module tad_top (
       .tad_dma_df_resp(tad_dma_df_resp),
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
       .tad_safe_fatal(tad_safe_fatal),
+      .tad_safe_w_own(tad_safe_w_own),
       .tad_dma_idle(tad_dma_idle),
       .tad_dma_spm_req(tad_dma_spm_req),
       .tad_dma_spm_we(tad_dma_spm_we),
@@ -1788,6 +1790,7 @@ module tad_top (
       .tad_dma_axi_wlast(tad_dma_axi_wlast),
       .tad_dma_axi_wvalid(tad_dma_axi_wvalid),
       .tad_safe_axi_wready(tad_safe_axi_wready),
+      .tad_safe_w_own(tad_safe_w_own),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata(m_axi_wdata),

@@ -45,6 +45,7 @@ module tad_dma_checker #(
     input logic [          1:0] tad_dma_wr_resp,
     input logic                 tad_cmd_dma_abort,
     input logic                 tad_safe_fatal,
+    input logic                 tad_safe_w_own,
     input logic                 tad_dma_ctrl_r_keep,
     input logic                 tad_res_st_dma_go,
     input logic                 tad_dma_data_r_empty,
@@ -74,14 +75,15 @@ module tad_dma_checker #(
   a_wr_limit :
   assert property (@(posedge clk) disable iff (!rst_n) wr_outstanding <= WR_LIMIT);
 
-  // AW, W and AR stay valid and unchanged until ready, also in the fatal state
+  // AW, W and AR stay valid and unchanged until ready, also in the fatal
+  // state, except a W beat that the burst tracker kept off the bus
   a_aw_kept :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
                    m_axi_awvalid && $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
   ));
   a_w_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready && !tad_safe_w_own |=>
                    m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
@@ -138,5 +140,10 @@ module tad_dma_checker #(
   a_fatal_w_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
                    tad_safe_fatal && (!m_axi_wvalid || m_axi_wready) |=> !m_axi_wvalid);
+
+  // A beat that the tracker kept off the bus is gone in the next cycle, so
+  // the data path empties in the fatal state
+  a_fatal_w_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) tad_safe_w_own |-> tad_safe_fatal ##1 !m_axi_wvalid);
 
 endmodule

@@ -49,6 +49,7 @@ bind tad_dma tad_dma_checker #(
     .tad_dma_wr_resp      (tad_dma_wr_resp),
     .tad_cmd_dma_abort    (tad_cmd_dma_abort),
     .tad_safe_fatal       (tad_safe_fatal),
+    .tad_safe_w_own       (tad_safe_w_own),
     .tad_dma_ctrl_r_keep  (tad_dma_ctrl_r_keep),
     .tad_res_st_dma_go    (tad_res_st_dma_go),
     .tad_dma_data_r_empty (tad_dma_data_r_empty),

@@ -43,6 +43,7 @@ module tad_axi_fv (
   logic [39:0] tad_cmd_df_addr;
   logic tad_cmd_dma_abort;
   logic tad_safe_fatal;
+  logic tad_safe_w_own;
   logic tad_spm_dma_gnt;
   logic tad_spm_dma_rvalid;
   logic [127:0] tad_spm_dma_rdata;
@@ -184,6 +185,7 @@ module tad_axi_fv (
       .tad_dma_df_resp(tad_dma_df_resp),
       .tad_cmd_dma_abort(tad_cmd_dma_abort),
       .tad_safe_fatal(tad_safe_fatal),
+      .tad_safe_w_own(tad_safe_w_own),
       .tad_dma_idle(tad_dma_idle),
       .tad_dma_spm_req(tad_dma_spm_req),
       .tad_dma_spm_we(tad_dma_spm_we),
@@ -254,6 +256,9 @@ module tad_axi_fv (
     if (m_axi_bvalid) begin
       assume ((wr_owed != 5'd0) && (m_axi_bid == 4'd0));
     end
+
+    // the burst tracker takes over W only in the fatal state
+    assume (!tad_safe_w_own || tad_safe_fatal);
   end
 
   // Properties
@@ -266,9 +271,13 @@ module tad_axi_fv (
                 && (m_axi_awlen == $past(m_axi_awlen)) && (m_axi_awsize == $past(m_axi_awsize))
                 && (m_axi_awburst == $past(m_axi_awburst)));
       end
-      if ($past(rst_n && m_axi_wvalid && !m_axi_wready)) begin
+      // a W beat that the burst tracker keeps off the bus is dropped instead
+      if ($past(rst_n && m_axi_wvalid && !m_axi_wready && !tad_safe_w_own)) begin
         assert (m_axi_wvalid && (m_axi_wdata == $past(m_axi_wdata)) && (m_axi_wstrb == $past(m_axi_wstrb))
                 && (m_axi_wlast == $past(m_axi_wlast)));
+      end
+      if ($past(rst_n && tad_safe_w_own)) begin
+        assert (!m_axi_wvalid);
       end
       if ($past(rst_n && m_axi_arvalid && !m_axi_arready)) begin
         assert (m_axi_arvalid && (m_axi_arid == $past(m_axi_arid)) && (m_axi_araddr == $past(m_axi_araddr))

@@ -28,6 +28,7 @@ module tad_burst_fv (
   // outputs
   logic tad_safe_axi_awready;
   logic tad_safe_axi_wready;
+  logic tad_safe_w_own;
   logic tad_safe_axi_arready;
   logic m_axi_awvalid;
   logic [TAD_AXI_DW-1:0] m_axi_wdata;
@@ -64,6 +65,7 @@ module tad_burst_fv (
       .tad_dma_axi_wlast(tad_dma_axi_wlast),
       .tad_dma_axi_wvalid(tad_dma_axi_wvalid),
       .tad_safe_axi_wready(tad_safe_axi_wready),
+      .tad_safe_w_own(tad_safe_w_own),
       .tad_dma_axi_bready(tad_dma_axi_bready),
       .tad_dma_axi_arvalid(tad_dma_axi_arvalid),
       .tad_safe_axi_arready(tad_safe_axi_arready),
@@ -144,7 +146,7 @@ module tad_burst_fv (
     if (started && $past(tad_dma_axi_arvalid && !tad_safe_axi_arready)) begin
       assume (tad_dma_axi_arvalid);
     end
-    if (started && $past(tad_dma_axi_wvalid && !tad_safe_axi_wready)) begin
+    if (started && $past(tad_dma_axi_wvalid && !tad_safe_axi_wready && !tad_safe_w_own)) begin
       assume (tad_dma_axi_wvalid);
     end
 
@@ -193,6 +195,15 @@ module tad_burst_fv (
       end
       if (tad_safe_fatal && m_axi_wvalid && !$past(m_axi_wvalid && !m_axi_wready)) begin
         assert (m_axi_wstrb == '0);
+      end
+
+      // the DMA may drop its beat only while we own W, which never happens
+      // to a beat that the port shows and has not taken
+      if (tad_safe_w_own) begin
+        assert (tad_safe_fatal);
+      end
+      if ($past(tad_dma_axi_wvalid && m_axi_wvalid && !m_axi_wready && !tad_safe_w_own)) begin
+        assert (!tad_safe_w_own);
       end
 
       // Strengthening for the induction: the tracker's counts agree with ours

@@ -46,6 +46,9 @@
   and drops its queued write beats and burst lengths while the burst
   tracker completes the bus. A self-test run before, during or after that
   drain passes and leaves ALARM and the counters as they were.
+- In the fatal state the DMA drops a write beat in its W output register
+  that the burst tracker never let onto the bus, so STATUS.IDLE rises once
+  the bus has drained.
 - A tile that lies wholly in the bottom padding loads input row 0, as a tile
   in the top padding does, instead of a row past the tensor.
 - Tests: the scrub's functional tests (`scrub_sweep_time`,
@@ -63,7 +66,7 @@
   `axi_err_read_held`, `axi_err_write_held`, `ring_enable_restart`,
   `desc_read_error_tag`, `selftest_fatal_read`, `selftest_fatal_write`,
   `selftest_fatal_held_read`, `selftest_fatal_held_write`,
-  `conv_pad_only_tile`, `conv_pad_no_foreign_read`, `conv_pad_outer_tiles`,
+  `fatal_w_stage_idle`, `conv_pad_only_tile`, `conv_pad_no_foreign_read`, `conv_pad_outer_tiles`,
   `dwconv_pad_no_foreign_read`, `ecc_ce_two_words`, `ecc_ce_row_writeback`
   and `ecc_ce_two_ports`, with new cases in the scratchpad and scrub unit
   testbenches. `ecc_ce_dense_rows` (a corrected word in every row) is a

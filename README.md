@@ -215,12 +215,9 @@ These figures have no stated target:
   corrected word in every row read at full rate most of those words keep
   their flipped bit until a later read or the scrub corrects them
   (interface specification, ECC error injection).
-- In the fatal state a DMA write beat that was waiting for the bus, but not
-  yet offered on it, stays in the DMA's output register, so STATUS.IDLE can
-  stay clear there. A fatal entry through a lockstep mismatch soon
-  after an abort starts can leave rows in the array and the element lanes,
-  and a self-test started within about 100 cycles of it could meet them. No
-  test covers either case.
+- A fatal entry through a lockstep mismatch soon after an abort starts can
+  leave rows in the array and the element lanes, and a self-test started
+  within about 100 cycles of it could meet them. No test covers this case.
 - The reference model raises ALARM.CE when an injection is taken rather
   than when the word is read, and sets IRQ_STATUS.ALARM_CE on every
   corrected error where the interface specification sets it only when

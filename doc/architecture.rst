@@ -1205,7 +1205,8 @@ and the slot counts of the three semaphores are held at their start values
 The abort ends only when ``tad_opf``, ``tad_ppu`` and the DMA are all idle,
 so nothing from the aborted job reaches the next one. In the fatal state the
 abort ends without waiting for them, because no job can start before a reset
-and the burst tracker completes the bus.
+and the burst tracker completes the bus. A self-test requested then waits
+out the rows still in flight (see Start-up self-test).
 
 Failure events are taken in one priority order each cycle, and the first one
 of the job is recorded with its cause, address and detail. An AXI error of a
@@ -1976,6 +1977,32 @@ one of them to raise its alarm. It runs once after reset, starting in the
 cycle after ``tad_spm_filled`` rises, and again when software writes
 ``CTRL.SELFTEST`` while no job is fetched, running or aborting.
 
+A run that software requests begins with a fixed wait of ``TAD_ST_CLEAR``
+cycles (80) in the clear state, before its first push. We need it after a
+fatal entry, which ends the running job without waiting for ``tad_opf``,
+``tad_ppu`` and the DMA (see Command processor). Rows that the job issued
+before its abort then still run through the array, the accumulator and the
+element lanes, up to ``TAD_ARRAY_OUT`` + 2 cycles after their issue, and
+``tad_ppu`` discards what reaches it for ``TAD_PASS_SPACING`` cycles from
+the rise of the flush. Both begin before the job ends and so before any self-test can
+start, and the wait of ``TAD_PASS_SPACING + TAD_ST_SETTLE + 1`` cycles
+outlasts them, with about a dozen cycles to spare after the earliest
+start. In ``selftest_fatal_lockstep``, with the self-test written 8 cycles
+after the fatal entry, ``tad_opf`` and ``tad_ppu`` went idle 21 cycles
+before the wait ended. Because the wait is counted from the start and not
+from the fatal entry, the length of the run does not depend on when it was
+requested, and a run in the halted or the idle state simply waits on an
+empty datapath. The start-up run follows the zero-fill with nothing in
+flight and skips the wait.
+
+During the wait ``tad_res_st_busy`` is already high, so jobs are held off
+and the scrub pauses, but ``tad_res_st_run`` is low. The checkers are not
+inverted, the fired bits and pulse counts do not move, ``tad_res`` passes
+the configuration and tile fields of ``tad_cmd`` on unchanged, so the rows
+in flight finish in their own format, and ``tad_res_alarm`` reports their
+alarms as usual. The checker of the sequencer asserts that ``tad_opf`` and
+``tad_ppu`` are idle whenever the invert rises.
+
 Each checker under test has an invert input (``tad_res_st_invert``,
 ``tad_res_st_inv_fp`` for the float product checks and
 ``tad_res_st_dma_step`` for the two DMA checks). With it high, the checker compares the residue of the datapath with its own
@@ -2124,11 +2151,11 @@ the maximum's select with the sign of the difference on its own, which
 shares the difference flop with the residue compare and is seen only
 through it.
 
-While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
-array, the accumulator and the post-processor and the transport alarms of
-the element lanes away from ``tad_safe`` and the counters, so they never
-show as real events, and during the DMA step it does the same with the
-transport alarms of the DMA and the scratchpad.
+While the checkers are inverted, ``tad_res_alarm`` keeps the residue
+alarms of the array, the accumulator and the post-processor and the
+transport alarms of the element lanes away from ``tad_safe`` and the
+counters, so they never show as real events, and during the DMA step it
+does the same with the transport alarms of the DMA and the scratchpad.
 During the lockstep step ``tad_safe`` drops every lockstep and tracker
 mismatch, so the provoked ones set no alarm, count in no counter, abort
 nothing, are not logged and cannot make the engine fatal.
@@ -2136,10 +2163,10 @@ nothing, are not logged and cannot make the engine fatal.
 scratchpad as not yet filled until the self-test ends, so a doorbell rung
 during it waits, as it does during the zero-fill. A real ECC event, or a
 transport event outside the DMA step, still reaches ``tad_safe`` as usual,
-except a transport event of the element lanes, which is held back for the
-whole self-test. Those checks are inverted during the lane steps, so a real
-error there cannot be told from the provoked ones, and none of them is
-reported.
+except a transport event of the element lanes, which is held back from the
+end of the wait to the end of the self-test. Those checks are inverted
+during the lane steps, so a real error there cannot be told from the
+provoked ones, and none of them is reported.
 
 A testbench can blind one copy of a checker by forcing its mismatch flop or
 wire low for the whole sequence, which must then fail with only that fired

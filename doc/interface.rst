@@ -938,18 +938,28 @@ sets nothing, so a driver clears IRQ_STATUS.STDONE before the write and
 takes a STDONE that is still clear after the longest self-test time as an
 ignored request.
 
+A self-test started by ``CTRL.SELFTEST`` first waits 80 cycles before it
+moves a row. The fatal state ends the running job at once, and rows that the
+job issued before its abort can still be in the array, the accumulator, the
+element lanes and the post-processor then. The wait lets them leave, so a
+self-test written right after ``alarm_ue`` rises gives the result and the
+timing of one written long after. During the wait its checkers are not yet
+inverted, and an alarm raised there is reported as usual.
+
 From the cycle in which ``s_axil`` takes the ``CTRL.SELFTEST`` write to the
 first cycle with ``irq`` high (only IRQ_STATUS.STDONE enabled), the
-self-test takes 1,053 cycles on the large build and 991 on the small.
-STATUS.STDONE is first set about 3,100 cycles (large) or 1,510 cycles
-(small) after the reset release, zero-fill included (``make test``, test
-``selftest``).
+self-test takes 1,133 cycles on the large build and 1,071 on the small. It
+takes one cycle less when the last scratchpad access of the DMA before it
+wrote data read from DRAM. STATUS.STDONE is first set about 3,100 cycles
+(large) or 1,510 cycles (small) after the reset release, zero-fill included
+(``make test``, test ``selftest``). The start-up self-test follows the
+zero-fill with nothing in the datapath and has no wait.
 
-The self-test has a limit of 2,048 cycles, counted from its start. The DMA
-step waits for both DMA bits until the limit at most, and the lockstep step
-still follows, so a self-test whose DMA check stays silent fails a fixed
-number of cycles after the write, the same on both builds. Counted the
-same way, the steps are:
+The self-test has a limit of 2,048 cycles, counted from its start, the wait
+included. The DMA step waits for both DMA bits until the limit at most, and
+the lockstep step still follows, so a self-test whose DMA check stays silent
+fails a fixed number of cycles after the write, the same on both builds.
+Counted the same way, the steps are:
 
 =========================================  ======
 step                                       cycles
@@ -976,11 +986,11 @@ the limit at once, and the rest follows as in the table ten cycles later, so
 While it runs, STATUS.STDONE is low, a doorbell waits, and a job starts
 only after it has ended, as during the zero-fill. The alarms it provokes
 set no ALARM bit, count in no counter, abort nothing and are not logged,
-and its rows do not count in ROWS or MAC_ACTIVE. Its DMA beat makes no AXI
-transfer and counts in neither DMA byte counter. Its lockstep step is the
-flip cycle and the nine after it (see the table above), and every lockstep
-or burst tracker mismatch in it is dropped in the same way and cannot make
-the engine fatal.
+and no row counts in ROWS, MAC_ACTIVE or the stall counters while it runs,
+its wait included. Its DMA beat makes no AXI transfer and counts in neither
+DMA byte counter. Its lockstep step is the flip cycle and the nine after it
+(see the table above), and every lockstep or burst tracker mismatch in it
+is dropped in the same way and cannot make the engine fatal.
 
 An ECC error found during the self-test is reported as usual (ALARM.ECC_UE
 or ECC_CE with the summary bit and the output, the counter, and for ECC_UE
@@ -989,8 +999,8 @@ an uncorrectable word read by the self-test also makes it fail depends on
 the word and is not specified. A transport error outside the DMA step is
 reported as usual too, except one of the element lanes. The lane transport
 checks are inverted during the lane steps, so they are held back for the
-whole self-test, as the DMA checks are during the DMA step, and a real error
-there is not reported.
+whole self-test after its wait, as the DMA checks are during the DMA step,
+and a real error there is not reported.
 
 At the end, STATUS.STDONE is set and STPASS tells the result.
 SELFTEST_FIRED (RO) holds one bit per checker, set when that checker fired

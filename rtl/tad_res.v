@@ -337,6 +337,7 @@ module tad_res (
   wire [3:0] tad_res_st_fmt;
   wire [1:0] tad_res_st_mode;
   wire [2:0] tad_res_st_ew_op;
+  wire tad_res_st_run;
   wire [19:0] tad_res_st_a_base;
   wire [15:0] tad_res_st_in_c;
   wire [11:0] tad_res_st_chunks;
@@ -349,7 +350,7 @@ module tad_res (
   tad_res_alarm u_alarm (
       .clk(clk),
       .rst_n(rst_n),
-      .tad_res_st_busy(tad_res_st_busy),
+      .tad_res_st_run(tad_res_st_run),
       .tad_res_st_dma_step(tad_res_st_dma_step),
       .tad_spm_alm_transport(tad_spm_alm_transport),
       .tad_dma_alm_transport(tad_dma_alm_transport),
@@ -389,6 +390,7 @@ module tad_res (
       .tad_safe_lock_pix_mismatch(tad_safe_lock_pix_mismatch),
       .tad_res_st_filled(tad_res_st_filled),
       .tad_res_st_busy(tad_res_st_busy),
+      .tad_res_st_run(tad_res_st_run),
       .tad_res_st_tile_valid(tad_res_st_tile_valid),
       .tad_res_st_invert(tad_res_st_invert),
       .tad_res_st_inv_fp(tad_res_st_inv_fp),
@@ -416,67 +418,67 @@ module tad_res (
 
   // Self-test tile command
   assign tad_res_tile_valid = tad_cmd_tile_valid | tad_res_st_tile_valid;
-  assign tad_res_tile_a_base = tad_res_st_busy ? tad_res_st_a_base : tad_cmd_tile_a_base;
-  assign tad_res_tile_a_pix_stride = tad_res_st_busy ? TAD_ST_A_STRIDE : tad_cmd_tile_a_pix_stride;
-  assign tad_res_tile_a_line_stride = tad_res_st_busy ? TAD_ST_A_STRIDE : tad_cmd_tile_a_line_stride;
-  assign tad_res_tile_band_row0 = tad_res_st_busy ? 16'd0 : tad_cmd_tile_band_row0;
-  assign tad_res_tile_in_h = tad_res_st_busy ? 16'd1 : tad_cmd_tile_in_h;
-  assign tad_res_tile_in_w = tad_res_st_busy ? 16'd1 : tad_cmd_tile_in_w;
-  assign tad_res_tile_in_c = tad_res_st_busy ? tad_res_st_in_c : tad_cmd_tile_in_c;
-  assign tad_res_tile_oh0 = tad_res_st_busy ? 16'd0 : tad_cmd_tile_oh0;
-  assign tad_res_tile_rows = tad_res_st_busy ? 9'd1 : tad_cmd_tile_rows;
-  assign tad_res_tile_out_w = tad_res_st_busy ? 9'd1 : tad_cmd_tile_out_w;
-  assign tad_res_tile_pixels = tad_res_st_busy ? 9'd1 : tad_cmd_tile_pixels;
-  assign tad_res_tile_kh = tad_res_st_busy ? 4'd1 : tad_cmd_tile_kh;
-  assign tad_res_tile_kw = tad_res_st_busy ? 4'd1 : tad_cmd_tile_kw;
-  assign tad_res_tile_sh = tad_res_st_busy ? 4'd1 : tad_cmd_tile_sh;
-  assign tad_res_tile_sw = tad_res_st_busy ? 4'd1 : tad_cmd_tile_sw;
-  assign tad_res_tile_dh = tad_res_st_busy ? 4'd1 : tad_cmd_tile_dh;
-  assign tad_res_tile_dw = tad_res_st_busy ? 4'd1 : tad_cmd_tile_dw;
-  assign tad_res_tile_pt = tad_res_st_busy ? 4'd0 : tad_cmd_tile_pt;
-  assign tad_res_tile_pl = tad_res_st_busy ? 4'd0 : tad_cmd_tile_pl;
-  assign tad_res_tile_chunks = tad_res_st_busy ? tad_res_st_chunks : tad_cmd_tile_chunks;
-  assign tad_res_tile_pass_count = tad_res_st_busy ? tad_res_st_passes : tad_cmd_tile_pass_count;
-  assign tad_res_tile_kr0 = tad_res_st_busy ? 4'd0 : tad_cmd_tile_kr0;
-  assign tad_res_tile_kc0 = tad_res_st_busy ? 4'd0 : tad_cmd_tile_kc0;
-  assign tad_res_tile_chunk0 = tad_res_st_busy ? 12'd0 : tad_cmd_tile_chunk0;
-  assign tad_res_tile_b_base = tad_res_st_busy ? TAD_ST_B_BASE : tad_cmd_tile_b_base;
-  assign tad_res_tile_b_ch_stride = tad_res_st_busy ? tad_res_st_b_ch_stride : tad_cmd_tile_b_ch_stride;
-  assign tad_res_tile_param_addr = tad_res_st_busy ? TAD_ST_PARAM_ADDR : tad_cmd_tile_param_addr;
-  assign tad_res_tile_load_params = tad_res_st_busy ? tad_res_st_load_params : tad_cmd_tile_load_params;
-  assign tad_res_tile_first_run = tad_res_st_busy ? tad_res_st_first_run : tad_cmd_tile_first_run;
-  assign tad_res_tile_last_run = tad_res_st_busy ? tad_res_st_last_run : tad_cmd_tile_last_run;
-  assign tad_res_tile_nvalid = tad_res_st_busy ? TAD_ST_NVALID : tad_cmd_tile_nvalid;
-  assign tad_res_tile_c_base = tad_res_st_busy ? TAD_ST_C_BASE : tad_cmd_tile_c_base;
-  assign tad_res_tile_c_pix_stride = tad_res_st_busy ? TAD_ST_C_STRIDE : tad_cmd_tile_c_pix_stride;
-  assign tad_res_tile_c_line_stride = tad_res_st_busy ? TAD_ST_C_STRIDE : tad_cmd_tile_c_line_stride;
-  assign tad_res_tile_a_release = tad_res_st_busy ? 1'b0 : tad_cmd_tile_a_release;
-  assign tad_res_tile_b_release = tad_res_st_busy ? 1'b0 : tad_cmd_tile_b_release;
-  assign tad_res_tile_c_done = tad_res_st_busy ? 1'b0 : tad_cmd_tile_c_done;
-  assign tad_res_tile_lane_base = tad_res_st_busy ? 5'd0 : tad_cmd_tile_lane_base;
+  assign tad_res_tile_a_base = tad_res_st_run ? tad_res_st_a_base : tad_cmd_tile_a_base;
+  assign tad_res_tile_a_pix_stride = tad_res_st_run ? TAD_ST_A_STRIDE : tad_cmd_tile_a_pix_stride;
+  assign tad_res_tile_a_line_stride = tad_res_st_run ? TAD_ST_A_STRIDE : tad_cmd_tile_a_line_stride;
+  assign tad_res_tile_band_row0 = tad_res_st_run ? 16'd0 : tad_cmd_tile_band_row0;
+  assign tad_res_tile_in_h = tad_res_st_run ? 16'd1 : tad_cmd_tile_in_h;
+  assign tad_res_tile_in_w = tad_res_st_run ? 16'd1 : tad_cmd_tile_in_w;
+  assign tad_res_tile_in_c = tad_res_st_run ? tad_res_st_in_c : tad_cmd_tile_in_c;
+  assign tad_res_tile_oh0 = tad_res_st_run ? 16'd0 : tad_cmd_tile_oh0;
+  assign tad_res_tile_rows = tad_res_st_run ? 9'd1 : tad_cmd_tile_rows;
+  assign tad_res_tile_out_w = tad_res_st_run ? 9'd1 : tad_cmd_tile_out_w;
+  assign tad_res_tile_pixels = tad_res_st_run ? 9'd1 : tad_cmd_tile_pixels;
+  assign tad_res_tile_kh = tad_res_st_run ? 4'd1 : tad_cmd_tile_kh;
+  assign tad_res_tile_kw = tad_res_st_run ? 4'd1 : tad_cmd_tile_kw;
+  assign tad_res_tile_sh = tad_res_st_run ? 4'd1 : tad_cmd_tile_sh;
+  assign tad_res_tile_sw = tad_res_st_run ? 4'd1 : tad_cmd_tile_sw;
+  assign tad_res_tile_dh = tad_res_st_run ? 4'd1 : tad_cmd_tile_dh;
+  assign tad_res_tile_dw = tad_res_st_run ? 4'd1 : tad_cmd_tile_dw;
+  assign tad_res_tile_pt = tad_res_st_run ? 4'd0 : tad_cmd_tile_pt;
+  assign tad_res_tile_pl = tad_res_st_run ? 4'd0 : tad_cmd_tile_pl;
+  assign tad_res_tile_chunks = tad_res_st_run ? tad_res_st_chunks : tad_cmd_tile_chunks;
+  assign tad_res_tile_pass_count = tad_res_st_run ? tad_res_st_passes : tad_cmd_tile_pass_count;
+  assign tad_res_tile_kr0 = tad_res_st_run ? 4'd0 : tad_cmd_tile_kr0;
+  assign tad_res_tile_kc0 = tad_res_st_run ? 4'd0 : tad_cmd_tile_kc0;
+  assign tad_res_tile_chunk0 = tad_res_st_run ? 12'd0 : tad_cmd_tile_chunk0;
+  assign tad_res_tile_b_base = tad_res_st_run ? TAD_ST_B_BASE : tad_cmd_tile_b_base;
+  assign tad_res_tile_b_ch_stride = tad_res_st_run ? tad_res_st_b_ch_stride : tad_cmd_tile_b_ch_stride;
+  assign tad_res_tile_param_addr = tad_res_st_run ? TAD_ST_PARAM_ADDR : tad_cmd_tile_param_addr;
+  assign tad_res_tile_load_params = tad_res_st_run ? tad_res_st_load_params : tad_cmd_tile_load_params;
+  assign tad_res_tile_first_run = tad_res_st_run ? tad_res_st_first_run : tad_cmd_tile_first_run;
+  assign tad_res_tile_last_run = tad_res_st_run ? tad_res_st_last_run : tad_cmd_tile_last_run;
+  assign tad_res_tile_nvalid = tad_res_st_run ? TAD_ST_NVALID : tad_cmd_tile_nvalid;
+  assign tad_res_tile_c_base = tad_res_st_run ? TAD_ST_C_BASE : tad_cmd_tile_c_base;
+  assign tad_res_tile_c_pix_stride = tad_res_st_run ? TAD_ST_C_STRIDE : tad_cmd_tile_c_pix_stride;
+  assign tad_res_tile_c_line_stride = tad_res_st_run ? TAD_ST_C_STRIDE : tad_cmd_tile_c_line_stride;
+  assign tad_res_tile_a_release = tad_res_st_run ? 1'b0 : tad_cmd_tile_a_release;
+  assign tad_res_tile_b_release = tad_res_st_run ? 1'b0 : tad_cmd_tile_b_release;
+  assign tad_res_tile_c_done = tad_res_st_run ? 1'b0 : tad_cmd_tile_c_done;
+  assign tad_res_tile_lane_base = tad_res_st_run ? 5'd0 : tad_cmd_tile_lane_base;
 
   // Self-test job configuration
-  assign tad_res_cfg_afmt = tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_afmt;
-  assign tad_res_cfg_padv = tad_res_st_busy ? 8'd0 : tad_cmd_cfg_padv;
-  assign tad_res_cfg_ofmt = tad_res_st_busy ? tad_res_st_fmt : tad_cmd_cfg_ofmt;
-  assign tad_res_cfg_mode = tad_res_st_busy ? tad_res_st_mode : tad_cmd_cfg_mode;
-  assign tad_res_cfg_asigned = tad_res_st_busy | tad_cmd_cfg_asigned;
-  assign tad_res_cfg_bsigned = tad_res_st_busy | tad_cmd_cfg_bsigned;
-  assign tad_res_cfg_osigned = tad_res_st_busy | tad_cmd_cfg_osigned;
-  assign tad_res_cfg_act = tad_res_st_busy ? TAD_ACT_NONE : tad_cmd_cfg_act;
-  assign tad_res_cfg_ozp = tad_res_st_busy ? 8'd0 : tad_cmd_cfg_ozp;
-  assign tad_res_cfg_cmin = tad_res_st_busy ? 8'd0 : tad_cmd_cfg_cmin;
-  assign tad_res_cfg_cmax = tad_res_st_busy ? 8'd0 : tad_cmd_cfg_cmax;
-  assign tad_res_cfg_ew_op = tad_res_st_busy ? tad_res_st_ew_op : tad_cmd_cfg_ew_op;
-  assign tad_res_cfg_ew_sa = tad_res_st_busy ? TAD_ST_EW_SCALE : tad_cmd_cfg_ew_sa;
-  assign tad_res_cfg_ew_sb = tad_res_st_busy ? TAD_ST_EW_SCALE : tad_cmd_cfg_ew_sb;
-  assign tad_res_cfg_ew_za = tad_res_st_busy ? TAD_ST_EW_ZERO : tad_cmd_cfg_ew_za;
-  assign tad_res_cfg_ew_zb = tad_res_st_busy ? TAD_ST_EW_ZERO : tad_cmd_cfg_ew_zb;
-  assign tad_res_cfg_ew_shift = tad_res_st_busy ? TAD_ST_EW_SHIFT : tad_cmd_cfg_ew_shift;
+  assign tad_res_cfg_afmt = tad_res_st_run ? tad_res_st_fmt : tad_cmd_cfg_afmt;
+  assign tad_res_cfg_padv = tad_res_st_run ? 8'd0 : tad_cmd_cfg_padv;
+  assign tad_res_cfg_ofmt = tad_res_st_run ? tad_res_st_fmt : tad_cmd_cfg_ofmt;
+  assign tad_res_cfg_mode = tad_res_st_run ? tad_res_st_mode : tad_cmd_cfg_mode;
+  assign tad_res_cfg_asigned = tad_res_st_run | tad_cmd_cfg_asigned;
+  assign tad_res_cfg_bsigned = tad_res_st_run | tad_cmd_cfg_bsigned;
+  assign tad_res_cfg_osigned = tad_res_st_run | tad_cmd_cfg_osigned;
+  assign tad_res_cfg_act = tad_res_st_run ? TAD_ACT_NONE : tad_cmd_cfg_act;
+  assign tad_res_cfg_ozp = tad_res_st_run ? 8'd0 : tad_cmd_cfg_ozp;
+  assign tad_res_cfg_cmin = tad_res_st_run ? 8'd0 : tad_cmd_cfg_cmin;
+  assign tad_res_cfg_cmax = tad_res_st_run ? 8'd0 : tad_cmd_cfg_cmax;
+  assign tad_res_cfg_ew_op = tad_res_st_run ? tad_res_st_ew_op : tad_cmd_cfg_ew_op;
+  assign tad_res_cfg_ew_sa = tad_res_st_run ? TAD_ST_EW_SCALE : tad_cmd_cfg_ew_sa;
+  assign tad_res_cfg_ew_sb = tad_res_st_run ? TAD_ST_EW_SCALE : tad_cmd_cfg_ew_sb;
+  assign tad_res_cfg_ew_za = tad_res_st_run ? TAD_ST_EW_ZERO : tad_cmd_cfg_ew_za;
+  assign tad_res_cfg_ew_zb = tad_res_st_run ? TAD_ST_EW_ZERO : tad_cmd_cfg_ew_zb;
+  assign tad_res_cfg_ew_shift = tad_res_st_run ? TAD_ST_EW_SHIFT : tad_cmd_cfg_ew_shift;
 
   // The copy of the A address generator takes INT8 during the self-test. It
   // steps the same addresses as with the E4M3 of the float tile, because both
   // formats have one-byte elements.
-  assign tad_res_agen_afmt = tad_res_st_busy ? TAD_FMT_INT8 : tad_cmd_cfg_afmt;
+  assign tad_res_agen_afmt = tad_res_st_run ? TAD_FMT_INT8 : tad_cmd_cfg_afmt;
 
 endmodule

@@ -9,7 +9,8 @@
 // last flips one compared bit of each lockstep copy for a cycle.
 // The all-word pulses of each unit set sticky fired bits, and the self-test
 // passes when every reached checker has fired. Jobs see the scratchpad as
-// unfilled until the sequence has ended.
+// unfilled until the sequence has ended. A run requested by software first
+// waits a fixed time for rows of an aborted job to leave the datapath.
 module tad_res_selftest (
     clk,
     rst_n,
@@ -34,6 +35,7 @@ module tad_res_selftest (
     tad_safe_lock_pix_mismatch,
     tad_res_st_filled,
     tad_res_st_busy,
+    tad_res_st_run,
     tad_res_st_tile_valid,
     tad_res_st_invert,
     tad_res_st_inv_fp,
@@ -73,6 +75,7 @@ module tad_res_selftest (
   localparam [3:0] STATE_DMA_SETTLE = 4'd7;
   localparam [3:0] STATE_LOCK_FLIP = 4'd8;
   localparam [3:0] STATE_LOCK_SETTLE = 4'd9;
+  localparam [3:0] STATE_CLEAR = 4'd10;
 
   localparam [2:0] STEP_INT = 3'd0;
   localparam [2:0] STEP_FLOAT = 3'd1;
@@ -85,6 +88,7 @@ module tad_res_selftest (
   localparam TIME_BITS = $clog2(TAD_ST_LIMIT + 1);
   localparam [TIME_BITS-1:0] TIME_LIMIT = TAD_ST_LIMIT;
   localparam [TIME_BITS-1:0] SETTLE_CYCLES = TAD_ST_SETTLE;
+  localparam [TIME_BITS-1:0] CLEAR_CYCLES = TAD_ST_CLEAR - 1;
   localparam COLUMN_BITS = $clog2(TAD_ST_COLUMN_PULSES + 1);
   localparam [COLUMN_BITS-1:0] COLUMN_PULSES = TAD_ST_COLUMN_PULSES;
   localparam [1:0] ACC_PULSES = TAD_ST_ACC_PULSES;
@@ -112,6 +116,7 @@ module tad_res_selftest (
   input wire tad_safe_lock_pix_mismatch;
   output wire tad_res_st_filled;
   output wire tad_res_st_busy;
+  output wire tad_res_st_run;
   output wire tad_res_st_tile_valid;
   output wire tad_res_st_invert;
   output wire tad_res_st_inv_fp;
@@ -240,13 +245,24 @@ module tad_res_selftest (
       case (tad_res_st_state)
         STATE_IDLE: begin
           if (tad_res_st_start) begin
-            tad_res_st_state <= STATE_PUSH;
+            tad_res_st_state <= tad_res_st_startup ? STATE_PUSH : STATE_CLEAR;
+            tad_res_st_settle <= {TIME_BITS{1'b0}};
             tad_res_st_by_csr <= !tad_res_st_startup;
             tad_res_st_startup <= 1'b0;
             tad_res_st_worked <= 1'b0;
             tad_res_st_step <= STEP_INT;
             tad_res_st_second <= 1'b0;
             tad_res_st_time <= {TIME_BITS{1'b0}};
+          end
+        end
+
+        // A requested run may follow a fatal entry that ended its job with
+        // rows still in the array and the lanes, so it waits them out. The
+        // wait is fixed, so the length does not depend on when it started.
+        STATE_CLEAR: begin
+          tad_res_st_settle <= tad_res_st_settle + 1'b1;
+          if (tad_res_st_settle == CLEAR_CYCLES) begin
+            tad_res_st_state <= STATE_PUSH;
           end
         end
 
@@ -367,7 +383,7 @@ module tad_res_selftest (
       tad_res_st_sum_min_seen <= 1'b0;
       tad_res_st_sum_mul_seen <= 1'b0;
       tad_res_st_fired_q <= {TAD_ST_BITS{1'b0}};
-    end else if (tad_res_st_state != STATE_IDLE) begin
+    end else if (tad_res_st_run) begin
       if (tad_array_st_column && tad_res_st_step == STEP_INT &&
           tad_res_st_columns != COLUMN_PULSES) begin
         tad_res_st_columns <= tad_res_st_columns + 1'b1;
@@ -449,9 +465,12 @@ module tad_res_selftest (
     end
   end
 
+  // The checkers and the datapath configuration stay with the job until the
+  // wait is over
   assign tad_res_st_busy = (tad_res_st_state != STATE_IDLE);
+  assign tad_res_st_run = tad_res_st_busy && (tad_res_st_state != STATE_CLEAR);
   assign tad_res_st_tile_valid = (tad_res_st_state == STATE_PUSH) && !tad_res_st_timeout;
-  assign tad_res_st_invert = tad_res_st_busy;
+  assign tad_res_st_invert = tad_res_st_run;
   assign tad_res_st_inv_fp = tad_res_st_float && tad_res_st_tile_step;
   assign tad_res_st_fmt = tad_res_st_float ? TAD_FMT_E4M3 : TAD_FMT_INT8;
 

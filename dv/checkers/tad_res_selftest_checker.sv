@@ -5,6 +5,8 @@ module tad_res_selftest_checker (
     tad_spm_filled,
     tad_cmd_busy,
     tad_opf_tile_ready,
+    tad_opf_idle,
+    tad_ppu_idle,
     tad_res_st_filled,
     tad_res_st_busy,
     tad_res_st_tile_valid,
@@ -30,6 +32,8 @@ module tad_res_selftest_checker (
   input wire tad_spm_filled;
   input wire tad_cmd_busy;
   input wire tad_opf_tile_ready;
+  input wire tad_opf_idle;
+  input wire tad_ppu_idle;
   input wire tad_res_st_filled;
   input wire tad_res_st_busy;
   input wire tad_res_st_tile_valid;
@@ -52,6 +56,10 @@ module tad_res_selftest_checker (
   else $error("job started during the self-test");
   assert property (!tad_spm_filled |-> !tad_res_st_busy)
   else $error("self-test before the zero-fill ended");
+
+  // The checkers are inverted only once the rows of an aborted job have left
+  assert property ($rose(tad_res_st_invert) |-> tad_opf_idle && tad_ppu_idle)
+  else $error("self-test checkers inverted with rows of a job in the datapath");
 
   // Tile push holds until tad_opf takes it, and happens once per run. Only
   // the A command of the element-wise pair is followed by another push.

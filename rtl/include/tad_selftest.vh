@@ -29,9 +29,12 @@ localparam [15:0] TAD_ST_EW_SCALE = 16'd1;
 localparam [7:0] TAD_ST_EW_ZERO   = 8'd0;
 localparam [5:0] TAD_ST_EW_SHIFT  = 6'd0;
 
-// Sequence timing, in cycles
+// Sequence timing, in cycles. The wait at the start of a requested run
+// outlasts the flight of a row issued before it and the discard window of
+// tad_ppu, which both start before the job that the run follows has ended.
 localparam TAD_ST_LIMIT = 2048;
 localparam TAD_ST_SETTLE = 8;
+localparam TAD_ST_CLEAR = TAD_PASS_SPACING + TAD_ST_SETTLE + 1;
 
 // Element lane checks, one all-lane pulse each
 localparam TAD_ST_ELEM_WORD        = 0;

@@ -10,7 +10,7 @@ from scrub_common import rate  # noqa: E402
 SEED = 3103
 
 # Self-test from the CTRL.SELFTEST write to the rise of irq (interface, Self-test)
-SELFTEST_CYCLES = {"large": 1053, "small": 991}
+SELFTEST_CYCLES = {"large": 1133, "small": 1071}
 
 
 def build(t):

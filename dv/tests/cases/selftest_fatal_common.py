@@ -7,9 +7,9 @@ import tad_model as tm
 COPY_BYTES = 16384
 
 # Release points in cycles after the CTRL.SELFTEST write. The held bursts take
-# about 250 (write) or 500 (read) cycles to stream, so 650 and 850 put the
+# about 250 (write) or 500 (read) cycles to stream, so 730 and 930 put the
 # drain over the DMA step of both builds. None releases after the self-test.
-RELEASES = (-1, 650, 850, None)
+RELEASES = (-1, 730, 930, None)
 
 FATAL_ALARM = tm.ALM_UE | tm.ALM_WATCHDOG
 

@@ -10,7 +10,7 @@ SEED = 4301
 # Releases of the held data: before the self-test, cycles into it (the drain
 # of 16 bursts takes about 512 cycles, and the DMA step comes late in the
 # self-test), and after it
-RELEASES = ["before", 0, 400, 750, 800, 850, 880, "after"]
+RELEASES = ["before", 0, 480, 830, 880, 930, 960, "after"]
 
 
 def build(t):

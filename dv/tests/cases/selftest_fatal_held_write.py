@@ -9,7 +9,7 @@ SEED = 4302
 
 # Releases of the held W and B channels: before the self-test, cycles into
 # it (the drain of 8 bursts takes about 256 cycles), and after it
-RELEASES = ["before", 0, 500, 700, 800, "after"]
+RELEASES = ["before", 0, 580, 780, 880, "after"]
 
 
 def build(t):

@@ -46,6 +46,12 @@
   and drops its queued write beats and burst lengths while the burst
   tracker completes the bus. A self-test run before, during or after that
   drain passes and leaves ALARM and the counters as they were.
+- A self-test started by CTRL.SELFTEST first waits 80 cycles, with its
+  checkers not yet inverted, for rows that a job ended at once by the fatal
+  state left in the array, the accumulator and the element lanes. A
+  self-test written right after a lockstep-driven fatal entry now gives the
+  result and timing of one written long after, and every requested
+  self-test takes 80 cycles longer (1,133 cycles large, 1,071 small).
 - In the fatal state the DMA drops a write beat in its W output register
   that the burst tracker never let onto the bus, so STATUS.IDLE rises once
   the bus has drained.
@@ -66,7 +72,8 @@
   `axi_err_read_held`, `axi_err_write_held`, `ring_enable_restart`,
   `desc_read_error_tag`, `selftest_fatal_read`, `selftest_fatal_write`,
   `selftest_fatal_held_read`, `selftest_fatal_held_write`,
-  `fatal_w_stage_idle`, `conv_pad_only_tile`, `conv_pad_no_foreign_read`, `conv_pad_outer_tiles`,
+  `selftest_fatal_lockstep`, `fatal_w_stage_idle`, `conv_pad_only_tile`,
+  `conv_pad_no_foreign_read`, `conv_pad_outer_tiles`,
   `dwconv_pad_no_foreign_read`, `ecc_ce_two_words`, `ecc_ce_row_writeback`
   and `ecc_ce_two_ports`, with new cases in the scratchpad and scrub unit
   testbenches. `ecc_ce_dense_rows` (a corrected word in every row) is a

@@ -167,7 +167,7 @@ These figures have no stated target:
 | BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.0% | `make test` (gemm_bf16_util) |
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | `make test` (eltwise_util) |
-| self-test length, from the cycle in which `s_axil` takes the CTRL.SELFTEST write to the first cycle with `irq` high | 1,053 cycles large, 991 small | `make test` (selftest) |
+| self-test length, from the cycle in which `s_axil` takes the CTRL.SELFTEST write to the first cycle with `irq` high, its 80-cycle wait included | 1,133 cycles large, 1,071 small, one less when the DMA's last scratchpad access wrote data read from DRAM, the same for a self-test written within 100 cycles of a lockstep-driven fatal entry as for one written long after | `make test` (selftest, scrub_through_jobs, selftest_fatal_lockstep) |
 | self-test length with one DMA check blinded, counted the same way | 2,073 cycles on both builds, the figure that the interface specification (Self-test) derives step by step | `make test` (selftest_dma_limit) |
 | idle scrub sweep, from one SWEEPS increment to the next | exactly 16,384 x max(INTERVAL, 4) cycles large and 4,096 x max(INTERVAL, 4) small, checked at INTERVAL 1 and 6 with SCRUB_ROW read at exact cycles | `make test` (scrub_sweep_time) |
 | minimum full-rate pass length | 105 rows large, 89 small, plus one per weight read that loses its bank pair (interface specification, Using the engine) | `make test` (dwconv_short_pass) |
@@ -215,9 +215,6 @@ These figures have no stated target:
   corrected word in every row read at full rate most of those words keep
   their flipped bit until a later read or the scrub corrects them
   (interface specification, ECC error injection).
-- A fatal entry through a lockstep mismatch soon after an abort starts can
-  leave rows in the array and the element lanes, and a self-test started
-  within about 100 cycles of it could meet them. No test covers this case.
 - The reference model raises ALARM.CE when an injection is taken rather
   than when the word is read, and sets IRQ_STATUS.ALARM_CE on every
   corrected error where the interface specification sets it only when
@@ -340,10 +337,10 @@ These figures have no stated target:
   (microarchitecture document, Depthwise and element-wise lanes).
 - The self-test blinds the subtract, minimum and multiply predictions
   together (they share the result check), holds lane transport alarms for
-  its whole run, drops a real lockstep mismatch in its 10-cycle comparator
-  step, overwrites 32 bytes of the scratchpad when software starts it, and
-  after a time-out leaves the datapath state unknown until reset
-  (microarchitecture document, Start-up self-test).
+  its whole run after its wait, drops a real lockstep mismatch in its
+  10-cycle comparator step, overwrites 32 bytes of the scratchpad when
+  software starts it, and after a time-out leaves the datapath state
+  unknown until reset (microarchitecture document, Start-up self-test).
 - An element-wise job writes at most one output row every two cycles,
   because each output row needs an A row and a B row (`make test`,
   eltwise_util). A failed in-place element-wise job must not be resumed, and

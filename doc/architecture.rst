@@ -1242,7 +1242,8 @@ and the slot counts of the three semaphores are held at their start values
 The abort ends only when ``tad_opf``, ``tad_ppu`` and the DMA are all idle,
 so nothing from the aborted job reaches the next one. In the fatal state the
 abort ends without waiting for them, because no job can start before a reset
-and the burst tracker completes the bus.
+and the burst tracker completes the bus. A self-test requested then waits
+out the rows still in flight (see Start-up self-test).
 
 Failure events are taken in one priority order each cycle, and the first one
 of the job is recorded with its cause, address and detail. An AXI error of a
@@ -1886,10 +1887,18 @@ control see ``tad_cmd_dma_abort`` or ``tad_safe_fatal`` as their abort, so
 the abort stays on through the fatal state although the job has ended. The
 control keeps its queues flushed and drops every R beat, which therefore
 never reaches the scratchpad. The data path drops the W beats and burst
-lengths still queued and offers no further W beat. A beat it offered before
-the fatal state and that the tracker no longer passes stays in the output
-register, unused. The data path is thus empty within a few cycles of the
-fatal state, so a self-test can run at any point of the drain.
+lengths still queued and offers no further W beat. A beat that was on the
+bus at the fatal entry keeps W until its handshake. A beat in the output
+register that was not on the bus at the fatal entry never will be, so the
+tracker tells the data path (``tad_safe_w_own``, high while the tracker
+drives W itself) and the data path drops it in the next cycle, without a
+handshake and without a count in DMA_WR_BYTES. The data path is thus empty
+within a few cycles of the fatal state, so a self-test can run at any point
+of the drain, and once the tracker has nothing owed the DMA is idle. The
+test ``fatal_w_stage_idle`` makes the engine fatal while the write beats of
+an aborted COPY stream. The bus drained about 60 cycles after the fatal
+entry there, and STATUS.IDLE rose 7 cycles later, when the discard window
+of ``tad_ppu`` closed.
 
 For example, an upset that makes the DMA data path end a 32-beat burst after
 16 beats leaves the memory waiting. The tracker flags the missing ``wlast``,
@@ -2004,6 +2013,32 @@ with the prediction of each checker under test inverted, and expects every
 one of them to raise its alarm. It runs once after reset, starting in the
 cycle after ``tad_spm_filled`` rises, and again when software writes
 ``CTRL.SELFTEST`` while no job is fetched, running or aborting.
+
+A run that software requests begins with a fixed wait of ``TAD_ST_CLEAR``
+cycles (80) in the clear state, before its first push. We need it after a
+fatal entry, which ends the running job without waiting for ``tad_opf``,
+``tad_ppu`` and the DMA (see Command processor). Rows that the job issued
+before its abort then still run through the array, the accumulator and the
+element lanes, up to ``TAD_ARRAY_OUT`` + 2 cycles after their issue, and
+``tad_ppu`` discards what reaches it for ``TAD_PASS_SPACING`` cycles from
+the rise of the flush. Both begin before the job ends and so before any self-test can
+start, and the wait of ``TAD_PASS_SPACING + TAD_ST_SETTLE + 1`` cycles
+outlasts them, with about a dozen cycles to spare after the earliest
+start. In ``selftest_fatal_lockstep``, with the self-test written 8 cycles
+after the fatal entry, ``tad_opf`` and ``tad_ppu`` went idle 21 cycles
+before the wait ended. Because the wait is counted from the start and not
+from the fatal entry, the length of the run does not depend on when it was
+requested, and a run in the halted or the idle state simply waits on an
+empty datapath. The start-up run follows the zero-fill with nothing in
+flight and skips the wait.
+
+During the wait ``tad_res_st_busy`` is already high, so jobs are held off
+and the scrub pauses, but ``tad_res_st_run`` is low. The checkers are not
+inverted, the fired bits and pulse counts do not move, ``tad_res`` passes
+the configuration and tile fields of ``tad_cmd`` on unchanged, so the rows
+in flight finish in their own format, and ``tad_res_alarm`` reports their
+alarms as usual. The checker of the sequencer asserts that ``tad_opf`` and
+``tad_ppu`` are idle whenever the invert rises.
 
 Each checker under test has an invert input (``tad_res_st_invert``,
 ``tad_res_st_inv_fp`` for the float product checks and
@@ -2153,11 +2188,11 @@ the maximum's select with the sign of the difference on its own, which
 shares the difference flop with the residue compare and is seen only
 through it.
 
-While the self-test runs, ``tad_res_alarm`` keeps the residue alarms of the
-array, the accumulator and the post-processor and the transport alarms of
-the element lanes away from ``tad_safe`` and the counters, so they never
-show as real events, and during the DMA step it does the same with the
-transport alarms of the DMA and the scratchpad.
+While the checkers are inverted, ``tad_res_alarm`` keeps the residue
+alarms of the array, the accumulator and the post-processor and the
+transport alarms of the element lanes away from ``tad_safe`` and the
+counters, so they never show as real events, and during the DMA step it
+does the same with the transport alarms of the DMA and the scratchpad.
 During the lockstep step ``tad_safe`` drops every lockstep and tracker
 mismatch, so the provoked ones set no alarm, count in no counter, abort
 nothing, are not logged and cannot make the engine fatal.
@@ -2165,10 +2200,10 @@ nothing, are not logged and cannot make the engine fatal.
 scratchpad as not yet filled until the self-test ends, so a doorbell rung
 during it waits, as it does during the zero-fill. A real ECC event, or a
 transport event outside the DMA step, still reaches ``tad_safe`` as usual,
-except a transport event of the element lanes, which is held back for the
-whole self-test. Those checks are inverted during the lane steps, so a real
-error there cannot be told from the provoked ones, and none of them is
-reported.
+except a transport event of the element lanes, which is held back from the
+end of the wait to the end of the self-test. Those checks are inverted
+during the lane steps, so a real error there cannot be told from the
+provoked ones, and none of them is reported.
 
 A testbench can blind one copy of a checker by forcing its mismatch flop or
 wire low for the whole sequence, which must then fail with only that fired

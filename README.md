@@ -158,7 +158,7 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | not run on this release's RTL; in release 1.0 gemm_groups, conv_bf16 and selftest passed on the synthesized netlist with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in how two partial products of the element lanes are written, which gives the same function | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
-| lint, elaboration, tests and mutants, both builds | on this release's RTL (the RTL of d1ab59d, which later commits leave unchanged): lint and elaboration of both builds pass, and `make test` passes with 626 register header checks, the unit tests (`mac` fp_cancel known) and 368 top-level runs passed, 0 failed and 3 known (`upset_dw_elem_kind`, `ecc_ce_dense_rows` on both builds); `make formal-ctrl-ci` proved its 8 tasks on the branches of the mends before they were merged. `make mutants` on a clean clone of 0d161e2 had run 73 of its 120 rows when this was written, each killed or a row that the table proves or waives, and its end, with the proofs, was not seen here. `.ci/run` as a whole was not completed on this RTL; the last whole run passed on d6b4962 in 40 min | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
+| lint, elaboration, tests and mutants, both builds | on the RTL of d1ab59d: lint and elaboration of both builds pass, and `make test` passes with 626 register header checks, the unit tests (`mac` fp_cancel known) and 368 top-level runs passed, 0 failed and 3 known (`upset_dw_elem_kind`, `ecc_ce_dense_rows` on both builds); `make formal-ctrl-ci` proved its 8 tasks on the branches of the mends before they were merged. `make mutants` on a clean clone of 0d161e2 had run 73 of its 120 rows when this was written, each killed or a row that the table proves or waives, and its end, with the proofs, was not seen here. On the RTL of a32290a, with the fatal-state mends of the DMA's W beat and the self-test wait, lint and elaboration of both builds pass, `make unit-dma-small unit-dma-large` passes, the 84 top-level runs of the self-test, fatal-state, lockstep, abort, AXI error, drain and idle tests, `scrub_through_jobs` included, pass (42 cases on both builds), and the control proofs `axi_stable`, `axi_outstanding` and `burst_fatal` hold; the rest of `make test`, `make mutants` (whose rows in the changed files were moved to their new lines) and the other proofs were not run on it. `.ci/run` as a whole was not completed on this RTL; the last whole run passed on d6b4962 in 40 min | pass | `make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci` |
 
 These figures have no stated target:
 
@@ -167,7 +167,7 @@ These figures have no stated target:
 | BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.0% | `make test` (gemm_bf16_util) |
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | `make test` (eltwise_util) |
-| self-test length, from the cycle in which `s_axil` takes the CTRL.SELFTEST write to the first cycle with `irq` high | 1,053 cycles large, 991 small | `make test` (selftest) |
+| self-test length, from the cycle in which `s_axil` takes the CTRL.SELFTEST write to the first cycle with `irq` high, its 80-cycle wait included | 1,133 cycles large, 1,071 small, one less when the DMA's last scratchpad access wrote data read from DRAM, the same for a self-test written within 100 cycles of a lockstep-driven fatal entry as for one written long after | `make test` (selftest, scrub_through_jobs, selftest_fatal_lockstep) |
 | self-test length with one DMA check blinded, counted the same way | 2,073 cycles on both builds, the figure that the interface specification (Self-test) derives step by step | `make test` (selftest_dma_limit) |
 | idle scrub sweep, from one SWEEPS increment to the next | exactly 16,384 x max(INTERVAL, 4) cycles large and 4,096 x max(INTERVAL, 4) small, checked at INTERVAL 1 and 6 with SCRUB_ROW read at exact cycles | `make test` (scrub_sweep_time) |
 | minimum full-rate pass length | 105 rows large, 89 small, plus one per weight read that loses its bank pair (interface specification, Using the engine) | `make test` (dwconv_short_pass) |
@@ -208,12 +208,6 @@ These figures have no stated target:
   corrected word in every row read at full rate most of those words keep
   their flipped bit until a later read or the scrub corrects them
   (interface specification, ECC error injection).
-- In the fatal state a DMA write beat that was waiting for the bus, but not
-  yet offered on it, stays in the DMA's output register, so STATUS.IDLE can
-  stay clear there. A fatal entry through a lockstep mismatch soon
-  after an abort starts can leave rows in the array and the element lanes,
-  and a self-test started within about 100 cycles of it could meet them. No
-  test covers either case.
 - The reference model raises ALARM.CE when an injection is taken rather
   than when the word is read, and sets IRQ_STATUS.ALARM_CE on every
   corrected error where the interface specification sets it only when
@@ -334,10 +328,10 @@ These figures have no stated target:
   (microarchitecture document, Depthwise and element-wise lanes).
 - The self-test blinds the subtract, minimum and multiply predictions
   together (they share the result check), holds lane transport alarms for
-  its whole run, drops a real lockstep mismatch in its 10-cycle comparator
-  step, overwrites 32 bytes of the scratchpad when software starts it, and
-  after a time-out leaves the datapath state unknown until reset
-  (microarchitecture document, Start-up self-test).
+  its whole run after its wait, drops a real lockstep mismatch in its
+  10-cycle comparator step, overwrites 32 bytes of the scratchpad when
+  software starts it, and after a time-out leaves the datapath state
+  unknown until reset (microarchitecture document, Start-up self-test).
 - An element-wise job writes at most one output row every two cycles,
   because each output row needs an A row and a B row (`make test`,
   eltwise_util). A failed in-place element-wise job must not be resumed, and

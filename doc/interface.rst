@@ -971,9 +971,9 @@ inverted, and an alarm raised there is reported as usual.
 
 From the cycle in which ``s_axil`` takes the ``CTRL.SELFTEST`` write to the
 first cycle with ``irq`` high (only IRQ_STATUS.STDONE enabled), the
-self-test takes 1,133 cycles on the large build and 1,071 on the small. It
-takes one cycle less when the last scratchpad access of the DMA before it
-wrote data read from DRAM. STATUS.STDONE is first set about 3,100 cycles
+self-test takes 1,132 or 1,133 cycles on the large build and 1,070 or 1,071
+on the small, the shorter when the DMA's last scratchpad access wrote data
+read from DRAM. STATUS.STDONE is first set about 3,100 cycles
 (large) or 1,510 cycles (small) after the reset release, zero-fill included
 (``make test``, test ``selftest``). The start-up self-test follows the
 zero-fill with nothing in the datapath and has no wait.

@@ -3,9 +3,12 @@ package tad_mac_fp_ref_pkg;
 
   `include "tad_defs.vh"
 
-  // Window bit 0 weighs 2^(E-44) and the window is 49 bits wide
-  localparam int WINDOW = 49;
-  localparam int WINDOW_LOW = 44;
+  // Window bit 0 weighs 2^(E-92) and the window is 97 bits wide. A term more
+  // than 127 below E lies wholly below the window, so the distance saturates
+  // there.
+  localparam int WINDOW = 97;
+  localparam int WINDOW_LOW = 92;
+  localparam int REACH = 127;
 
   typedef enum logic [1:0] {
     KIND_ZERO,
@@ -41,7 +44,8 @@ package tad_mac_fp_ref_pkg;
     logic [22:0]      fraction;
   } fp_terms_t;
 
-  // Products, largest exponent E and the distance of each term below it (s3)
+  // Products, largest exponent E, each term's own exponent and its distance
+  // below E (s3)
   typedef struct packed {
     bypass_t          bypass;
     logic [4:0]       live;
@@ -49,24 +53,26 @@ package tad_mac_fp_ref_pkg;
     logic [3:0][21:0] product;
     logic [22:0]      fraction;
     logic [9:0]       largest;
-    logic [4:0][5:0]  distance;
+    logic [4:0][9:0]  exponent;
+    logic [4:0][6:0]  distance;
   } fp_spread_t;
 
-  // Terms aligned into the window with their signs (s4 compressor input)
+  // Terms aligned into the window with their signs, and which were cut
   typedef struct packed {
     bypass_t          bypass;
     logic [4:0]       live;
     logic [4:0]       negative;
+    logic [4:0]       cut;
     logic [9:0]       largest;
-    logic [4:0][48:0] term;
+    logic [4:0][96:0] term;
   } fp_aligned_t;
 
-  // Signed window sum (s4 and s5)
+  // Signed window sum, or the isolated term at its own exponent
   typedef struct packed {
     bypass_t     bypass;
     logic        live;
     logic [9:0]  largest;
-    logic [49:0] sum;
+    logic [97:0] sum;
   } fp_window_t;
 
   // Sign and magnitude of the sum (s6)
@@ -74,7 +80,7 @@ package tad_mac_fp_ref_pkg;
     bypass_t     bypass;
     logic [9:0]  largest;
     logic        negative;
-    logic [48:0] magnitude;
+    logic [96:0] magnitude;
   } fp_magnitude_t;
 
   // 24-bit normalized value, guard and sticky bits, unbiased exponent (s7)
@@ -230,8 +236,8 @@ package tad_mac_fp_ref_pkg;
     return terms;
   endfunction
 
-  // Largest exponent E among the live terms and each distance below it,
-  // saturated at 63 where the whole term is sticky
+  // Largest exponent E among the live terms, each term's own exponent and
+  // its distance below E, saturated at 127 where the whole term is sticky
   function automatic fp_spread_t fp_spread(fp_terms_t terms, logic [3:0][21:0] product);
     fp_spread_t spread;
     logic found;
@@ -258,99 +264,146 @@ package tad_mac_fp_ref_pkg;
     for (int term = 0; term < 5; term++) begin
       if (terms.live[term]) begin
         distance = int'(largest) - int'($signed(terms.exponent[term]));
-        spread.distance[term] = 6'((distance > 63) ? 63 : distance);
+        spread.exponent[term] = terms.exponent[term];
+        spread.distance[term] = 7'((distance > REACH) ? REACH : distance);
       end
     end
     return spread;
   endfunction
 
-  // Term at window bit 0 = 2^(E-44), bits shifted out ORed into bit 0
-  function automatic logic [63:0] align(logic [23:0] magnitude, int shift);
-    logic [63:0] wide;
-    logic [63:0] dropped;
-    wide = 64'(magnitude);
-    if (shift >= 0) return wide << shift;
-    if (shift <= -64) return (wide != 0) ? 64'd1 : 64'd0;
-    dropped = wide & ((64'd1 << (-shift)) - 64'd1);
-    return (wide >> (-shift)) | 64'(dropped != 0);
+  // Significand of a term and the window bit of its lowest bit. A product
+  // carries 2F fraction bits and the incoming value 23.
+  function automatic logic [23:0] term_bits(fp_spread_t spread, int term);
+    if (!spread.live[term]) return '0;
+    if (term == 4) return {1'b1, spread.fraction};
+    return 24'(spread.product[term]);
   endfunction
 
-  // A product carries 2F fraction bits and the incoming value 23
-  function automatic logic [48:0] fp_aligned(logic [3:0] fmt, fp_spread_t spread, int term);
-    if (!spread.live[term]) return '0;
-    if (term == 4) begin
-      return 49'(align({1'b1, spread.fraction}, WINDOW_LOW - 23 - int'(spread.distance[term])));
-    end
-    return 49'(align(24'(spread.product[term]),
-                     WINDOW_LOW - 2 * fraction_bits(fmt) - int'(spread.distance[term])));
+  function automatic int term_place(logic [3:0] fmt, fp_spread_t spread, int term);
+    int fraction;
+    fraction = (term == 4) ? 23 : 2 * fraction_bits(fmt);
+    return WINDOW_LOW - fraction - int'(spread.distance[term]);
+  endfunction
+
+  // Term with its lowest bit at window bit shift, bits shifted out ORed
+  // into bit 0
+  function automatic logic [127:0] align(logic [23:0] magnitude, int shift);
+    logic [127:0] wide;
+    logic [127:0] dropped;
+    wide = 128'(magnitude);
+    if (shift >= 0) return wide << shift;
+    if (shift <= -128) return (wide != 0) ? 128'd1 : 128'd0;
+    dropped = wide & ((128'd1 << (-shift)) - 128'd1);
+    return (wide >> (-shift)) | 128'(dropped != 0);
+  endfunction
+
+  // A term is cut when a set bit falls below the window
+  function automatic logic lost(logic [23:0] magnitude, int shift);
+    if (shift >= 0) return 1'b0;
+    if (shift <= -24) return magnitude != '0;
+    return (magnitude & ((24'd1 << (-shift)) - 24'd1)) != '0;
   endfunction
 
   function automatic fp_aligned_t fp_align(logic [3:0] fmt, fp_spread_t spread);
     fp_aligned_t aligned;
+    int shift;
+    aligned = '0;
     aligned.bypass = spread.bypass;
     aligned.live = spread.live;
     aligned.negative = spread.negative;
     aligned.largest = spread.largest;
-    for (int term = 0; term < 5; term++) aligned.term[term] = fp_aligned(fmt, spread, term);
+    for (int term = 0; term < 5; term++) begin
+      shift = term_place(fmt, spread, term);
+      aligned.term[term] = 97'(align(term_bits(spread, term), shift));
+      aligned.cut[term] = lost(term_bits(spread, term), shift);
+    end
     return aligned;
   endfunction
 
-  // Five terms below 2^46 stay inside 2^49, so 50 bits hold the signed sum
+  // Signed sum of the terms that mask selects
+  function automatic logic [97:0] signed_sum(fp_aligned_t aligned, logic [4:0] mask);
+    logic [97:0] total;
+    logic [97:0] size;
+    total = '0;
+    for (int term = 0; term < 5; term++) begin
+      size = 98'(aligned.term[term]);
+      if (mask[term]) total = aligned.negative[term] ? total - size : total + size;
+    end
+    return total;
+  endfunction
+
+  // Five terms below 2^94 stay inside 2^97, so 98 bits hold the signed sum
   function automatic fp_window_t fp_sum(fp_aligned_t aligned);
     fp_window_t window;
-    logic [49:0] size;
-
     window.bypass = aligned.bypass;
     window.live = |aligned.live;
     window.largest = aligned.largest;
-    window.sum = '0;
-    for (int term = 0; term < 5; term++) begin
-      size = 50'(aligned.term[term]);
-      window.sum = aligned.negative[term] ? window.sum - size : window.sum + size;
-    end
+    window.sum = signed_sum(aligned, 5'b11111);
     return window;
   endfunction
 
+  // Isolated term rule: exactly one term cut and the others adding up to zero
+  function automatic logic fp_isolated(fp_aligned_t aligned);
+    return $countones(aligned.cut) == 1 && signed_sum(aligned, ~aligned.cut) == '0;
+  endfunction
+
+  // The row with only this term, which then sets E itself
+  function automatic fp_spread_t fp_alone(fp_spread_t spread, int term);
+    fp_spread_t alone;
+    alone = spread;
+    alone.live = 5'(1 << term);
+    alone.largest = spread.exponent[term];
+    alone.distance = '0;
+    return alone;
+  endfunction
+
   function automatic fp_window_t fp_window(logic [3:0] fmt, fp_spread_t spread);
-    return fp_sum(fp_align(fmt, spread));
+    fp_aligned_t aligned;
+    aligned = fp_align(fmt, spread);
+    if (fp_isolated(aligned)) begin
+      for (int term = 0; term < 5; term++) begin
+        if (aligned.cut[term]) return fp_sum(fp_align(fmt, fp_alone(spread, term)));
+      end
+    end
+    return fp_sum(aligned);
   endfunction
 
   function automatic fp_magnitude_t fp_magnitude(fp_window_t window);
     fp_magnitude_t value;
     value.bypass = window.bypass;
     value.largest = window.largest;
-    value.negative = window.sum[49];
-    value.magnitude = window.sum[49] ? 49'(-window.sum) : window.sum[48:0];
+    value.negative = window.sum[97];
+    value.magnitude = window.sum[97] ? 97'(-window.sum) : window.sum[96:0];
     return value;
   endfunction
 
   // Place of the leading one, 0 for a zero magnitude
-  function automatic int leading_place(logic [48:0] magnitude);
+  function automatic int leading_place(logic [96:0] magnitude);
     int place;
     place = 0;
     for (int index = 0; index < WINDOW; index++) if (magnitude[index]) place = index;
     return place;
   endfunction
 
-  function automatic int leading_zeros(logic [48:0] magnitude);
+  function automatic int leading_zeros(logic [96:0] magnitude);
     return (magnitude == '0) ? WINDOW : WINDOW - 1 - leading_place(magnitude);
   endfunction
 
-  function automatic int trailing_zeros(logic [48:0] magnitude);
+  function automatic int trailing_zeros(logic [96:0] magnitude);
     int count;
     count = WINDOW;
     for (int index = WINDOW - 1; index >= 0; index--) if (magnitude[index]) count = index;
     return count;
   endfunction
 
-  function automatic logic power_of_two(logic [48:0] magnitude);
-    return magnitude != '0 && (magnitude & (magnitude - 49'd1)) == '0;
+  function automatic logic power_of_two(logic [96:0] magnitude);
+    return magnitude != '0 && (magnitude & (magnitude - 97'd1)) == '0;
   endfunction
 
   // Leading one to the top of 24 bits, then the guard bit and the sticky OR
   function automatic fp_normal_t fp_normalize(fp_magnitude_t value);
     fp_normal_t normal;
-    logic [48:0] size;
+    logic [96:0] size;
     int lead;
 
     size = value.magnitude;
@@ -365,7 +418,7 @@ package tad_mac_fp_ref_pkg;
     end else begin
       normal.mantissa = 24'(size >> (lead - 23));
       normal.guard = size[lead-24];
-      normal.sticky = (size & ((49'd1 << (lead - 24)) - 49'd1)) != '0;
+      normal.sticky = (size & ((97'd1 << (lead - 24)) - 97'd1)) != '0;
     end
     normal.exponent = 11'(int'($signed(value.largest)) - WINDOW_LOW + lead);
     return normal;
@@ -424,9 +477,8 @@ module tad_mac_ref (
     output logic         tad_mac_ref_tiny,
     output logic         tad_mac_ref_inf_zero,
     output logic [ 34:0] tad_mac_ref_int_wide,
-    output logic [  4:0] tad_mac_ref_term_live,
-    output logic [  2:0] tad_mac_ref_term_top,
-    output logic [ 11:0] tad_mac_ref_term_reach,
+    output logic [  4:0] tad_mac_ref_term_cut,
+    output logic         tad_mac_ref_isolated,
     output logic [ 31:0] tad_mac_ref_sum,
     output logic [  2:0] tad_mac_ref_flags
 );
@@ -492,6 +544,8 @@ module tad_mac_ref (
   element_t         element_a [4];
   element_t         element_b [4];
   fp_terms_t        fp_row_terms;
+  fp_spread_t       fp_row_spread;
+  fp_aligned_t      fp_row_aligned;
   fp_normal_t       fp_row_normal;
   logic      [ 3:0] fp_live;
   logic      [31:0] fp_sum;
@@ -499,9 +553,8 @@ module tad_mac_ref (
   logic             fp_any_inf_nan;
   logic             fp_tiny;
   logic             fp_inf_zero;
-  logic      [ 4:0] term_live;
-  logic      [ 2:0] term_top;
-  logic      [11:0] term_reach;
+  logic      [ 4:0] fp_cut;
+  logic             fp_isolated_row;
 
   always_comb begin
     logic [3:0][21:0] product;
@@ -530,42 +583,14 @@ module tad_mac_ref (
     // The steps of the stage
     for (int slot = 0; slot < 4; slot++) product[slot] = tad_mac_ref_fp_prod[22*slot+:22];
     fp_row_terms = fp_terms(tad_mac_ref_fmt, tad_mac_ref_a, tad_mac_ref_b, tad_mac_ref_acc);
-    fp_row_normal = fp_normalize(fp_magnitude(fp_window(tad_mac_ref_fmt,
-                                                        fp_spread(fp_row_terms, product))));
+    fp_row_spread = fp_spread(fp_row_terms, product);
+    fp_row_aligned = fp_align(tad_mac_ref_fmt, fp_row_spread);
+    fp_row_normal = fp_normalize(fp_magnitude(fp_window(tad_mac_ref_fmt, fp_row_spread)));
     fp_sum = fp_round(fp_row_normal);
     fp_live = fp_row_terms.live[3:0];
+    fp_cut = fp_row_aligned.cut;
+    fp_isolated_row = fp_isolated(fp_row_aligned);
     fp_tiny = !fp_row_normal.zero && $signed(fp_row_normal.exponent) < -126;
-  end
-
-  // Term of the largest exponent (the first on a tie) and the largest
-  // distance of another live term below it, unsaturated
-  always_comb begin
-    logic found;
-    logic signed [11:0] largest;
-
-    found = 1'b0;
-    largest = '0;
-    for (int term = 0; term < 5; term++) begin
-      if (fp_row_terms.live[term] && (!found || 12'($signed(fp_row_terms.exponent[term])) > largest)) begin
-        largest = 12'($signed(fp_row_terms.exponent[term]));
-      end
-      found |= fp_row_terms.live[term];
-    end
-
-    term_top = '0;
-    term_reach = '0;
-    for (int term = 4; term >= 0; term--) begin
-      if (fp_row_terms.live[term] && 12'($signed(fp_row_terms.exponent[term])) == largest) begin
-        term_top = 3'(term);
-      end
-    end
-    for (int term = 0; term < 5; term++) begin
-      term_live[term] = fp_row_terms.live[term];
-      if (fp_row_terms.live[term] &&
-          12'(largest - 12'($signed(fp_row_terms.exponent[term]))) > term_reach) begin
-        term_reach = 12'(largest - 12'($signed(fp_row_terms.exponent[term])));
-      end
-    end
   end
 
   // Outputs
@@ -584,9 +609,8 @@ module tad_mac_ref (
   end
 
   assign tad_mac_ref_fp_live = fp_live;
-  assign tad_mac_ref_term_live = term_live;
-  assign tad_mac_ref_term_top = term_top;
-  assign tad_mac_ref_term_reach = term_reach;
+  assign tad_mac_ref_term_cut = int_row ? '0 : fp_cut;
+  assign tad_mac_ref_isolated = !int_row && !fp_any_inf_nan && fp_isolated_row;
   assign tad_mac_ref_special = int_row ? int_any_zero : fp_any_special;
   assign tad_mac_ref_inf_nan = !int_row && fp_any_inf_nan;
   assign tad_mac_ref_tiny = !int_row && fp_tiny;

@@ -36,9 +36,8 @@ module tb_ref;
       .tad_mac_ref_inf_nan (),
       .tad_mac_ref_tiny    (),
       .tad_mac_ref_inf_zero(),
-      .tad_mac_ref_term_live(),
-      .tad_mac_ref_term_top(),
-      .tad_mac_ref_term_reach(),
+      .tad_mac_ref_term_cut(),
+      .tad_mac_ref_isolated(),
       .tad_mac_ref_int_wide(),
       .tad_mac_ref_sum     (sum),
       .tad_mac_ref_flags   (flags)

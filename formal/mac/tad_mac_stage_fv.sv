@@ -144,6 +144,7 @@ module tad_mac_stage_fv (
   logic         ref_inf_nan;
   logic         ref_tiny;
   logic         ref_inf_zero;
+  logic         ref_isolated;
   logic [ 31:0] ref_sum;
   logic [  2:0] ref_flags;
 
@@ -166,7 +167,7 @@ module tad_mac_stage_fv (
       .tad_mac_ref_tiny    (ref_tiny),
       .tad_mac_ref_inf_zero(ref_inf_zero),
       .tad_mac_ref_term_cut(),
-      .tad_mac_ref_isolated(),
+      .tad_mac_ref_isolated(ref_isolated),
       .tad_mac_ref_int_wide(),
       .tad_mac_ref_sum     (ref_sum),
       .tad_mac_ref_flags   (ref_flags)
@@ -219,6 +220,7 @@ module tad_mac_stage_fv (
   logic corner_acc_denormal;
   logic corner_tiny_negative;
   logic corner_inf_zero;
+  logic corner_isolated;
 
   always_comb begin
     corner_low_products = FORMAT == TAD_FMT_BF16 && acc[30:0] == 31'd0 &&
@@ -227,13 +229,14 @@ module tad_mac_stage_fv (
     corner_acc_denormal = FLOAT && acc[30:23] == 8'd0 && acc[22:0] != 23'd0;
     corner_tiny_negative = ref_tiny && ref_sum[31];
     corner_inf_zero = ref_inf_zero && ref_fp_live != 4'd0;
+    corner_isolated = ref_isolated;
   end
 
   // Expected output
   logic        expect_valid;
   logic [31:0] expect_sum;
   logic [ 2:0] expect_flags;
-  logic [ 3:0] expect_corner;
+  logic [ 4:0] expect_corner;
   logic        check_out;
 
   always @(posedge clk) begin
@@ -242,7 +245,8 @@ module tad_mac_stage_fv (
       expect_sum <= ref_sum;
       expect_flags <= ref_flags;
       expect_corner <= {
-        corner_inf_zero, corner_tiny_negative, corner_acc_denormal, corner_low_products
+        corner_isolated, corner_inf_zero, corner_tiny_negative, corner_acc_denormal,
+        corner_low_products
       };
     end
   end
@@ -265,6 +269,7 @@ module tad_mac_stage_fv (
       if (expect_valid && expect_corner[1]) assert (sum == expect_sum);
       if (expect_valid && expect_corner[2]) assert (sum == expect_sum);
       if (expect_valid && expect_corner[3]) assert (sum == expect_sum);
+      if (expect_valid && expect_corner[4]) assert (sum == expect_sum);
     end
   end
 
@@ -279,6 +284,7 @@ module tad_mac_stage_fv (
       end
       cover (expect_corner[1]);
       if (FORMAT != TAD_FMT_E4M3) cover (expect_corner[3]);
+      cover (expect_corner[4] && expect_sum[30:23] != 8'd0);
     end
   end
 `endif

@@ -88,9 +88,9 @@ Each feature below is exercised by at least one top-level test of `make test`.
   with their own residue checks and are requantized to INT8, INT4 or INT32.
   Element-wise output may overwrite input A.
 - E4M3, E5M2, BF16 and FP16 operands into FP32, with exact products,
-  alignment in a 49-bit window with a sticky bit, one rounding to nearest
-  even per stage, zero, infinity and NaN bypass, and denormal inputs
-  flushed. FP32 bias, FP32 sums held across K passes, and conversion to
+  alignment in a 97-bit window with a sticky bit, a cut term taken alone
+  when the others cancel, one rounding to nearest even per stage, zero,
+  infinity and NaN bypass, and denormal inputs flushed. FP32 bias, FP32 sums held across K passes, and conversion to
   BF16, FP16, E4M3, E5M2 or FP32 with round to nearest even, output
   subnormals and a saturate choice, after ReLU or clamp. Elements beyond the
   channel count and K read as zero, so stale NaN bytes in padding never

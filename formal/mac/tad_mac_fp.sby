@@ -8,9 +8,10 @@
 # datapath registers only for a row without infinity or NaN.
 #
 # The s4 lemma is split by step, not by operands: the aligned terms (align),
-# the first two terms (head), each compressor layer (layer0 to layer3) and
-# the register pair (s4). Each step again takes every row, so the steps
-# cover the whole operand space between them.
+# the first two terms (head), each compressor layer (layer0 to layer3), the
+# zero test of the product sum (zero), the isolated term rule (lone) and the
+# registers (s4). Each step again takes every row, so the steps cover the
+# whole operand space between them.
 [tasks]
 e4m3_s2 e4m3 s2 entry
 e4m3_s3 e4m3 s3 cut
@@ -20,6 +21,8 @@ e4m3_s4_layer0 e4m3 s4 layer l0
 e4m3_s4_layer1 e4m3 s4 layer l1
 e4m3_s4_layer2 e4m3 s4 layer l2
 e4m3_s4_layer3 e4m3 s4 layer l3
+e4m3_s4_zero e4m3 s4 zero
+e4m3_s4_lone e4m3 s4 lone
 e4m3_s4 e4m3 s4 cut carry
 e4m3_s5 e4m3 s5 cut
 e4m3_s6 e4m3 s6 cut
@@ -33,6 +36,8 @@ e5m2_s4_layer0 e5m2 s4 layer l0
 e5m2_s4_layer1 e5m2 s4 layer l1
 e5m2_s4_layer2 e5m2 s4 layer l2
 e5m2_s4_layer3 e5m2 s4 layer l3
+e5m2_s4_zero e5m2 s4 zero
+e5m2_s4_lone e5m2 s4 lone
 e5m2_s4 e5m2 s4 cut carry
 e5m2_s5 e5m2 s5 cut
 e5m2_s6 e5m2 s6 cut
@@ -46,6 +51,8 @@ bf16_s4_layer0 bf16 s4 layer l0
 bf16_s4_layer1 bf16 s4 layer l1
 bf16_s4_layer2 bf16 s4 layer l2
 bf16_s4_layer3 bf16 s4 layer l3
+bf16_s4_zero bf16 s4 zero
+bf16_s4_lone bf16 s4 lone
 bf16_s4 bf16 s4 cut carry
 bf16_s5 bf16 s5 cut
 bf16_s6 bf16 s6 cut
@@ -59,6 +66,8 @@ fp16_s4_layer0 fp16 s4 layer l0
 fp16_s4_layer1 fp16 s4 layer l1
 fp16_s4_layer2 fp16 s4 layer l2
 fp16_s4_layer3 fp16 s4 layer l3
+fp16_s4_zero fp16 s4 zero
+fp16_s4_lone fp16 s4 lone
 fp16_s4 fp16 s4 cut carry
 fp16_s5 fp16 s5 cut
 fp16_s6 fp16 s6 cut
@@ -77,6 +86,10 @@ layer: depth 2
 layer: skip 1
 head: depth 2
 head: skip 1
+zero: depth 2
+zero: skip 1
+lone: depth 2
+lone: skip 1
 timeout 600
 vcd off
 
@@ -93,7 +106,9 @@ layer: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_addend
 l1: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_layer0
 l2: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_layer0 w:u_mac.u_fp.u_align.tad_mac_fp_layer1
 l3: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_layer0 w:u_mac.u_fp.u_align.tad_mac_fp_layer1 w:u_mac.u_fp.u_align.tad_mac_fp_layer2
-carry: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_addend w:u_mac.u_fp.u_align.tad_mac_fp_layer0 w:u_mac.u_fp.u_align.tad_mac_fp_layer1 w:u_mac.u_fp.u_align.tad_mac_fp_layer2 w:u_mac.u_fp.u_align.tad_mac_fp_layer3
+zero: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_layer2
+lone: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_addend w:u_mac.u_fp.u_align.tad_mac_fp_aligned w:u_mac.u_fp.u_align.tad_mac_fp_cut w:u_mac.u_fp.u_align.tad_mac_fp_layer0 w:u_mac.u_fp.u_align.tad_mac_fp_layer1 w:u_mac.u_fp.u_align.tad_mac_fp_layer2 w:u_mac.u_fp.u_align.tad_mac_fp_layer3
+carry: cutpoint w:u_mac.u_fp.u_align.tad_mac_fp_addend w:u_mac.u_fp.u_align.tad_mac_fp_aligned w:u_mac.u_fp.u_align.tad_mac_fp_cut w:u_mac.u_fp.u_align.tad_mac_fp_layer0 w:u_mac.u_fp.u_align.tad_mac_fp_layer1 w:u_mac.u_fp.u_align.tad_mac_fp_layer2 w:u_mac.u_fp.u_align.tad_mac_fp_layer3
 # Map the small register arrays but keep the product tables as arrays, whose
 # contents stay fixed because nothing writes them
 memory_map r:SIZE<1024
@@ -111,6 +126,12 @@ head: `define TAD_FV_DEPTH 2
 head: `define TAD_FV_CUT
 head: `define TAD_FV_HEAD
 layer: `define TAD_FV_CUT
+zero: `define TAD_FV_DEPTH 2
+zero: `define TAD_FV_CUT
+zero: `define TAD_FV_ZERO
+lone: `define TAD_FV_DEPTH 2
+lone: `define TAD_FV_CUT
+lone: `define TAD_FV_LONE
 l0: `define TAD_FV_LAYER 0
 l1: `define TAD_FV_LAYER 1
 l2: `define TAD_FV_LAYER 2

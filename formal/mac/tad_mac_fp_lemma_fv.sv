@@ -2,6 +2,12 @@
 
 `include "tad_fv_task.vh"
 
+`ifdef TAD_FV_WRONG
+  `define TAD_FV_WRONG_BIT 1'b1
+`else
+  `define TAD_FV_WRONG_BIT 1'b0
+`endif
+
 module tad_mac_fp_lemma_fv
   import tad_mac_fp_ref_pkg::*;
 (
@@ -17,6 +23,7 @@ module tad_mac_fp_lemma_fv
     input fp_terms_t     cut_terms,
     input fp_spread_t    cut_spread,
     input fp_aligned_t   cut_aligned,
+    input fp_partial_t   cut_partial,
     input fp_window_t    cut_window,
     input fp_magnitude_t cut_magnitude,
     input fp_normal_t    cut_normal
@@ -30,6 +37,7 @@ module tad_mac_fp_lemma_fv
   localparam int LEMMA = `TAD_FV_LEMMA;
   localparam logic [3:0] ONE_HOT = 4'(1 << (FORMAT - TAD_FMT_E4M3));
   localparam logic [9:0] EXP_NONE = 10'h200;
+  localparam int CAND_ACC = 2;
 
   // Step of the check
   // The s4 steps check in the step of their premise, since the nets they
@@ -39,6 +47,10 @@ module tad_mac_fp_lemma_fv
 `elsif TAD_FV_HEAD
   localparam int CHECK_STEP = 1;
 `elsif TAD_FV_LAYER
+  localparam int CHECK_STEP = 1;
+`elsif TAD_FV_ZERO
+  localparam int CHECK_STEP = 1;
+`elsif TAD_FV_LONE
   localparam int CHECK_STEP = 1;
 `elsif TAD_FV_CUT
   localparam int CHECK_STEP = 2;
@@ -135,14 +147,31 @@ module tad_mac_fp_lemma_fv
   // A cut task takes the value of the group before as a free cut point, so
   // it assumes what that value always satisfies, and the task of the group
   // before asserts it. Operands of a live product carry their hidden bit at
-  // 2^F, a live product lies in [2^2F, 2^(2F+2)), an aligned term lies below
-  // 2^46 and is zero when dead, and the window sum stays inside 2^49 and is
-  // zero without a live term.
+  // 2^F and a live product lies in [2^2F, 2^(2F+2)). Every live exponent lies
+  // in the range of its format, E is the largest of them and each distance is
+  // E less the term's exponent, saturated. An aligned term lies below 2^94
+  // and is zero and not cut when dead, and the window sum stays inside 2^97
+  // and is zero without a live term.
   localparam int FRACTION = fraction_bits(FORMAT);
+  localparam int ELEMENT_LOW = (FORMAT == TAD_FMT_BF16) ? -126 : (FORMAT == TAD_FMT_E4M3) ? -6 : -14;
+  localparam int ELEMENT_HIGH = (FORMAT == TAD_FMT_BF16) ? 127 : (FORMAT == TAD_FMT_E4M3) ? 8 : 15;
+
+  function automatic logic exponent_fact(logic [4:0] live, logic [4:0][9:0] exponent);
+    logic holds;
+    int value;
+    holds = 1'b1;
+    for (int term = 0; term < 5; term++) begin
+      value = int'($signed(exponent[term]));
+      if (live[term] && term < 4) holds &= value >= 2 * ELEMENT_LOW && value <= 2 * ELEMENT_HIGH;
+      if (live[term] && term == 4) holds &= value >= -126 && value <= 127;
+      if (term >= element_count(FORMAT) && term < 4) holds &= !live[term];
+    end
+    return holds;
+  endfunction
 
   function automatic logic terms_fact(fp_terms_t value);
     logic holds;
-    holds = 1'b1;
+    holds = exponent_fact(value.live, value.exponent);
     for (int slot = 0; slot < 4; slot++) begin
       if (value.live[slot]) begin
         holds &= (value.sig_a[slot] >> FRACTION) == 11'd1;
@@ -155,10 +184,23 @@ module tad_mac_fp_lemma_fv
   function automatic logic spread_fact(fp_spread_t value);
     logic holds;
     logic [21:0] scaled;
-    holds = 1'b1;
+    int distance;
+    holds = exponent_fact(value.live, value.exponent);
     for (int slot = 0; slot < 4; slot++) begin
       scaled = value.product[slot] >> (2 * FRACTION);
       if (value.live[slot]) holds &= scaled >= 22'd1 && scaled <= 22'd3;
+    end
+    for (int term = 0; term < 5; term++) begin
+      distance = int'($signed(value.largest)) - int'($signed(value.exponent[term]));
+      if (value.live[term]) begin
+        holds &= distance >= 0;
+        holds &= value.distance[term] == 7'((distance > REACH) ? REACH : distance);
+      end
+    end
+    if (value.live != '0) begin
+      holds &= value.distance[0] == '0 && value.live[0] || value.distance[1] == '0 && value.live[1] ||
+          value.distance[2] == '0 && value.live[2] || value.distance[3] == '0 && value.live[3] ||
+          value.distance[4] == '0 && value.live[4];
     end
     return holds;
   endfunction
@@ -167,13 +209,22 @@ module tad_mac_fp_lemma_fv
     logic holds;
     holds = 1'b1;
     for (int term = 0; term < 5; term++) begin
-      holds &= value.term[term][48:46] == '0 && (value.live[term] || value.term[term] == '0);
+      holds &= value.term[term][96:94] == '0;
+      holds &= value.live[term] || (value.term[term] == '0 && !value.cut[term]);
     end
     return holds;
   endfunction
 
   function automatic logic window_fact(fp_window_t value);
-    return value.sum != {1'b1, 49'd0} && (value.live || value.sum == '0);
+    return value.sum != {1'b1, 97'd0} && (value.live || value.sum == '0);
+  endfunction
+
+  // The s4 value gives a window sum under the window facts both ways
+  function automatic logic partial_fact(fp_partial_t value);
+    fp_window_t whole;
+    whole = fp_choose(value);
+    whole.sum = value.sum;
+    return window_fact(whole) && window_fact(fp_choose(value));
   endfunction
 
   // The reference's value of the checked row at its group
@@ -202,7 +253,7 @@ module tad_mac_fp_lemma_fv
   always_comb begin
     ref_terms = fp_terms(FORMAT, row_a, row_b, row_acc);
     ref_spread = fp_spread(cut_terms, ref_product);
-    ref_window = fp_sum(cut_aligned);
+    ref_window = fp_choose(cut_partial);
     ref_magnitude = fp_magnitude(cut_window);
     ref_normal = fp_normalize(cut_magnitude);
     ref_sum = fp_round(cut_normal);
@@ -210,6 +261,7 @@ module tad_mac_fp_lemma_fv
 
   fp_terms_t     hold_terms;
   fp_spread_t    hold_spread;
+  fp_partial_t   hold_partial;
   fp_window_t    hold_window;
   fp_magnitude_t hold_magnitude;
   fp_normal_t    hold_normal;
@@ -229,7 +281,8 @@ module tad_mac_fp_lemma_fv
       hold_valid <= row_valid;
       hold_terms <= ref_terms;
       hold_spread <= ref_spread;
-      hold_window <= LEMMA == 5 ? cut_window : ref_window;
+      hold_partial <= cut_partial;
+      hold_window <= ref_window;
       hold_magnitude <= ref_magnitude;
       hold_normal <= ref_normal;
       hold_sum <= ref_sum;
@@ -239,7 +292,8 @@ module tad_mac_fp_lemma_fv
     if (check_in) begin
       hold_terms.live[0] <= !ref_terms.live[0];
       hold_spread.live[0] <= !ref_spread.live[0];
-      hold_window.sum[0] <= !(LEMMA == 5 ? cut_window.sum[0] : ref_window.sum[0]);
+      hold_partial.sum[0] <= !cut_partial.sum[0];
+      hold_window.sum[0] <= !ref_window.sum[0];
       hold_magnitude.magnitude[0] <= !ref_magnitude.magnitude[0];
       hold_normal.zero <= !ref_normal.zero;
       hold_sum[0] <= !ref_sum[0];
@@ -292,9 +346,28 @@ module tad_mac_fp_lemma_fv
     return holds;
   endfunction
 
-  // s3: products, E and each term's shift
+  // Candidate of the isolated term rule, as bits p0, p1 and c: the incoming
+  // value in an FP8 row, otherwise the smallest exponent of the three with a
+  // dead term lowest, ties going to c and then to p1
+  function automatic logic [2:0] candidate(fp_spread_t value);
+    int own[3];
+    if (element_count(FORMAT) == 4) return 3'b100;
+    own[0] = value.live[0] ? int'($signed(value.exponent[0])) : -512;
+    own[1] = value.live[1] ? int'($signed(value.exponent[1])) : -512;
+    own[2] = value.live[4] ? int'($signed(value.exponent[4])) : -512;
+    if (own[0] < own[1] && own[0] < own[2]) return 3'b001;
+    if (own[1] <= own[0] && own[1] < own[2]) return 3'b010;
+    return 3'b100;
+  endfunction
+
+  function automatic int candidate_term(logic [2:0] pick);
+    return pick[0] ? 0 : pick[1] ? 1 : 4;
+  endfunction
+
+  // s3: products, E, each term's shift and the candidate
   function automatic logic check_spread(fp_spread_t value);
     logic holds;
+    int term;
     holds = u_mac.tad_mac_valid_s3 && u_mac.u_fp.tad_mac_fp_s3 &&
         u_mac.u_fp.tad_mac_fp_fmt_s3 == {4{ONE_HOT}} &&
         same_bypass(u_mac.u_fp.tad_mac_fp_nan_s3, u_mac.u_fp.tad_mac_fp_pos_inf_s3,
@@ -304,7 +377,7 @@ module tad_mac_fp_lemma_fv
         holds &= u_mac.u_fp.tad_mac_fp_prod_live_s3[slot] == value.live[slot];
         if (value.live[slot]) begin
           holds &= u_mac.u_fp.tad_mac_fp_prod_s3[22*slot+:22] == value.product[slot];
-          holds &= u_mac.u_fp.tad_mac_fp_prod_shift_s3[6*slot+:6] == value.distance[slot];
+          holds &= u_mac.u_fp.tad_mac_fp_prod_shift_s3[7*slot+:7] == value.distance[slot];
           holds &= u_mac.u_fp.tad_mac_fp_prod_sign_s3[slot] == value.negative[slot];
         end
       end
@@ -315,6 +388,9 @@ module tad_mac_fp_lemma_fv
         holds &= u_mac.u_fp.tad_mac_fp_acc_sign_s3 == value.negative[4];
       end
       if (value.live != '0) holds &= u_mac.u_fp.tad_mac_fp_max_s3 == value.largest;
+      holds &= u_mac.u_fp.tad_mac_fp_cand_s3 == candidate(value);
+      term = candidate_term(candidate(value));
+      if (value.live[term]) holds &= u_mac.u_fp.tad_mac_fp_cand_exp_s3 == value.exponent[term];
     end
     return holds;
   endfunction
@@ -324,17 +400,19 @@ module tad_mac_fp_lemma_fv
   // of its own sign, which the count of negative terms makes up.
   function automatic logic check_aligned(fp_aligned_t value);
     logic holds;
-    logic [49:0] expected;
+    logic [97:0] expected;
     holds = 1'b1;
     if (finite(value.bypass)) begin
       for (int term = 0; term < 5; term++) begin
+        holds &= u_mac.u_fp.u_align.tad_mac_fp_aligned[term] == value.term[term];
+        holds &= u_mac.u_fp.u_align.tad_mac_fp_cut[term] == value.cut[term];
         if (value.live[term]) begin
-          expected = {1'b0, value.term[term]} ^ {50{value.negative[term]}};
+          expected = {1'b0, value.term[term]} ^ {98{value.negative[term]}};
           holds &= u_mac.u_fp.u_align.tad_mac_fp_negative[term] == value.negative[term];
           holds &= u_mac.u_fp.u_align.tad_mac_fp_addend[term] == expected;
         end else begin
           holds &= u_mac.u_fp.u_align.tad_mac_fp_addend[term] ==
-              {50{u_mac.u_fp.u_align.tad_mac_fp_negative[term]}};
+              {98{u_mac.u_fp.u_align.tad_mac_fp_negative[term]}};
         end
       end
     end
@@ -342,48 +420,69 @@ module tad_mac_fp_lemma_fv
   endfunction
 
   // Carry-save layers of s4, in the same cycle
-  // Layer k adds up to the reference's signed sum of the terms it has taken
-  // in (terms 0 to 2, 3 and 4), less one for each negative term among them,
-  // whose count only the last layer adds.
-  function automatic logic [49:0] partial_sum(fp_aligned_t value, int terms);
-    logic [49:0] total;
-    logic [49:0] size;
-    total = '0;
-    for (int term = 0; term < 5; term++) begin
-      if (term < terms) begin
-        size = 50'(value.term[term]);
-        total = value.negative[term] ? total - size : total + size;
-      end
-    end
-    return total;
-  endfunction
+  // Layers 0 and 1 add up to the reference's signed sum of the products they
+  // have taken in (0 to 2, then 0 to 3) less one for each negative one among
+  // them. Layer 2 adds the count of negative products and gives their sum P,
+  // and layer 3 the window sum.
+  localparam logic [4:0] LAYER_TERMS[4] = '{5'b00111, 5'b01111, 5'b01111, 5'b11111};
 
   function automatic logic check_layer(fp_aligned_t value, int layer);
-    logic [99:0] pair;
-    logic [49:0] total;
-    int terms;
+    logic [195:0] pair;
+    logic [97:0] total;
     case (layer)
       0: pair = u_mac.u_fp.u_align.tad_mac_fp_layer0;
       1: pair = u_mac.u_fp.u_align.tad_mac_fp_layer1;
       2: pair = u_mac.u_fp.u_align.tad_mac_fp_layer2;
       default: pair = u_mac.u_fp.u_align.tad_mac_fp_layer3;
     endcase
-    terms = (layer < 2) ? layer + 3 : 5;
-    total = pair[99:50] + pair[49:0];
+    total = pair[195:98] + pair[97:0];
     for (int term = 0; term < 5; term++) begin
-      if (layer < 3 && term < terms) begin
-        total = total + 50'(u_mac.u_fp.u_align.tad_mac_fp_negative[term]);
+      if (layer < 2 && LAYER_TERMS[layer][term]) begin
+        total = total + 98'(u_mac.u_fp.u_align.tad_mac_fp_negative[term]);
       end
     end
-    return !finite(value.bypass) || total == partial_sum(value, terms);
+    return !finite(value.bypass) || total == signed_sum(value, LAYER_TERMS[layer]);
   endfunction
 
   // The first two terms alone, which the task of layer 0 takes as a step
   function automatic logic check_head(fp_aligned_t value);
-    logic [49:0] total;
+    logic [97:0] total;
     total = u_mac.u_fp.u_align.tad_mac_fp_addend[0] + u_mac.u_fp.u_align.tad_mac_fp_addend[1] +
-        50'(u_mac.u_fp.u_align.tad_mac_fp_negative[0]) + 50'(u_mac.u_fp.u_align.tad_mac_fp_negative[1]);
-    return !finite(value.bypass) || total == partial_sum(value, 2);
+        98'(u_mac.u_fp.u_align.tad_mac_fp_negative[0]) + 98'(u_mac.u_fp.u_align.tad_mac_fp_negative[1]);
+    return !finite(value.bypass) || total == signed_sum(value, 5'b00011);
+  endfunction
+
+  // The zero test of P reads layer 2, whatever its words
+  function automatic logic check_zero();
+    logic [195:0] pair;
+    pair = u_mac.u_fp.u_align.tad_mac_fp_layer2;
+    return (u_mac.u_fp.u_align.tad_mac_fp_prod_nonzero_group == '0) ==
+        (98'(pair[195:98] + pair[97:0]) == '0);
+  endfunction
+
+  // Candidate significand in the window, bottom bit at window bit 69
+  function automatic logic [97:0] candidate_window(logic [25:0] significand);
+    return 98'($signed(significand)) << (WINDOW_LOW - 23);
+  endfunction
+
+  // The isolated term rule in s4, with P taken from the reference
+  function automatic logic check_lone(fp_aligned_t aligned, fp_partial_t value);
+    logic holds;
+    logic isolated;
+    isolated = u_mac.u_fp.u_align.tad_mac_fp_lone_prod ||
+        (u_mac.u_fp.u_align.tad_mac_fp_lone_acc && signed_sum(aligned, 5'b01111) == '0);
+    holds = isolated == value.isolated;
+    if (value.isolated) begin
+      holds &= candidate_window(u_mac.u_fp.u_align.tad_mac_fp_cand_sig) == value.alone_sum;
+      holds &= u_mac.u_fp.tad_mac_fp_cand_exp_s3 == value.alone_largest;
+    end
+    return !finite(value.bypass) || holds;
+  endfunction
+
+  // The s4 value copies these fields of the row and adds up its terms
+  function automatic logic partial_row(fp_partial_t value, fp_aligned_t aligned, fp_spread_t spread);
+    return value.bypass == spread.bypass && value.live == (spread.live != '0) &&
+        value.largest == spread.largest && value.sum == signed_sum(aligned, 5'b11111);
   endfunction
 
   // Value that an s4 step task asserts its lemma for
@@ -394,27 +493,44 @@ module tad_mac_fp_lemma_fv
     return value;
   endfunction
 
+  // A wrong exponent of the lone term only fails on a row that takes it
+  function automatic fp_partial_t asserted_partial(fp_partial_t value);
+`ifdef TAD_FV_WRONG
+    value.alone_largest = value.alone_largest + 10'd1;
+`endif
+    return value;
+  endfunction
+
   // The aligned terms copy these fields of the row in s3
   function automatic logic same_row(fp_aligned_t aligned, fp_spread_t spread);
     return aligned.bypass == spread.bypass && aligned.live == spread.live &&
         aligned.negative == spread.negative && aligned.largest == spread.largest;
   endfunction
 
-  // s4: the carry-save pair adds up to the window sum
-  function automatic logic check_part(fp_window_t value);
+  // s4: the carry-save pair adds up to the window sum, and the rule's flags
+  // and candidate give the isolated term
+  function automatic logic check_part(fp_partial_t value);
     logic holds;
+    logic isolated;
     holds = u_mac.tad_mac_valid_s4 && u_mac.u_fp.u_align.tad_mac_fp_s4 &&
         same_bypass(u_mac.u_fp.u_align.tad_mac_fp_nan_s4, u_mac.u_fp.u_align.tad_mac_fp_pos_inf_s4,
                     u_mac.u_fp.u_align.tad_mac_fp_neg_inf_s4, value.bypass);
     if (finite(value.bypass)) begin
-      holds &= 50'(u_mac.u_fp.u_align.tad_mac_fp_part_sum_s4 +
+      holds &= 98'(u_mac.u_fp.u_align.tad_mac_fp_part_sum_s4 +
                    u_mac.u_fp.u_align.tad_mac_fp_part_carry_s4) == value.sum;
       if (value.live) holds &= u_mac.u_fp.u_align.tad_mac_fp_max_s4 == value.largest;
+      isolated = u_mac.u_fp.u_align.tad_mac_fp_lone_prod_s4 ||
+          (u_mac.u_fp.u_align.tad_mac_fp_lone_acc_s4 && u_mac.u_fp.u_align.tad_mac_fp_prod_nonzero_s4 == '0);
+      holds &= isolated == value.isolated;
+      if (value.isolated) begin
+        holds &= candidate_window(u_mac.u_fp.u_align.tad_mac_fp_cand_sig_s4) == value.alone_sum;
+        holds &= u_mac.u_fp.u_align.tad_mac_fp_cand_exp_s4 == value.alone_largest;
+      end
     end
     return holds;
   endfunction
 
-  // s5: the window sum
+  // s5: the window sum or the isolated term
   function automatic logic check_sum(fp_window_t value);
     logic holds;
     holds = u_mac.tad_mac_valid_s5 && u_mac.u_fp.u_align.tad_mac_fp_q_s5 &&
@@ -443,9 +559,9 @@ module tad_mac_fp_lemma_fv
       holds &= u_mac.u_fp.u_round.tad_mac_fp_zero_s6 == (value.magnitude == '0);
       holds &= u_mac.u_fp.u_round.tad_mac_fp_mag_s6 == value.magnitude;
       holds &= u_mac.u_fp.u_round.tad_mac_fp_pow2_s6 == pow2;
-      holds &= u_mac.u_fp.u_round.tad_mac_fp_lzc_s6 == 6'(leading_zeros(value.magnitude) + int'(pow2));
+      holds &= u_mac.u_fp.u_round.tad_mac_fp_lzc_s6 == 7'(leading_zeros(value.magnitude) + int'(pow2));
       if (value.magnitude != '0) begin
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_tzc_s6 == 6'(trailing_zeros(value.magnitude));
+        holds &= u_mac.u_fp.u_round.tad_mac_fp_tzc_s6 == 7'(trailing_zeros(value.magnitude));
         holds &= u_mac.u_fp.u_round.tad_mac_fp_max_s6 == value.largest;
       end
     end
@@ -481,6 +597,12 @@ module tad_mac_fp_lemma_fv
 
   // Premise of a cut task: the free value of the group before, under its
   // facts, held by the RTL registers of that group
+  fp_aligned_t spread_aligned;
+  fp_partial_t spread_partial;
+
+  assign spread_aligned = fp_align(FORMAT, cut_spread);
+  assign spread_partial = fp_partial(FORMAT, cut_spread);
+
 `ifdef TAD_FV_CUT
   always_comb begin
     if (check_in) begin
@@ -495,14 +617,23 @@ module tad_mac_fp_lemma_fv
           assume (aligned_fact(cut_aligned) && check_aligned(cut_aligned) && check_head(cut_aligned));
           for (int layer = 0; layer < `TAD_FV_LAYER; layer++) assume (check_layer(cut_aligned, layer));
         end
+`elsif TAD_FV_ZERO
+        4: ;
+`elsif TAD_FV_LONE
+        4: begin
+          assume (spread_fact(cut_spread) && check_spread(cut_spread));
+          assume (check_aligned(spread_aligned));
+        end
 `else
         4: begin
           assume (spread_fact(cut_spread) && check_spread(cut_spread));
           assume (same_row(cut_aligned, cut_spread) && aligned_fact(cut_aligned));
-          assume (check_layer(cut_aligned, 3));
+          assume (check_layer(cut_aligned, 2) && check_layer(cut_aligned, 3) && check_zero());
+          assume (check_lone(cut_aligned, cut_partial) && partial_fact(cut_partial) &&
+                  partial_row(cut_partial, cut_aligned, cut_spread));
         end
 `endif
-        5: assume (window_fact(cut_window) && check_part(cut_window));
+        5: assume (partial_fact(cut_partial) && check_part(cut_partial));
         6: assume (window_fact(cut_window) && check_sum(cut_window));
         7: assume (check_magnitude(cut_magnitude));
         8: assume (check_normal(cut_normal));
@@ -526,18 +657,23 @@ module tad_mac_fp_lemma_fv
         end
 `ifdef TAD_FV_ALIGN
         4: begin
-          assert (check_aligned(asserted(fp_align(FORMAT, cut_spread))));
-          assert (aligned_fact(fp_align(FORMAT, cut_spread)));
+          assert (check_aligned(asserted(spread_aligned)));
+          assert (aligned_fact(spread_aligned));
         end
 `elsif TAD_FV_HEAD
         4: assert (check_head(asserted(cut_aligned)));
 `elsif TAD_FV_LAYER
         4: assert (check_layer(asserted(cut_aligned), `TAD_FV_LAYER));
-`else
+`elsif TAD_FV_ZERO
+        4: assert (check_zero() != `TAD_FV_WRONG_BIT);
+`elsif TAD_FV_LONE
         4: begin
-          assert (check_part(hold_window));
-          assert (window_fact(hold_window));
+          assert (check_lone(spread_aligned, asserted_partial(spread_partial)));
+          assert (partial_fact(spread_partial));
+          assert (partial_row(spread_partial, spread_aligned, cut_spread));
         end
+`else
+        4: assert (check_part(hold_partial));
 `endif
         5: assert (check_sum(hold_window));
         6: assert (check_magnitude(hold_magnitude));

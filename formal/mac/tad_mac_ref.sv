@@ -67,13 +67,25 @@ package tad_mac_fp_ref_pkg;
     logic [4:0][96:0] term;
   } fp_aligned_t;
 
-  // Signed window sum, or the isolated term at its own exponent
+  // Signed window sum, or the isolated term at its own exponent (s5)
   typedef struct packed {
     bypass_t     bypass;
     logic        live;
     logic [9:0]  largest;
     logic [97:0] sum;
   } fp_window_t;
+
+  // Window sum of every term, whether the isolated term rule applies, and
+  // that term alone with its own exponent as E (s4)
+  typedef struct packed {
+    bypass_t     bypass;
+    logic        live;
+    logic [9:0]  largest;
+    logic [97:0] sum;
+    logic        isolated;
+    logic [9:0]  alone_largest;
+    logic [97:0] alone_sum;
+  } fp_partial_t;
 
   // Sign and magnitude of the sum (s6)
   typedef struct packed {
@@ -357,15 +369,40 @@ package tad_mac_fp_ref_pkg;
     return alone;
   endfunction
 
-  function automatic fp_window_t fp_window(logic [3:0] fmt, fp_spread_t spread);
+  function automatic fp_partial_t fp_partial(logic [3:0] fmt, fp_spread_t spread);
+    fp_partial_t partial;
     fp_aligned_t aligned;
+    fp_window_t whole;
+    fp_window_t alone;
     aligned = fp_align(fmt, spread);
-    if (fp_isolated(aligned)) begin
-      for (int term = 0; term < 5; term++) begin
-        if (aligned.cut[term]) return fp_sum(fp_align(fmt, fp_alone(spread, term)));
+    whole = fp_sum(aligned);
+    partial = '0;
+    partial.bypass = whole.bypass;
+    partial.live = whole.live;
+    partial.largest = whole.largest;
+    partial.sum = whole.sum;
+    partial.isolated = fp_isolated(aligned);
+    for (int term = 0; term < 5; term++) begin
+      if (partial.isolated && aligned.cut[term]) begin
+        alone = fp_sum(fp_align(fmt, fp_alone(spread, term)));
+        partial.alone_largest = alone.largest;
+        partial.alone_sum = alone.sum;
       end
     end
-    return fp_sum(aligned);
+    return partial;
+  endfunction
+
+  function automatic fp_window_t fp_choose(fp_partial_t partial);
+    fp_window_t window;
+    window.bypass = partial.bypass;
+    window.live = partial.live;
+    window.largest = partial.isolated ? partial.alone_largest : partial.largest;
+    window.sum = partial.isolated ? partial.alone_sum : partial.sum;
+    return window;
+  endfunction
+
+  function automatic fp_window_t fp_window(logic [3:0] fmt, fp_spread_t spread);
+    return fp_choose(fp_partial(fmt, spread));
   endfunction
 
   function automatic fp_magnitude_t fp_magnitude(fp_window_t window);

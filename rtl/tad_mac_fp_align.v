@@ -2,9 +2,10 @@
 // In s4 we place each significand product and the incoming FP32 value in the
 // 97-bit window below E+4, shift it right by its distance from E with the lost
 // bits ORed into a sticky bottom bit, and compress the five signed terms to
-// carry-save form. s5 adds the two words into the signed window sum, or takes
-// the candidate term alone when it is the only cut term and the others add up
-// to zero (the isolated term rule).
+// carry-save form with the carry terms of each 8-bit group. s5 adds the two
+// words into the signed window sum, or takes the candidate term alone when it
+// is the only cut term and the others add up to zero (the isolated term
+// rule).
 module tad_mac_fp_align (
     clk,
     tad_mac_valid_s3,
@@ -52,6 +53,9 @@ module tad_mac_fp_align (
   localparam TAD_MAC_FP_ZERO_GROUP = 8;
   localparam TAD_MAC_FP_ZERO_GROUPS =
       (TAD_MAC_FP_SUM_BITS + TAD_MAC_FP_ZERO_GROUP - 1) / TAD_MAC_FP_ZERO_GROUP;
+  // The window adder's groups below the top one, whose carries are used
+  localparam TAD_MAC_FP_ADD_GROUP = 8;
+  localparam TAD_MAC_FP_ADD_GROUPS = (TAD_MAC_FP_SUM_BITS - 1) / TAD_MAC_FP_ADD_GROUP;
 
   // Bit 92 of the window is the position E, so a term whose leading bit has
   // the weight of E lands there. The product of two m-bit fractions has 2m
@@ -158,6 +162,31 @@ module tad_mac_fp_align (
           (x[TAD_MAC_FP_SUM_BITS-2:0] & z[TAD_MAC_FP_SUM_BITS-2:0]) |
           (y[TAD_MAC_FP_SUM_BITS-2:0] & z[TAD_MAC_FP_SUM_BITS-2:0]);
       tad_mac_fp_compress = {x ^ y ^ z, majority, 1'b0};
+    end
+  endfunction
+
+  // Generate and propagate of each bit from the bottom of its 8-bit group,
+  // as a log-depth scan that stops at the group borders. Bits: generate
+  // above, propagate below.
+  function automatic [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_group_scan;
+    input [TAD_MAC_FP_SUM_BITS-1:0] x;
+    input [TAD_MAC_FP_SUM_BITS-1:0] y;
+    reg [TAD_MAC_FP_SUM_BITS-1:0] generate_bits;
+    reg [TAD_MAC_FP_SUM_BITS-1:0] propagate_bits;
+    reg [TAD_MAC_FP_SUM_BITS-1:0] reach;
+    integer step;
+    integer bit_index;
+    begin
+      generate_bits = x & y;
+      propagate_bits = x ^ y;
+      for (step = 1; step < TAD_MAC_FP_ADD_GROUP; step = step * 2) begin
+        for (bit_index = 0; bit_index < TAD_MAC_FP_SUM_BITS; bit_index = bit_index + 1) begin
+          reach[bit_index] = (bit_index % TAD_MAC_FP_ADD_GROUP) >= step;
+        end
+        generate_bits = generate_bits | (propagate_bits & (generate_bits << step) & reach);
+        propagate_bits = propagate_bits & ((propagate_bits << step) | ~reach);
+      end
+      tad_mac_fp_group_scan = {generate_bits, propagate_bits};
     end
   endfunction
 
@@ -302,8 +331,30 @@ module tad_mac_fp_align (
         ({TAD_MAC_FP_CAND_BITS{tad_mac_fp_cand_sign}} & (tad_mac_fp_cand_scan << 1));
   end
 
+  // Group terms of the window adder
+  // Each 8-bit group of the layer 3 pair gets its generate and propagate
+  // here, so s5 only carries across groups and then inside them. The s5 add
+  // on its own, with its scans built as ripple chains, missed the cycle.
+  reg [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_pair_scan;
+  reg [TAD_MAC_FP_ADD_GROUPS-1:0] tad_mac_fp_pair_gen;
+  reg [TAD_MAC_FP_ADD_GROUPS-1:0] tad_mac_fp_pair_prop;
+
+  always @(*) begin
+    tad_mac_fp_pair_scan = tad_mac_fp_group_scan(
+      tad_mac_fp_layer3[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS],
+      tad_mac_fp_layer3[TAD_MAC_FP_SUM_BITS-1:0]
+    );
+    for (i = 0; i < TAD_MAC_FP_ADD_GROUPS; i = i + 1) begin
+      tad_mac_fp_pair_gen[i] =
+          tad_mac_fp_pair_scan[TAD_MAC_FP_SUM_BITS+TAD_MAC_FP_ADD_GROUP*i+TAD_MAC_FP_ADD_GROUP-1];
+      tad_mac_fp_pair_prop[i] = tad_mac_fp_pair_scan[TAD_MAC_FP_ADD_GROUP*i+TAD_MAC_FP_ADD_GROUP-1];
+    end
+  end
+
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_part_sum_s4;
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_part_carry_s4;
+  reg [TAD_MAC_FP_ADD_GROUPS-1:0] tad_mac_fp_group_gen_s4;
+  reg [TAD_MAC_FP_ADD_GROUPS-1:0] tad_mac_fp_group_prop_s4;
   reg [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s4;
   reg [TAD_MAC_FP_ZERO_GROUPS-1:0] tad_mac_fp_prod_nonzero_s4;
   reg tad_mac_fp_lone_acc_s4;
@@ -319,6 +370,8 @@ module tad_mac_fp_align (
     if (tad_mac_valid_s3) begin
       tad_mac_fp_part_sum_s4 <= tad_mac_fp_layer3[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS];
       tad_mac_fp_part_carry_s4 <= tad_mac_fp_layer3[TAD_MAC_FP_SUM_BITS-1:0];
+      tad_mac_fp_group_gen_s4 <= tad_mac_fp_pair_gen;
+      tad_mac_fp_group_prop_s4 <= tad_mac_fp_pair_prop;
       tad_mac_fp_max_s4 <= tad_mac_fp_max_s3;
       tad_mac_fp_prod_nonzero_s4 <= tad_mac_fp_prod_nonzero_group;
       tad_mac_fp_lone_acc_s4 <= tad_mac_fp_lone_acc;
@@ -334,23 +387,41 @@ module tad_mac_fp_align (
 
   // s5 signed sum
   // Five terms below 2^94 each cannot reach 2^97, so one sign bit above the
-  // window is enough and the carry out of the top is dropped. The carries
-  // come from a log-depth generate and propagate scan, because the adder the
-  // synthesis tool built from a plain add missed the cycle inside the array.
-  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_generate;
-  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_propagate;
+  // window is enough and the carry out of the top is dropped. The carry into
+  // each group comes from a log-depth scan of the registered group terms,
+  // and the carry into each bit from the group's own scan.
+  reg [TAD_MAC_FP_ADD_GROUPS-1:0] tad_mac_fp_span_gen;
+  reg [TAD_MAC_FP_ADD_GROUPS-1:0] tad_mac_fp_span_prop;
+  reg [TAD_MAC_FP_ADD_GROUPS:0] tad_mac_fp_group_carry;
+  reg [2*TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_part_scan;
+  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_local_gen;
+  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_local_prop;
+  reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_carry_in;
   reg [TAD_MAC_FP_SUM_BITS-1:0] tad_mac_fp_sum;
 
   always @(*) begin
-    tad_mac_fp_generate  = tad_mac_fp_part_sum_s4 & tad_mac_fp_part_carry_s4;
-    tad_mac_fp_propagate = tad_mac_fp_part_sum_s4 ^ tad_mac_fp_part_carry_s4;
-    for (k = 1; k < TAD_MAC_FP_SUM_BITS; k = k * 2) begin
-      tad_mac_fp_generate = tad_mac_fp_generate |
-          (tad_mac_fp_propagate & (tad_mac_fp_generate << k));
-      tad_mac_fp_propagate = tad_mac_fp_propagate &
-          ((tad_mac_fp_propagate << k) | ~({TAD_MAC_FP_SUM_BITS{1'b1}} << k));
+    tad_mac_fp_span_gen  = tad_mac_fp_group_gen_s4;
+    tad_mac_fp_span_prop = tad_mac_fp_group_prop_s4;
+    for (k = 1; k < TAD_MAC_FP_ADD_GROUPS; k = k * 2) begin
+      tad_mac_fp_span_gen = tad_mac_fp_span_gen |
+          (tad_mac_fp_span_prop & (tad_mac_fp_span_gen << k));
+      tad_mac_fp_span_prop = tad_mac_fp_span_prop &
+          ((tad_mac_fp_span_prop << k) | ~({TAD_MAC_FP_ADD_GROUPS{1'b1}} << k));
     end
-    tad_mac_fp_sum = tad_mac_fp_part_sum_s4 ^ tad_mac_fp_part_carry_s4 ^ (tad_mac_fp_generate << 1);
+    tad_mac_fp_group_carry = {tad_mac_fp_span_gen, 1'b0};
+
+    tad_mac_fp_part_scan = tad_mac_fp_group_scan(tad_mac_fp_part_sum_s4, tad_mac_fp_part_carry_s4);
+    tad_mac_fp_local_gen = tad_mac_fp_part_scan[2*TAD_MAC_FP_SUM_BITS-1:TAD_MAC_FP_SUM_BITS];
+    tad_mac_fp_local_prop = tad_mac_fp_part_scan[TAD_MAC_FP_SUM_BITS-1:0];
+    for (i = 0; i < TAD_MAC_FP_SUM_BITS; i = i + 1) begin
+      if (i % TAD_MAC_FP_ADD_GROUP == 0) begin
+        tad_mac_fp_carry_in[i] = tad_mac_fp_group_carry[i/TAD_MAC_FP_ADD_GROUP];
+      end else begin
+        tad_mac_fp_carry_in[i] = tad_mac_fp_local_gen[i-1] |
+            (tad_mac_fp_local_prop[i-1] & tad_mac_fp_group_carry[i/TAD_MAC_FP_ADD_GROUP]);
+      end
+    end
+    tad_mac_fp_sum = tad_mac_fp_part_sum_s4 ^ tad_mac_fp_part_carry_s4 ^ tad_mac_fp_carry_in;
   end
 
   // The candidate alone, in place of the window sum. Its exponent takes the

@@ -1,9 +1,9 @@
 // Normalize and round of the float stage sum.
-// s6 takes the magnitude of the window sum with its leading and trailing
-// zero counts, and s7 shifts the leading one to the top, keeping 24 bits, a
-// guard bit and a sticky bit, beside the FP32 exponent field for both
-// outcomes of the rounding. The rounding to nearest even, the range checks
-// and the bypass results follow and are registered in s8 by tad_mac.
+// s6 takes the window sum with its count of leading sign bits. s7 shifts the
+// sum by that count, negates a negative one on its top 24 bits together with
+// the rounding to nearest even, and holds the FP32 fraction, exponent field
+// and range checks. The bypass results are selected after s7 and registered
+// in s8 by tad_mac.
 module tad_mac_fp_round (
     clk,
     tad_mac_valid_s5,
@@ -47,73 +47,53 @@ module tad_mac_fp_round (
   output reg [31:0] tad_mac_fp_result;
   output wire [2:0] tad_mac_fp_flags;
 
-  // Magnitude and leading zeros
-  // The sum stays inside 2^97, so its negation fits the window width. The
-  // negation, the leading zero count and the trailing zero count are built
-  // from log-depth OR scans, because the plain subtract and priority loop
-  // became ripple chains that missed the cycle at the slow corner.
-  // The leading zeros are counted beside the negation rather than after it,
-  // as the leading sign bits of the sum: bit i of change is set where sum
-  // bits i+1 and i differ, so for a negative sum its leading one is that of
-  // the magnitude minus one. The two counts differ only when the magnitude
-  // is a power of two, which the pow2 bit marks, and s7 then takes the
-  // mantissa 1.0 and one more in the exponent. Neither needs the sign bit
-  // fanned out to every bit.
-  wire tad_mac_fp_neg = tad_mac_fp_sum_s5[TAD_MAC_FP_SUM_BITS-1];
-  wire [TAD_FP_WINDOW-1:0] tad_mac_fp_low = tad_mac_fp_sum_s5[TAD_FP_WINDOW-1:0];
+  // Leading sign bits
+  // Bit i of change is set where sum bits i+1 and i differ, so its leading
+  // zeros count the leading sign bits of the sum less one. That is the
+  // leading zero count of the magnitude, except for a negative power of two,
+  // where it is one more (see the rounding below).
+  // The count is a tree of (any, count) pairs over the change bits, padded
+  // to 128 with a one below them so that a zero sum counts 97. Each merge
+  // takes the upper half's count when that half has a one, or else the
+  // lower half's with the half width added. A one-hot encode behind an OR
+  // scan was built as long chains and missed the cycle.
+  localparam TAD_MAC_FP_TREE_LEVELS = TAD_MAC_FP_LZC_BITS;
+  localparam TAD_MAC_FP_TREE_BITS = 1 << TAD_MAC_FP_TREE_LEVELS;
+  localparam [TAD_MAC_FP_LZC_BITS-1:0] TAD_MAC_FP_TREE_ONE = 1;
+
   wire [TAD_FP_WINDOW-1:0] tad_mac_fp_change =
       tad_mac_fp_sum_s5[TAD_MAC_FP_SUM_BITS-1:1] ^ tad_mac_fp_sum_s5[TAD_FP_WINDOW-1:0];
+  wire [TAD_MAC_FP_TREE_BITS-1:0] tad_mac_fp_tree_leaves = {
+    tad_mac_fp_change, 1'b1, {(TAD_MAC_FP_TREE_BITS - TAD_FP_WINDOW - 1) {1'b0}}
+  };
 
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_low_scan;
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_low_below;
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_mag;
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_top_scan;
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_lead_hot;
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_trail_hot;
-  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_lzc;
-  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_tzc;
-  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_count;
-  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_place;
-  integer i;
-  integer k;
+  reg [TAD_MAC_FP_TREE_BITS-1:0] tad_mac_fp_tree_any;
+  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_tree_count[0:TAD_MAC_FP_TREE_BITS-1];
+  integer level;
+  integer node;
 
   always @(*) begin
-    // low_below[i] is set when a bit under i is set
-    tad_mac_fp_low_scan = tad_mac_fp_low;
-    for (k = 1; k < TAD_FP_WINDOW; k = k * 2) begin
-      tad_mac_fp_low_scan = tad_mac_fp_low_scan | (tad_mac_fp_low_scan << k);
+    tad_mac_fp_tree_any = tad_mac_fp_tree_leaves;
+    for (node = 0; node < TAD_MAC_FP_TREE_BITS; node = node + 1) begin
+      tad_mac_fp_tree_count[node] = {TAD_MAC_FP_LZC_BITS{1'b0}};
     end
-    tad_mac_fp_low_below = tad_mac_fp_low_scan << 1;
 
-    // Two's complement negation keeps every bit up to the lowest one
-    tad_mac_fp_mag = tad_mac_fp_low ^ ({TAD_FP_WINDOW{tad_mac_fp_neg}} & tad_mac_fp_low_below);
-
-    // top_scan[i] is set when a bit at or over i is set
-    tad_mac_fp_top_scan = tad_mac_fp_change;
-    for (k = 1; k < TAD_FP_WINDOW; k = k * 2) begin
-      tad_mac_fp_top_scan = tad_mac_fp_top_scan | (tad_mac_fp_top_scan >> k);
-    end
-    tad_mac_fp_lead_hot = tad_mac_fp_top_scan & ~(tad_mac_fp_top_scan >> 1);
-    tad_mac_fp_trail_hot = tad_mac_fp_low & ~tad_mac_fp_low_below;
-
-    // Encode both one-hot positions, with a zero sum counted as all zeros
-    tad_mac_fp_lzc = (tad_mac_fp_change == {TAD_FP_WINDOW{1'b0}}) ? TAD_FP_WINDOW : {TAD_MAC_FP_LZC_BITS{1'b0}};
-    tad_mac_fp_tzc = {TAD_MAC_FP_LZC_BITS{1'b0}};
-    tad_mac_fp_count = TAD_FP_WINDOW - 1;
-    tad_mac_fp_place = {TAD_MAC_FP_LZC_BITS{1'b0}};
-    for (i = 0; i < TAD_FP_WINDOW; i = i + 1) begin
-      tad_mac_fp_lzc = tad_mac_fp_lzc | ({TAD_MAC_FP_LZC_BITS{tad_mac_fp_lead_hot[i]}} & tad_mac_fp_count);
-      tad_mac_fp_tzc = tad_mac_fp_tzc | ({TAD_MAC_FP_LZC_BITS{tad_mac_fp_trail_hot[i]}} & tad_mac_fp_place);
-      tad_mac_fp_count = tad_mac_fp_count - 1'b1;
-      tad_mac_fp_place = tad_mac_fp_place + 1'b1;
+    // Node j of a level merges nodes 2j+1 (upper) and 2j of the level below
+    for (level = 0; level < TAD_MAC_FP_TREE_LEVELS; level = level + 1) begin
+      for (node = 0; node < (TAD_MAC_FP_TREE_BITS >> (level + 1)); node = node + 1) begin
+        tad_mac_fp_tree_count[node] = tad_mac_fp_tree_any[2*node+1] ?
+            tad_mac_fp_tree_count[2*node+1] : (tad_mac_fp_tree_count[2*node] | (TAD_MAC_FP_TREE_ONE << level));
+        tad_mac_fp_tree_any[node] = tad_mac_fp_tree_any[2*node+1] | tad_mac_fp_tree_any[2*node];
+      end
     end
   end
 
   // s6 registers
-  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_mag_s6;
+  // low: the sum below its sign bit, not negated
+  // lzc: leading zeros of the magnitude, one more for a negative power of
+  //      two, and 97 for a zero sum
+  reg [TAD_FP_WINDOW-1:0] tad_mac_fp_low_s6;
   reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_lzc_s6;
-  reg [TAD_MAC_FP_LZC_BITS-1:0] tad_mac_fp_tzc_s6;
-  reg tad_mac_fp_pow2_s6;
   reg [TAD_MAC_FP_EXP_BITS-1:0] tad_mac_fp_max_s6;
   reg tad_mac_fp_sign_s6;
   reg tad_mac_fp_zero_s6;
@@ -124,12 +104,10 @@ module tad_mac_fp_round (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s5) begin
-      tad_mac_fp_mag_s6 <= tad_mac_fp_mag;
-      tad_mac_fp_lzc_s6 <= tad_mac_fp_lzc;
-      tad_mac_fp_tzc_s6 <= tad_mac_fp_tzc;
-      tad_mac_fp_pow2_s6 <= tad_mac_fp_neg & ~|(tad_mac_fp_low & tad_mac_fp_top_scan);
+      tad_mac_fp_low_s6 <= tad_mac_fp_sum_s5[TAD_FP_WINDOW-1:0];
+      tad_mac_fp_lzc_s6 <= tad_mac_fp_tree_count[0];
       tad_mac_fp_max_s6 <= tad_mac_fp_max_s5;
-      tad_mac_fp_sign_s6 <= tad_mac_fp_neg;
+      tad_mac_fp_sign_s6 <= tad_mac_fp_sum_s5[TAD_MAC_FP_SUM_BITS-1];
       tad_mac_fp_zero_s6 <= (tad_mac_fp_sum_s5 == {TAD_MAC_FP_SUM_BITS{1'b0}});
       tad_mac_fp_nan_s6 <= tad_mac_fp_nan_s5;
       tad_mac_fp_pos_inf_s6 <= tad_mac_fp_pos_inf_s5;
@@ -139,33 +117,68 @@ module tad_mac_fp_round (
   end
 
   // Normalize
-  wire [TAD_FP_WINDOW-1:0] tad_mac_fp_norm = tad_mac_fp_mag_s6 << tad_mac_fp_lzc_s6;
+  // The magnitude shifted by lzc is the negation of the shifted sum modulo
+  // 2^97. Below the guard bit we keep only the sticky bit, which the
+  // negation leaves as it is.
+  localparam TAD_MAC_FP_GUARD = TAD_FP_WINDOW - 1 - TAD_MAC_FP_MANT_BITS;
 
-  // After normalizing, the lowest one lands at tzc + lzc, so the sticky bit
-  // is a compare instead of an OR over the shifted bits
-  wire [TAD_MAC_FP_LZC_BITS:0] tad_mac_fp_low_place = {1'b0, tad_mac_fp_tzc_s6} + {1'b0, tad_mac_fp_lzc_s6};
-  wire tad_mac_fp_sticky = !tad_mac_fp_zero_s6 && !tad_mac_fp_pow2_s6 &&
-      (tad_mac_fp_low_place <= TAD_FP_WINDOW - 2 - TAD_MAC_FP_MANT_BITS);
+  wire [TAD_FP_WINDOW-1:0] tad_mac_fp_shifted = tad_mac_fp_low_s6 << tad_mac_fp_lzc_s6;
+  wire tad_mac_fp_sticky = |tad_mac_fp_shifted[TAD_MAC_FP_GUARD-1:0];
+  wire tad_mac_fp_guard = tad_mac_fp_shifted[TAD_MAC_FP_GUARD];
+  wire tad_mac_fp_odd = tad_mac_fp_shifted[TAD_MAC_FP_GUARD+1];
+  wire [TAD_MAC_FP_MANT_BITS-1:0] tad_mac_fp_top =
+      tad_mac_fp_shifted[TAD_FP_WINDOW-1:TAD_MAC_FP_GUARD+1] ^ {TAD_MAC_FP_MANT_BITS{tad_mac_fp_sign_s6}};
 
+  // Round to nearest even
+  // The rounding is symmetric about zero, so for a negative sum the rounded
+  // magnitude is 2^24 less the shifted sum rounded in the same way, and
+  // 2^24 - (t + r) = ~t + ~r. So top and the rounding step are both inverted,
+  // and the rounded mantissa is top + up in either case. A negative power of
+  // two, shifted one place too far, leaves both at zero before the
+  // inversion, and so comes out as the carry to 1.0 with the field one
+  // higher.
+  localparam TAD_MAC_FP_BYTES = TAD_MAC_FP_MANT_BITS / 8;
+
+  wire tad_mac_fp_up = tad_mac_fp_sign_s6 ^
+      (tad_mac_fp_guard & (tad_mac_fp_odd | tad_mac_fp_sticky));
+
+  reg [TAD_MAC_FP_BYTES-1:0] tad_mac_fp_ones;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < TAD_MAC_FP_BYTES; k = k + 1) begin
+      tad_mac_fp_ones[k] = &tad_mac_fp_top[8*k+:8];
+    end
+  end
+
+  wire tad_mac_fp_carry = tad_mac_fp_up & (&tad_mac_fp_ones);
+
+  // Exponent field
   // The leading one of bit k stands for 2^(E-92+k), so its exponent is E+4
-  // less the leading zeros. The field is formed here for both outcomes of
-  // the rounding, so s8 only selects.
+  // less the leading zeros, and one more when the rounding carries. Both
+  // fields and their range checks are formed beside the shift, so the carry
+  // only selects. The checks are on the rounded exponent, so a sum that
+  // rounds up to the smallest normal stays normal.
   wire signed [TAD_MAC_FP_WIDE_BITS-1:0] tad_mac_fp_field_even =
       {tad_mac_fp_max_s6[TAD_MAC_FP_EXP_BITS-1], tad_mac_fp_max_s6} + TAD_MAC_FP_TOP_OFFSET +
-      TAD_MAC_FP_FP32_BIAS - {{(TAD_MAC_FP_WIDE_BITS - TAD_MAC_FP_LZC_BITS) {1'b0}}, tad_mac_fp_lzc_s6} +
-      {{(TAD_MAC_FP_WIDE_BITS - 1) {1'b0}}, tad_mac_fp_pow2_s6};
+      TAD_MAC_FP_FP32_BIAS - {{(TAD_MAC_FP_WIDE_BITS - TAD_MAC_FP_LZC_BITS) {1'b0}}, tad_mac_fp_lzc_s6};
   wire signed [TAD_MAC_FP_WIDE_BITS-1:0] tad_mac_fp_field_carry = tad_mac_fp_field_even + 1'b1;
 
+  wire tad_mac_fp_over_even = (tad_mac_fp_field_even >= TAD_MAC_FP_FP32_FIELD_MAX);
+  wire tad_mac_fp_over_carry = (tad_mac_fp_field_carry >= TAD_MAC_FP_FP32_FIELD_MAX);
+  wire tad_mac_fp_under_even = (tad_mac_fp_field_even <= TAD_MAC_FP_FIELD_MIN);
+  wire tad_mac_fp_under_carry = (tad_mac_fp_field_carry <= TAD_MAC_FP_FIELD_MIN);
+
   // s7 registers
-  reg [TAD_MAC_FP_MANT_BITS-1:0] tad_mac_fp_mant_s7;
-  reg tad_mac_fp_guard_s7;
-  reg tad_mac_fp_sticky_s7;
-  reg [7:0] tad_mac_fp_field_even_s7;
-  reg [7:0] tad_mac_fp_field_carry_s7;
-  reg tad_mac_fp_over_even_s7;
-  reg tad_mac_fp_over_carry_s7;
-  reg tad_mac_fp_under_even_s7;
-  reg tad_mac_fp_under_carry_s7;
+  // top, up: the fraction bits of top and the rounding step, which s8 adds
+  // ones: the low bytes of top that are all ones, for the carry across them
+  // field, over, under: the rounded exponent field and its range checks
+  reg [22:0] tad_mac_fp_top_s7;
+  reg tad_mac_fp_up_s7;
+  reg [TAD_MAC_FP_BYTES-2:0] tad_mac_fp_ones_s7;
+  reg [7:0] tad_mac_fp_field_s7;
+  reg tad_mac_fp_over_s7;
+  reg tad_mac_fp_under_s7;
   reg tad_mac_fp_sign_s7;
   reg tad_mac_fp_zero_s7;
   reg tad_mac_fp_nan_s7;
@@ -175,16 +188,12 @@ module tad_mac_fp_round (
 
   always @(posedge clk) begin
     if (tad_mac_valid_s6) begin
-      tad_mac_fp_mant_s7 <= tad_mac_fp_pow2_s6 ? {1'b1, {(TAD_MAC_FP_MANT_BITS - 1) {1'b0}}} :
-          tad_mac_fp_norm[TAD_FP_WINDOW-1:TAD_FP_WINDOW-TAD_MAC_FP_MANT_BITS];
-      tad_mac_fp_guard_s7 <= ~tad_mac_fp_pow2_s6 & tad_mac_fp_norm[TAD_FP_WINDOW-1-TAD_MAC_FP_MANT_BITS];
-      tad_mac_fp_sticky_s7 <= tad_mac_fp_sticky;
-      tad_mac_fp_field_even_s7 <= tad_mac_fp_field_even[7:0];
-      tad_mac_fp_field_carry_s7 <= tad_mac_fp_field_carry[7:0];
-      tad_mac_fp_over_even_s7 <= (tad_mac_fp_field_even >= TAD_MAC_FP_FP32_FIELD_MAX);
-      tad_mac_fp_over_carry_s7 <= (tad_mac_fp_field_carry >= TAD_MAC_FP_FP32_FIELD_MAX);
-      tad_mac_fp_under_even_s7 <= (tad_mac_fp_field_even <= TAD_MAC_FP_FIELD_MIN);
-      tad_mac_fp_under_carry_s7 <= (tad_mac_fp_field_carry <= TAD_MAC_FP_FIELD_MIN);
+      tad_mac_fp_top_s7 <= tad_mac_fp_top[22:0];
+      tad_mac_fp_up_s7 <= tad_mac_fp_up;
+      tad_mac_fp_ones_s7 <= tad_mac_fp_ones[TAD_MAC_FP_BYTES-2:0];
+      tad_mac_fp_field_s7 <= tad_mac_fp_carry ? tad_mac_fp_field_carry[7:0] : tad_mac_fp_field_even[7:0];
+      tad_mac_fp_over_s7 <= tad_mac_fp_carry ? tad_mac_fp_over_carry : tad_mac_fp_over_even;
+      tad_mac_fp_under_s7 <= tad_mac_fp_carry ? tad_mac_fp_under_carry : tad_mac_fp_under_even;
       tad_mac_fp_sign_s7 <= tad_mac_fp_sign_s6;
       tad_mac_fp_zero_s7 <= tad_mac_fp_zero_s6;
       tad_mac_fp_nan_s7 <= tad_mac_fp_nan_s6;
@@ -194,31 +203,32 @@ module tad_mac_fp_round (
     end
   end
 
-  // Round to nearest even
-  // The increment flips every bit up to the lowest zero, which an AND scan
-  // finds in log depth where the plain add became a ripple chain.
-  wire tad_mac_fp_up = tad_mac_fp_guard_s7 & (tad_mac_fp_sticky_s7 | tad_mac_fp_mant_s7[0]);
-  reg [TAD_MAC_FP_MANT_BITS-1:0] tad_mac_fp_ones_scan;
-  reg [TAD_MAC_FP_MANT_BITS:0] tad_mac_fp_flip;
+  // Rounding increment
+  // The step enters each byte through the all-ones bytes below it and then
+  // flips the byte up to its lowest zero, so no carry runs longer than a
+  // byte. A carry out of the top is already in the field, and leaves the
+  // fraction at zero.
+  reg [TAD_MAC_FP_BYTES-1:0] tad_mac_fp_byte_carry;
+  reg tad_mac_fp_run;
+  reg [22:0] tad_mac_fp_frac;
 
   always @(*) begin
-    tad_mac_fp_ones_scan = tad_mac_fp_mant_s7;
-    for (k = 1; k < TAD_MAC_FP_MANT_BITS; k = k * 2) begin
-      tad_mac_fp_ones_scan = tad_mac_fp_ones_scan & ((tad_mac_fp_ones_scan << k) | ((1 << k) - 1));
+    tad_mac_fp_byte_carry[0] = tad_mac_fp_up_s7;
+    for (k = 1; k < TAD_MAC_FP_BYTES; k = k + 1) begin
+      tad_mac_fp_byte_carry[k] = tad_mac_fp_byte_carry[k-1] & tad_mac_fp_ones_s7[k-1];
     end
-    tad_mac_fp_flip = {(TAD_MAC_FP_MANT_BITS + 1) {tad_mac_fp_up}} & {tad_mac_fp_ones_scan, 1'b1};
+
+    tad_mac_fp_run = 1'b0;
+    for (k = 0; k < 23; k = k + 1) begin
+      if (k % 8 == 0) begin
+        tad_mac_fp_run = tad_mac_fp_byte_carry[k/8];
+      end
+      tad_mac_fp_frac[k] = tad_mac_fp_top_s7[k] ^ tad_mac_fp_run;
+      tad_mac_fp_run = tad_mac_fp_run & tad_mac_fp_top_s7[k];
+    end
   end
 
-  wire [TAD_MAC_FP_MANT_BITS:0] tad_mac_fp_rounded = {1'b0, tad_mac_fp_mant_s7} ^ tad_mac_fp_flip;
-  wire tad_mac_fp_carry = tad_mac_fp_rounded[TAD_MAC_FP_MANT_BITS];
-  wire [22:0] tad_mac_fp_frac = tad_mac_fp_carry ? 23'd0 : tad_mac_fp_rounded[22:0];
-
-  // Range checks on the rounded exponent, so a sum that rounds up to the
-  // smallest normal stays normal
-  wire [7:0] tad_mac_fp_field = tad_mac_fp_carry ? tad_mac_fp_field_carry_s7 : tad_mac_fp_field_even_s7;
-  wire tad_mac_fp_over = tad_mac_fp_carry ? tad_mac_fp_over_carry_s7 : tad_mac_fp_over_even_s7;
-  wire tad_mac_fp_under = tad_mac_fp_carry ? tad_mac_fp_under_carry_s7 : tad_mac_fp_under_even_s7;
-
+  // Bypass selection
   always @(*) begin
     if (tad_mac_fp_nan_s7) begin
       tad_mac_fp_result = TAD_FP32_QNAN;
@@ -228,12 +238,12 @@ module tad_mac_fp_round (
       tad_mac_fp_result = {1'b1, TAD_MAC_FP_INF};
     end else if (tad_mac_fp_zero_s7) begin
       tad_mac_fp_result = 32'd0;
-    end else if (tad_mac_fp_over) begin
+    end else if (tad_mac_fp_over_s7) begin
       tad_mac_fp_result = {tad_mac_fp_sign_s7, TAD_MAC_FP_INF};
-    end else if (tad_mac_fp_under) begin
+    end else if (tad_mac_fp_under_s7) begin
       tad_mac_fp_result = {tad_mac_fp_sign_s7, 31'd0};
     end else begin
-      tad_mac_fp_result = {tad_mac_fp_sign_s7, tad_mac_fp_field, tad_mac_fp_frac};
+      tad_mac_fp_result = {tad_mac_fp_sign_s7, tad_mac_fp_field_s7, tad_mac_fp_frac};
     end
   end
 
@@ -244,9 +254,9 @@ module tad_mac_fp_round (
 
   assign tad_mac_fp_flags[TAD_FLAG_NAN] = tad_mac_fp_nan_s7;
   assign tad_mac_fp_flags[TAD_FLAG_INF] = ~tad_mac_fp_nan_s7 &
-      (tad_mac_fp_pos_inf_s7 | tad_mac_fp_neg_inf_s7 | (~tad_mac_fp_zero_s7 & tad_mac_fp_over));
+      (tad_mac_fp_pos_inf_s7 | tad_mac_fp_neg_inf_s7 | (~tad_mac_fp_zero_s7 & tad_mac_fp_over_s7));
   assign tad_mac_fp_flags[TAD_FLAG_ZERO] = ~tad_mac_fp_special &
-      (tad_mac_fp_zero_s7 | (~tad_mac_fp_over & tad_mac_fp_under));
+      (tad_mac_fp_zero_s7 | (~tad_mac_fp_over_s7 & tad_mac_fp_under_s7));
   assign tad_mac_fp_s7 = tad_mac_fp_mode_s7;
 
 endmodule

@@ -529,14 +529,16 @@ s2     5x5 sub-products                 element decode, exponent sums, NaN and i
 s3     sub-products and incoming sum    significand products, largest exponent E, the
        in carry-save form               shift of each term, the candidate term
 s4     untruncated sum                  alignment into the window with the sticky bit,
-                                        the five terms in carry-save form, the zero
-                                        test of the products and the candidate alone
+                                        the five terms in carry-save form with group
+                                        carry terms, the zero test of the products and
+                                        the candidate alone
 s5     carried                          carry-propagate sum, or the candidate in its
                                         place
-s6     carried                          magnitude, leading and trailing zero counts
-s7     carried                          leading-one shift, sticky bit, exponent field
-s8     output register                  rounding, range and bypass selection into the
-                                        output register
+s6     carried                          count of the sum's sign bits
+s7     carried                          normalizing shift, sticky bit, rounding step
+                                        and sign, exponent field and range checks
+s8     output register                  rounding increment and bypass selection into
+                                        the output register
 =====  ==============================  ==============================================
 
 E4M3 and E5M2 words hold four elements (element i in bits ``8i+7:8i``), BF16
@@ -564,7 +566,9 @@ enters the carry-save layers as its one's complement. The products go
 first, and the third layer adds the count of negative products, so that
 layer holds the product sum P in carry-save form. The fourth layer adds the
 incoming value, whose missing one for the negation takes the free bottom bit
-of that layer's carry word, so s5 adds just two words.
+of that layer's carry word, so s5 adds just two words. s4 also registers
+the generate and propagate bits of each 8-bit group of the pair, so the s5
+add only carries across the twelve lower groups and then within a group.
 
 Cancellation in the window can leave a cut term as most of the sum, of
 which the window holds only the top bits and the sticky bit. So when exactly
@@ -590,20 +594,30 @@ bits. For example, a BF16 row with the incoming value 0x3F882000
 returns 2^-100 (0x0D800000).
 
 The sum's magnitude is normalized to 24 bits with a guard and a sticky bit
-and rounded once to nearest even. The leading zeros are counted beside the
-negation, as the sign bits at the top of the sum (the first place where two
-neighbouring bits differ). For a negative sum that is the count of the
-magnitude minus one, which is one more than that of the magnitude only when
-the magnitude is a power of two. s7 then takes the mantissa 1.0 with the
-exponent one higher. The
-s5 add and the scans behind it are written as log-depth generate,
-propagate and OR scans. The range checks look at the rounded
-exponent, so a sum that rounds up to 2^-126 stays normal. A rounded result
-below 2^-126 becomes a zero with the sign of the sum, a biased exponent of
-255 or more becomes an infinity with that sign, and an exact zero sum gives
-+0. For example, a BF16 row with A = 0x3FC03F80 (1.0 and 1.5), B =
-0x40003F80 (1.0 and 2.0) and the incoming value 0x3F800000 has product
-exponents 0 and 1, so E = 1, and the stage returns 5.0 (0x40A00000).
+and rounded once to nearest even, without forming the magnitude itself. s6
+counts the sign bits at the top of the sum, less one, with a tree of counts
+over the places where two neighbouring bits differ. That is the leading zero
+count of the magnitude, except for a negative power of two, where it is one
+more. s7 shifts the sum by the count and rounds the shifted sum as it is.
+Negation commutes with the shift, and rounding to nearest even is symmetric
+about zero, so for a negative sum the magnitude's rounded mantissa is 2^24
+less the shifted sum's, which is the complement of its top 24 bits plus the
+complement of its rounding step. A negative power of two, shifted one place
+too far, comes out as the carry to 1.0 with the exponent one higher, like
+any rounding that carries. For example, the window sum -6 (binary ...11010)
+has 95 sign bits, so the count is 94. The shifted sum has the top bits 010
+and a rounding step of 0, and the complements 101111...1 plus 1 give
+110000...0, which is 1.1 in binary, the mantissa of 6. s7 forms the exponent
+field and its range checks for both outcomes and selects by the carry. It
+keeps the rounding step apart from the top bits, so s8 only adds them, byte
+by byte. The scans behind the s5 add and the s6 count are written in log
+depth. The range checks look at the rounded exponent, so a sum that rounds
+up to 2^-126 stays normal. A rounded result below 2^-126 becomes a zero with
+the sign of the sum, a biased exponent of 255 or more becomes an infinity
+with that sign, and an exact zero sum gives +0. For example, a BF16 row with
+A = 0x3FC03F80 (1.0 and 1.5), B = 0x40003F80 (1.0 and 2.0) and the incoming
+value 0x3F800000 has product exponents 0 and 1, so E = 1, and the stage
+returns 5.0 (0x40A00000).
 
 NaN and infinity are settled in s2 and carried beside the datapath, and
 they replace the sum at s8. A NaN element or

@@ -60,6 +60,24 @@
 - In the fatal state the DMA drops a write beat in its W output register
   that the burst tracker never let onto the bus, so STATUS.IDLE rises once
   the bus has drained.
+- Each scratchpad port takes its grant from an arbiter copy of its own,
+  fed by the requests that share its bank pair, instead of from an OR over
+  the pair arbiters. Grants are the same in every cycle, and the large
+  `tad_spm` now meets setup at WC in layout.
+- The float stage's round step counts the sign bits of the window sum with
+  a tree and rounds the shifted sum without negating it first, and the
+  window add carries across 8-bit groups whose terms s4 registers, so the
+  wider window meets 400 MHz in synthesis. Outputs and latency are unchanged.
+- The interface specification defines which bursts form one transfer for
+  the DECERR rule, what ERR_DETAIL holds, when an aborted or failed job
+  ends after its last response, how late that response may come before the
+  watchdog makes the engine fatal, and the cycles from `alarm_ue` to the
+  job's end report. `abort_end_cycles`, `axi_err_transfer_read` and
+  `axi_err_transfer_write` check these figures.
+- Float tests: `gemm_bf16_cancel`, `gemm_e5m2_cancel` and `gemm_fp16_cancel`
+  (exact cancellation in a stage beside a cut term), cancellation rows for
+  every format in `tb_mac`, and a check of the stage model against the
+  exactly rounded sum over structured and random rows (`make test-sw`).
 - A tile that lies wholly in the bottom padding loads input row 0, as a tile
   in the top padding does, instead of a row past the tensor.
 - Tests: the scrub's functional tests (`scrub_sweep_time`,

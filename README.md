@@ -143,9 +143,9 @@ Each feature below is exercised by at least one top-level test of `make test`.
 |---|---|---|---|
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.0% MAC utilization, doorbell to interrupt, and 91.0% with the scrub at INTERVAL 1 | at least 90% | `make test` (gemm_resident_util, gemm_resident_util+scrub) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.7%, and 76.7% with the scrub at INTERVAL 1 | at least 75% | `make test` (conv_util, conv_util+scrub) |
-| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on release 1.0's stage, which this release does not change (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
-| safety logic share of standard-cell area, the scrub counted as safety logic | 13.92% small, 12.04% large on the RTL before this release's mends of error handling, the fatal-state DMA, padding reads and corrected write-back; not measured again on the present RTL, because the run of the large build ran out of memory beside the layouts (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
-| worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | -8.4 ps small (three endpoints of the element lanes' partial product, Known issues), +46.2 ps large with no failing endpoint (`syn/README.rst`), on the same earlier RTL and not measured again | no negative slack | `make synth-small`, `make synth-large` |
+| output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on release 1.0's stage; this release changed only the stage's float path, and the grade was not run again (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
+| safety logic share of standard-cell area, the scrub counted as safety logic | 11.19% small, 9.53% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
+| worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | +18.0 ps small, +44.2 ps large, no failing endpoint; the float path of the stages at least +283.9 ps (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
 | line and branch coverage per unit, small build | in release 1.0, every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
 | line and branch coverage per unit, large build | in release 1.0, every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
 | line and branch coverage of the units changed in this release, small build | on the final RTL, 37 runs: `tad_spm` 100.0% line and 98.0% branch, `tad_csr` 100.0% and 96.6%, `tad_safe` 98.8% and 98.1%, `tad_res` 98.1% and 99.7%, `tad_acc` 100.0% and 100.0%, `tad_opf` 97.9% and 99.0%, the new bin `scrub_ue_point` hit (`dv/coverage/README.rst`) | 90% each | `make coverage` (the model), then `coverage.py --list dv/coverage/changed_units_final.txt --builds small` |
@@ -153,8 +153,8 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs, on release 1.0's stage, which this release does not change (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 8 tasks proved unbounded, `spm_scrub_grant` (no scrub grant on a pair that another requester asks for) among them, 40 s for the CI run on 2 jobs; the cover task reached in 829 s outside CI in release 1.0 (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | mutants | 120 rows: 99 killed, 17 proved equivalent, m17 and m23 waived, m114 and m116 known (Known issues, `dv/mutants/README.rst`) | every row killed or proved, at most two waived | `make mutants` |
-| routed setup, hold, recovery and removal slack at WC and BC, and router violations, by unit | under the present constraints (reset of a unit timed, outputs held for 50 ps) every unit on both builds, each with every net routed and no router violation: all meet at both corners but the large `tad_spm`, which misses setup at WC by 235.1 ps on four ends of a path from its A address input to its DMA grant output (Known issues); least met setup +77.7 ps at WC (large `tad_ppu`), least hold +0.8 ps at BC (small `tad_cmd`), least removal +13.7 ps at WC (small `tad_res`); `tad_mac` on the RTL with the 97-bit float window; some units meet only with the layout settings under Known issues (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
-| routed netlist against RTL | proved for every unit laid out under the present constraints, the large `tad_spm` included (`tad_safe` with plain controls in place of the control rule, `syn/pnr/README.rst`) | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
+| routed setup, hold, recovery and removal slack at WC and BC, and router violations, by unit | under the present constraints (reset of a unit timed, outputs held for 50 ps) every unit on both builds meets at both corners, each with every net routed and no router violation; least setup +77.7 ps at WC (large `tad_ppu`), least hold +0.8 ps at BC (small `tad_cmd`), least removal +17.5 ps at WC (large `tad_csr`); `tad_mac`, `tad_spm`, `tad_dma`, `tad_safe` and `tad_res` laid out again on this release's final RTL; some units meet only with the layout settings under Known issues (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
+| routed netlist against RTL | proved for every unit of both builds (`tad_safe` with plain controls in place of the control rule, `syn/pnr/README.rst`) | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | not run on this release's RTL; in release 1.0 gemm_groups, conv_bf16 and selftest passed on the synthesized netlist with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in how two partial products of the element lanes are written, which gives the same function | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
@@ -236,38 +236,23 @@ These figures have no stated target:
   inside (`syn/pnr/README.rst`, `tools/README.rst`). Synthesis merges the
   first stage of the seven reset synchronizers of the lockstep copies in
   `tad_safe` into one register, so the copies share that flop.
-- Synthesis timing: the small build misses by 8.4 ps at the slow corner
-  on three endpoints of the element lanes' low partial product
-  (`tad_ppu_elem_part0_s5[20]`), whose RTL did not change in this release
-  and which had +23.9 ps in release 1.0. Two rewrites gave the same netlist
-  and were not kept (`make synth-small`, `syn/README.rst`). The layout
-  estimate and the routed `tad_ppu` both meet.
+- Synthesis timing: the element lanes' low partial product
+  (`tad_ppu_elem_part0_s5[20]`) met by 18.0 ps in the small build on this
+  release's RTL, but it missed by 8.4 ps in a run of an earlier commit and
+  by 4.7 ps in a run on the way, because its slack moves with how the rest
+  of the design is optimized. Two RTL rewrites gave the same netlist, and
+  `syn/allowances.txt` keeps the 8.4 ps figure as an allowed miss (`make
+  synth-small`, `syn/README.rst`). The routed `tad_ppu` meets.
 - Coverage of the units changed in this release rests on 37 small-build
   runs of the tests that exercise them, not on the whole list. A first
   measurement on an earlier commit, before the scrub's error tests were
   merged, had `tad_csr` at 89.7% branch coverage (`dv/coverage/README.rst`).
-- Layout of the large `tad_spm`: under the present constraints it misses
-  setup at WC by 235.1 ps on four ends of a path with no register from the
-  A address input (`tad_opf_spma_addr`) through the pair hash and the grant
-  choice to the DMA grant output (`tad_spm_dma_gnt`), which takes 1,067 ps
-  where 832 ps are left after the port budgets. Hold, recovery, removal and
-  the router are clean and the routed netlist is proved equal. The path must
-  be shortened in the RTL, and `make pnr-large-tad_spm` passes only through
-  the allowance of that figure in `syn/allowances.txt` (one attempt,
-  `syn/pnr/README.rst`).
 - Layout settings: `tad_acc`, `tad_opf` and `tad_ppu` of both builds and the
   large `tad_spm` meet hold only with a second hold repair, because the
   flow's repair stops at 20% new buffers, and both builds of `tad_spm` need
   a timing mode for each corner. The small `tad_spm` meets hold at BC only
   with a hold margin of 40 ps, and `tad_res` places its pins on every track
   (`syn/pnr/README.rst`, `syn/pnr/config.mk`).
-- Synthesis (`make synth-small`, `make synth-large`) was not run to its
-  end on the RTL with this release's mends of error handling, the
-  fatal-state DMA, padding reads and corrected write-back: the large build
-  ran out of memory on a machine running layouts and tests beside it. The
-  safety share and the worst raw slack above are from the RTL before those
-  mends, and the new failing checks of `tools/synth_report.py` have not yet
-  run on a real synthesis.
 - The gate-level tests were not run on this release's RTL.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers, fault sites and upset
@@ -286,9 +271,10 @@ These figures have no stated target:
 - Two safety events in one cycle are tested for four pairs
   (`safety_order_residue_lockstep`, `safety_order_transport_lockstep`,
   `safety_order_ecc_lockstep`, `safety_order_ecc_transport`), but not for
-  both ECC_UE kinds or for WATCHDOG against another event, because
-  the testbench cannot place an accumulator read error or the watchdog
-  expiry in a chosen cycle. The four tests pass on both builds, and they
+  both ECC_UE kinds or for WATCHDOG against another event. The testbench
+  cannot place an accumulator read error in a chosen cycle, and no test
+  places the watchdog expiry, which comes 4,099 cycles after a failing
+  response, beside another event. The four tests pass on both builds, and they
   read ERR_INFO.OVERFLOW only during the abort, where it is clear, not after
   the job end that sets it.
 - Stage proofs hold reset inactive and fix the format per task, and the

@@ -295,7 +295,7 @@ module tad_mac_fp_lemma_fv
       hold_partial.sum[0] <= !cut_partial.sum[0];
       hold_window.sum[0] <= !ref_window.sum[0];
       hold_magnitude.magnitude[0] <= !ref_magnitude.magnitude[0];
-      hold_normal.zero <= !ref_normal.zero;
+      hold_normal.mantissa[0] <= !ref_normal.mantissa[0];
       hold_sum[0] <= !ref_sum[0];
     end
 `endif
@@ -507,8 +507,23 @@ module tad_mac_fp_lemma_fv
         aligned.negative == spread.negative && aligned.largest == spread.largest;
   endfunction
 
-  // s4: the carry-save pair adds up to the window sum, and the rule's flags
-  // and candidate give the isolated term
+  // Generate and propagate of each 8-bit group of the pair, below the top
+  // group: the carry out of the group's add with no carry in, and whether
+  // every bit of the group propagates
+  function automatic logic check_groups(logic [97:0] part_sum, logic [97:0] part_carry,
+                                        logic [11:0] group_gen, logic [11:0] group_prop);
+    logic holds;
+    holds = 1'b1;
+    for (int group = 0; group < 12; group++) begin
+      holds &= group_gen[group] == (9'(part_sum[8*group+:8]) + 9'(part_carry[8*group+:8]) >= 9'd256);
+      holds &= group_prop[group] == &(part_sum[8*group+:8] ^ part_carry[8*group+:8]);
+    end
+    return holds;
+  endfunction
+
+  // s4: the carry-save pair adds up to the window sum, its group terms are
+  // those of the pair, and the rule's flags and candidate give the isolated
+  // term
   function automatic logic check_part(fp_partial_t value);
     logic holds;
     logic isolated;
@@ -518,6 +533,10 @@ module tad_mac_fp_lemma_fv
     if (finite(value.bypass)) begin
       holds &= 98'(u_mac.u_fp.u_align.tad_mac_fp_part_sum_s4 +
                    u_mac.u_fp.u_align.tad_mac_fp_part_carry_s4) == value.sum;
+      holds &= check_groups(u_mac.u_fp.u_align.tad_mac_fp_part_sum_s4,
+                            u_mac.u_fp.u_align.tad_mac_fp_part_carry_s4,
+                            u_mac.u_fp.u_align.tad_mac_fp_group_gen_s4,
+                            u_mac.u_fp.u_align.tad_mac_fp_group_prop_s4);
       if (value.live) holds &= u_mac.u_fp.u_align.tad_mac_fp_max_s4 == value.largest;
       isolated = u_mac.u_fp.u_align.tad_mac_fp_lone_prod_s4 ||
           (u_mac.u_fp.u_align.tad_mac_fp_lone_acc_s4 && u_mac.u_fp.u_align.tad_mac_fp_prod_nonzero_s4 == '0);
@@ -544,7 +563,7 @@ module tad_mac_fp_lemma_fv
     return holds;
   endfunction
 
-  // s6: magnitude, sign and the zero counts
+  // s6: the sum below its sign bit, the sign and the leading zeros
   // The leading zeros are counted over the sign bits of the sum, which for a
   // negative power of two is one more than the magnitude's count.
   function automatic logic check_magnitude(fp_magnitude_t value);
@@ -557,23 +576,25 @@ module tad_mac_fp_lemma_fv
     if (finite(value.bypass)) begin
       holds &= u_mac.u_fp.u_round.tad_mac_fp_sign_s6 == value.negative;
       holds &= u_mac.u_fp.u_round.tad_mac_fp_zero_s6 == (value.magnitude == '0);
-      holds &= u_mac.u_fp.u_round.tad_mac_fp_mag_s6 == value.magnitude;
-      holds &= u_mac.u_fp.u_round.tad_mac_fp_pow2_s6 == pow2;
+      holds &= u_mac.u_fp.u_round.tad_mac_fp_low_s6 ==
+          (value.negative ? 97'(-value.magnitude) : value.magnitude);
       holds &= u_mac.u_fp.u_round.tad_mac_fp_lzc_s6 == 7'(leading_zeros(value.magnitude) + int'(pow2));
-      if (value.magnitude != '0) begin
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_tzc_s6 == 7'(trailing_zeros(value.magnitude));
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_max_s6 == value.largest;
-      end
+      if (value.magnitude != '0) holds &= u_mac.u_fp.u_round.tad_mac_fp_max_s6 == value.largest;
     end
     return holds;
   endfunction
 
-  // s7: normalized value, guard and sticky bits, and the exponent field and
-  // range checks for both outcomes of the rounding
+  // s7: the fraction bits and step of the rounding, which s8 adds, the
+  // all-ones bytes of those bits, and the rounded exponent field with its
+  // range checks
   function automatic logic check_normal(fp_normal_t value);
     logic holds;
-    int even;
-    even = int'($signed(value.exponent)) + 127;
+    logic [24:0] rounded;
+    logic [22:0] top;
+    int field;
+    rounded = 25'(value.mantissa) + 25'(value.guard & (value.sticky | value.mantissa[0]));
+    field = int'($signed(value.exponent)) + 127 + int'(rounded[24]);
+    top = u_mac.u_fp.u_round.tad_mac_fp_top_s7;
     holds = u_mac.tad_mac_valid_s7 && u_mac.u_fp.u_round.tad_mac_fp_mode_s7 &&
         same_bypass(u_mac.u_fp.u_round.tad_mac_fp_nan_s7, u_mac.u_fp.u_round.tad_mac_fp_pos_inf_s7,
                     u_mac.u_fp.u_round.tad_mac_fp_neg_inf_s7, value.bypass);
@@ -581,15 +602,11 @@ module tad_mac_fp_lemma_fv
       holds &= u_mac.u_fp.u_round.tad_mac_fp_sign_s7 == value.negative;
       holds &= u_mac.u_fp.u_round.tad_mac_fp_zero_s7 == value.zero;
       if (!value.zero) begin
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_mant_s7 == value.mantissa;
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_guard_s7 == value.guard;
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_sticky_s7 == value.sticky;
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_field_even_s7 == 8'(even);
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_field_carry_s7 == 8'(even + 1);
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_over_even_s7 == (even >= 255);
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_over_carry_s7 == (even + 1 >= 255);
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_under_even_s7 == (even <= 0);
-        holds &= u_mac.u_fp.u_round.tad_mac_fp_under_carry_s7 == (even + 1 <= 0);
+        holds &= 23'(top + 23'(u_mac.u_fp.u_round.tad_mac_fp_up_s7)) == rounded[22:0];
+        holds &= u_mac.u_fp.u_round.tad_mac_fp_ones_s7 == {&top[15:8], &top[7:0]};
+        holds &= u_mac.u_fp.u_round.tad_mac_fp_field_s7 == 8'(field);
+        holds &= u_mac.u_fp.u_round.tad_mac_fp_over_s7 == (field >= 255);
+        holds &= u_mac.u_fp.u_round.tad_mac_fp_under_s7 == (field <= 0);
       end
     end
     return holds;

@@ -426,13 +426,6 @@ package tad_mac_fp_ref_pkg;
     return (magnitude == '0) ? WINDOW : WINDOW - 1 - leading_place(magnitude);
   endfunction
 
-  function automatic int trailing_zeros(logic [96:0] magnitude);
-    int count;
-    count = WINDOW;
-    for (int index = WINDOW - 1; index >= 0; index--) if (magnitude[index]) count = index;
-    return count;
-  endfunction
-
   function automatic logic power_of_two(logic [96:0] magnitude);
     return magnitude != '0 && (magnitude & (magnitude - 97'd1)) == '0;
   endfunction

@@ -150,7 +150,7 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | line and branch coverage per unit, large build | in release 1.0, every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
 | line and branch coverage of the units changed in this release, small build | on the final RTL, 37 runs: `tad_spm` 100.0% line and 98.0% branch, `tad_csr` 100.0% and 96.6%, `tad_safe` 98.8% and 98.1%, `tad_res` 98.1% and 99.7%, `tad_acc` 100.0% and 100.0%, `tad_opf` 97.9% and 99.0%, the new bin `scrub_ue_point` hit (`dv/coverage/README.rst`) | 90% each | `make coverage` (the model), then `coverage.py --list dv/coverage/changed_units_final.txt --builds small` |
 | cover point bins | in release 1.0, 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
-| stage proofs | 128 of 128 tasks proved in one whole run of 1,369 s on 2 jobs, on release 1.0's stage, which this release does not change (`formal/README.rst`) | every task proved | `make formal` |
+| stage proofs | 136 of 136 tasks proved in one whole run of 1,103 s on 3 jobs, on this release's stage with the 97-bit float window, the isolated term rule and the reworked round step (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 8 tasks proved unbounded, `spm_scrub_grant` (no scrub grant on a pair that another requester asks for) among them, 40 s for the CI run on 2 jobs; the cover task reached in 829 s outside CI in release 1.0 (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
 | mutants | 120 rows: 99 killed, 17 proved equivalent, m17 and m23 waived, m114 and m116 known (Known issues, `dv/mutants/README.rst`) | every row killed or proved, at most two waived | `make mutants` |
 | routed setup, hold, recovery and removal slack at WC and BC, and router violations, by unit | under the present constraints (reset of a unit timed, outputs held for 50 ps) every unit on both builds meets at both corners, each with every net routed and no router violation; least setup +77.7 ps at WC (large `tad_ppu`), least hold +0.8 ps at BC (small `tad_cmd`), least removal +17.5 ps at WC (large `tad_csr`); `tad_mac`, `tad_spm`, `tad_dma`, `tad_safe` and `tad_res` laid out again on this release's final RTL; some units meet only with the layout settings under Known issues (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |

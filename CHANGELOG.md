@@ -112,27 +112,24 @@
   synthesis reports fail on any negative slack, failing endpoint, router
   violation or unrouted net, and on a safety share of 15% or more, unless
   `syn/allowances.txt` lists the miss with its figures.
-- Measured: GEMM 91.0% and convolution 76.7% with and without the scrub
-  (`make test`); safety share 13.92% small and 12.04% large
-  (`make synth-small`, `make synth-large`); `tad_res`, `tad_safe`,
-  `tad_spm`, `tad_acc`, `tad_opf` and `tad_ppu` laid out again on both
-  builds and `tad_csr` on the small one, all meeting setup and hold at both
-  corners and proved equal to their RTL (`make pnr-<build>-<unit>`,
-  `make eqcheck-<build>-<unit>`); 300 upsets with the scrub's flops, 1
-  silent run in an element lane (`make upsets`); coverage of the changed
-  units on the small build at least 97.9% line and 96.6% branch
-  (`make coverage`, `dv/coverage/README.rst`).
-- Measured on the mended RTL: every top-level test of `make test` passes on
-  both builds but the known `upset_dw_elem_kind` and `ecc_ce_dense_rows`;
-  GEMM 91.0% (`gemm_resident_util`) and convolution 76.7% (`conv_util`);
-  every unit but `tad_mac` laid out on both builds under the present
-  constraints and proved equal to its RTL, all meeting both corners but the
-  large `tad_spm`, which misses setup at WC by 235.1 ps on an input to
-  output path (`make pnr-<build>-<unit>`, `make eqcheck-<build>-<unit>`).
-- Not met in this release (README, Known issues): the small build misses
-  400 MHz in synthesis by 8.4 ps in the element lanes, the upset campaign
-  has one silent run, and mutants m114 and m116 are neither killed nor
-  proved in `make mutants`.
+- Measured on this release's RTL: `.ci/run` passes (lint, elaboration,
+  every unit test, 384 top-level runs passed and 3 known, 120 mutant rows
+  with 99 killed, 17 proved, 2 waived and 2 known, 8 control proofs); GEMM
+  91.0% (`gemm_resident_util`) and convolution 76.7% (`conv_util`) with and
+  without the scrub (`make test`); both builds meet 400 MHz in synthesis
+  (+18.0 ps small, +44.2 ps large) with a safety share of 11.19% small and
+  9.53% large (`make synth-small`, `make synth-large`); every unit of both
+  builds laid out under the present constraints, meeting setup, hold,
+  recovery and removal at both corners with no router violation and proved
+  equal to its RTL (`make pnr-<build>-<unit>`, `make eqcheck-<build>-<unit>`);
+  136 of 136 stage proofs (`make formal`); 300 upsets with the scrub's
+  flops, 1 silent run in an element lane (`make upsets`, on an earlier
+  commit); coverage of the changed units on the small build at least 97.9%
+  line and 96.6% branch on an earlier commit (`make coverage`,
+  `dv/coverage/README.rst`).
+- Not met in this release (README, Known issues): the upset campaign has
+  one silent run, mutants m114 and m116 are neither killed nor proved in
+  `make mutants`, and `ecc_ce_dense_rows` fails.
 
 ## 1.0.0
 

@@ -148,7 +148,7 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | +18.0 ps small, +44.2 ps large, no failing endpoint; the float path of the stages at least +283.9 ps (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
 | line and branch coverage per unit, small build | in release 1.0, every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
 | line and branch coverage per unit, large build | in release 1.0, every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
-| line and branch coverage of the units changed in this release, small build | on the final RTL, 37 runs: `tad_spm` 100.0% line and 98.0% branch, `tad_csr` 100.0% and 96.6%, `tad_safe` 98.8% and 98.1%, `tad_res` 98.1% and 99.7%, `tad_acc` 100.0% and 100.0%, `tad_opf` 97.9% and 99.0%, the new bin `scrub_ue_point` hit (`dv/coverage/README.rst`) | 90% each | `make coverage` (the model), then `coverage.py --list dv/coverage/changed_units_final.txt --builds small` |
+| line and branch coverage of the units changed in this release, small build | on an earlier commit of this release, before its mends of error handling, the fatal state, padding reads, corrected write-back, the scratchpad grants and the float stage, and not measured again, 37 runs: `tad_spm` 100.0% line and 98.0% branch, `tad_csr` 100.0% and 96.6%, `tad_safe` 98.8% and 98.1%, `tad_res` 98.1% and 99.7%, `tad_acc` 100.0% and 100.0%, `tad_opf` 97.9% and 99.0%, the new bin `scrub_ue_point` hit (`dv/coverage/README.rst`) | 90% each | `make coverage` (the model), then `coverage.py --list dv/coverage/changed_units_final.txt --builds small` |
 | cover point bins | in release 1.0, 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
 | stage proofs | 136 of 136 tasks proved in one whole run of 1,103 s on 3 jobs, on this release's stage with the 97-bit float window, the isolated term rule and the reworked round step (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 8 tasks proved unbounded, `spm_scrub_grant` (no scrub grant on a pair that another requester asks for) among them, 36 s for the CI run on 2 jobs; the cover task reached in 829 s outside CI in release 1.0 (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
@@ -247,6 +247,9 @@ These figures have no stated target:
   runs of the tests that exercise them, not on the whole list. A first
   measurement on an earlier commit, before the scrub's error tests were
   merged, had `tad_csr` at 89.7% branch coverage (`dv/coverage/README.rst`).
+  The figures come from before the later mends of this release, which
+  changed `tad_mac`, `tad_spm`, `tad_dma`, `tad_safe` and `tad_res`, and
+  coverage was not measured again on the final RTL.
 - Layout settings: `tad_acc`, `tad_opf` and `tad_ppu` of both builds and the
   large `tad_spm` meet hold only with a second hold repair, because the
   flow's repair stops at 20% new buffers, and both builds of `tad_spm` need

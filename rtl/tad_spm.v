@@ -2,9 +2,10 @@
 // pair grants one requester per cycle and registers it into its word RAMs, and
 // the reading port registers the RAM data, corrects it and returns it
 // TAD_SPM_RD_LAT cycles after the grant. Every corrected word of a read goes
-// back through a small queue of rows that competes as a fifth requester, and
-// the background scrub takes a pair only when nothing else asks for it. After
-// reset a zero-fill writes every line of all pairs in parallel.
+// back through a queue of rows that competes as a fifth requester and holds
+// off port reads while it could overflow, and the background scrub takes a
+// pair only when nothing else asks for it. After reset a zero-fill writes
+// every line of all pairs in parallel.
 module tad_spm (
     clk,
     rst_n,
@@ -144,8 +145,9 @@ module tad_spm (
   localparam AGE_W = $clog2(TAD_SPM_AGE_LIMIT + 1);
   localparam [AGE_W-1:0] AGE_LIMIT = TAD_SPM_AGE_LIMIT;
   localparam SYN_BITS = 8;
-  localparam CWB_ENTRIES = 4;
+  localparam CWB_ENTRIES = TAD_SPM_CWB_ENTRIES;
   localparam CWB_PORTS = 3;
+  localparam CWB_READS = 3 * CWB_PORTS;
   localparam [LINE_AW-1:0] LAST_LINE = {LINE_AW{1'b1}};
 
   // Requesters of a pair
@@ -201,6 +203,17 @@ module tad_spm (
   assign tad_spm_dma_line = tad_spm_dma_row[TAD_SPM_ROW_AW-1:3];
   assign tad_spm_wb_pair  = tad_spm_hash(tad_ppu_wb_addr);
   assign tad_spm_wb_line  = tad_ppu_wb_addr[TAD_SPM_ROW_AW-1:3];
+
+  // Requests as the arbiters see them. Port reads wait while the corrected
+  // write-back queue could not take the corrections of every read in flight.
+  wire tad_spm_cwb_room;
+  wire tad_spm_a_req;
+  wire tad_spm_b_req;
+  wire tad_spm_dma_req;
+
+  assign tad_spm_a_req   = tad_opf_spma_req & tad_spm_cwb_room;
+  assign tad_spm_b_req   = tad_opf_spmb_req & tad_spm_cwb_room;
+  assign tad_spm_dma_req = tad_dma_spm_req & (tad_dma_spm_we | tad_spm_cwb_room);
 
   // Zero-fill
   reg [LINE_AW-1:0] tad_spm_fill_line;
@@ -369,10 +382,14 @@ module tad_spm (
     end else begin
       tad_spm_wb_age <= (tad_ppu_wb_req & ~tad_spm_wb_gnt & tad_spm_fill_done)
                       ? tad_spm_wb_age + (tad_spm_wb_age != AGE_LIMIT) : {AGE_W{1'b0}};
+      // A read held for the queue keeps its age, so it neither gains on the
+      // A port during the wait nor loses what it had
       tad_spm_b_age <= (tad_opf_spmb_req & ~tad_spm_b_gnt & tad_spm_fill_done)
-                     ? tad_spm_b_age + (tad_spm_b_age != AGE_LIMIT) : {AGE_W{1'b0}};
+                     ? tad_spm_b_age + (tad_spm_b_req && tad_spm_b_age != AGE_LIMIT)
+                     : {AGE_W{1'b0}};
       tad_spm_dma_age <= (tad_dma_spm_req & ~tad_spm_dma_gnt & tad_spm_fill_done)
-                       ? tad_spm_dma_age + (tad_spm_dma_age != AGE_LIMIT) : {AGE_W{1'b0}};
+                       ? tad_spm_dma_age + (tad_spm_dma_req && tad_spm_dma_age != AGE_LIMIT)
+                       : {AGE_W{1'b0}};
       tad_spm_cwb_age <= (tad_spm_cwb_req & ~tad_spm_cwb_gnt & tad_spm_fill_done)
                        ? tad_spm_cwb_age + (tad_spm_cwb_age != AGE_LIMIT) : {AGE_W{1'b0}};
     end
@@ -421,10 +438,10 @@ module tad_spm (
         );
       end
 
-      assign tad_spm_pair_req[REQ_A] = tad_opf_spma_req & (tad_spm_a_pair == pair);
+      assign tad_spm_pair_req[REQ_A] = tad_spm_a_req & (tad_spm_a_pair == pair);
       assign tad_spm_pair_req[REQ_WB] = tad_ppu_wb_req & (tad_spm_wb_pair == pair);
-      assign tad_spm_pair_req[REQ_B] = tad_opf_spmb_req & (tad_spm_b_pair == pair);
-      assign tad_spm_pair_req[REQ_DMA] = tad_dma_spm_req & (tad_spm_dma_pair == pair);
+      assign tad_spm_pair_req[REQ_B] = tad_spm_b_req & (tad_spm_b_pair == pair);
+      assign tad_spm_pair_req[REQ_DMA] = tad_spm_dma_req & (tad_spm_dma_pair == pair);
       assign tad_spm_pair_req[REQ_CWB] = tad_spm_cwb_req & (tad_spm_cwb_pair == pair);
       assign tad_spm_pair_req[REQ_SCRUB] = tad_spm_scrub_req & (tad_spm_scrub_pair == pair);
 
@@ -485,7 +502,7 @@ module tad_spm (
   wire [PORT_NUM-1:0] tad_spm_port_gnt;
 
   // In requester order
-  assign tad_spm_port_req = {tad_dma_spm_req, tad_opf_spmb_req, tad_ppu_wb_req, tad_opf_spma_req};
+  assign tad_spm_port_req = {tad_spm_dma_req, tad_spm_b_req, tad_ppu_wb_req, tad_spm_a_req};
   assign tad_spm_port_row = {tad_spm_dma_row, tad_opf_spmb_addr, tad_ppu_wb_addr, tad_opf_spma_addr};
 
   genvar port;
@@ -528,16 +545,19 @@ module tad_spm (
   // Read tracking up to the RAM data
   reg tad_spm_a_valid_s1;
   reg tad_spm_a_valid_s2;
+  reg tad_spm_a_valid_s3;
   reg [TAD_SPM_ROW_AW-1:0] tad_spm_a_row_s1;
   reg [TAD_SPM_ROW_AW-1:0] tad_spm_a_row_s2;
   reg [TAD_SPM_ROW_AW-1:0] tad_spm_a_row_s3;
   reg tad_spm_b_valid_s1;
   reg tad_spm_b_valid_s2;
+  reg tad_spm_b_valid_s3;
   reg [TAD_SPM_ROW_AW-1:0] tad_spm_b_row_s1;
   reg [TAD_SPM_ROW_AW-1:0] tad_spm_b_row_s2;
   reg [TAD_SPM_ROW_AW-1:0] tad_spm_b_row_s3;
   reg tad_spm_dma_valid_s1;
   reg tad_spm_dma_valid_s2;
+  reg tad_spm_dma_valid_s3;
   reg [TAD_SPM_BEAT_AW-1:0] tad_spm_dma_beat_s1;
   reg [TAD_SPM_BEAT_AW-1:0] tad_spm_dma_beat_s2;
   reg [TAD_SPM_BEAT_AW-1:0] tad_spm_dma_beat_s3;
@@ -546,17 +566,23 @@ module tad_spm (
     if (!rst_n) begin
       tad_spm_a_valid_s1   <= 1'b0;
       tad_spm_a_valid_s2   <= 1'b0;
+      tad_spm_a_valid_s3   <= 1'b0;
       tad_spm_b_valid_s1   <= 1'b0;
       tad_spm_b_valid_s2   <= 1'b0;
+      tad_spm_b_valid_s3   <= 1'b0;
       tad_spm_dma_valid_s1 <= 1'b0;
       tad_spm_dma_valid_s2 <= 1'b0;
+      tad_spm_dma_valid_s3 <= 1'b0;
     end else begin
       tad_spm_a_valid_s1   <= tad_spm_a_gnt;
       tad_spm_a_valid_s2   <= tad_spm_a_valid_s1;
+      tad_spm_a_valid_s3   <= tad_spm_a_valid_s2;
       tad_spm_b_valid_s1   <= tad_spm_b_gnt;
       tad_spm_b_valid_s2   <= tad_spm_b_valid_s1;
+      tad_spm_b_valid_s3   <= tad_spm_b_valid_s2;
       tad_spm_dma_valid_s1 <= tad_spm_dma_gnt & ~tad_dma_spm_we;
       tad_spm_dma_valid_s2 <= tad_spm_dma_valid_s1;
+      tad_spm_dma_valid_s3 <= tad_spm_dma_valid_s2;
     end
   end
 
@@ -793,7 +819,8 @@ module tad_spm (
 
   tad_spm_cwb #(
       .ENTRIES(CWB_ENTRIES),
-      .PORTS  (CWB_PORTS)
+      .PORTS  (CWB_PORTS),
+      .READS  (CWB_READS)
   ) u_cwb (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -805,6 +832,12 @@ module tad_spm (
       .tad_spm_pair_line_s1 (tad_spm_pair_line_s1),
       .tad_spm_pair_we_s2   (tad_spm_pair_we_s2),
       .tad_spm_pair_line_s2 (tad_spm_pair_line_s2),
+      .tad_spm_cwb_reads    ({
+        tad_spm_dma_valid_s3, tad_spm_dma_valid_s2, tad_spm_dma_valid_s1,
+        tad_spm_b_valid_s3, tad_spm_b_valid_s2, tad_spm_b_valid_s1,
+        tad_spm_a_valid_s3, tad_spm_a_valid_s2, tad_spm_a_valid_s1
+      }),
+      .tad_spm_cwb_room     (tad_spm_cwb_room),
       .tad_spm_cwb_gnt      (tad_spm_cwb_gnt),
       .tad_spm_cwb_req      (tad_spm_cwb_req),
       .tad_spm_cwb_pair     (tad_spm_cwb_pair),

@@ -5,10 +5,13 @@
 // words at once. A word leaves its entry at any write to it granted after
 // the read that found the error, so it never puts stale data over newer data.
 // A write granted one or two cycles after that read is still in the pair
-// registers when the entry is pushed and is checked there.
+// registers when the entry is pushed and is checked there. Port reads are
+// granted only while the free entries cover every read in flight, so every
+// correction finds an entry.
 module tad_spm_cwb #(
-    parameter ENTRIES = 4,
-    parameter PORTS = 3
+    parameter ENTRIES = 12,
+    parameter PORTS = 3,
+    parameter READS = 9
 ) (
     clk,
     rst_n,
@@ -20,6 +23,8 @@ module tad_spm_cwb #(
     tad_spm_pair_line_s1,
     tad_spm_pair_we_s2,
     tad_spm_pair_line_s2,
+    tad_spm_cwb_reads,
+    tad_spm_cwb_room,
     tad_spm_cwb_gnt,
     tad_spm_cwb_req,
     tad_spm_cwb_pair,
@@ -49,6 +54,9 @@ module tad_spm_cwb #(
   input wire [TAD_SPM_PAIRS*LINE_AW-1:0] tad_spm_pair_line_s1;
   input wire [TAD_SPM_PAIRS*LINE_WORDS-1:0] tad_spm_pair_we_s2;
   input wire [TAD_SPM_PAIRS*LINE_AW-1:0] tad_spm_pair_line_s2;
+  // granted port reads that have not pushed yet
+  input wire [READS-1:0] tad_spm_cwb_reads;
+  output reg tad_spm_cwb_room;
   input wire tad_spm_cwb_gnt;
   output reg tad_spm_cwb_req;
   output reg [PAIR_AW-1:0] tad_spm_cwb_pair;
@@ -80,6 +88,7 @@ module tad_spm_cwb #(
   integer other;
   integer port;
   integer rank;
+  integer read;
 
   // Cancel by the write granted in the previous cycle, now in the pair registers
   always @(*) begin
@@ -100,6 +109,37 @@ module tad_spm_cwb #(
       tad_spm_cwb_held[entry*LINE_WORDS+:LINE_WORDS] = tad_spm_cwb_words[entry];
       tad_spm_cwb_held_pair[entry*PAIR_AW+:PAIR_AW] = tad_spm_cwb_entry_pair[entry];
       tad_spm_cwb_held_line[entry*LINE_AW+:LINE_AW] = tad_spm_cwb_entry_line[entry];
+    end
+  end
+
+  // Room for every read in flight and one more of each port. Once the count
+  // runs out, reads stay held until the queue is empty and no read is in
+  // flight, so a released port gets at least three cycles of grants before
+  // the next hold and no read waits more than one hold behind another port.
+  // The count takes registers only, so the grants see it through one gate.
+  localparam COUNT_W = $clog2(ENTRIES + READS + 1);
+  localparam [COUNT_W-1:0] ROOM_LIMIT = ENTRIES - PORTS;
+
+  reg [COUNT_W-1:0] tad_spm_cwb_claimed;
+  reg tad_spm_cwb_hold;
+
+  always @(*) begin
+    tad_spm_cwb_claimed = {COUNT_W{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      tad_spm_cwb_claimed = tad_spm_cwb_claimed + tad_spm_cwb_busy[entry];
+    end
+    for (read = 0; read < READS; read = read + 1) begin
+      tad_spm_cwb_claimed = tad_spm_cwb_claimed + tad_spm_cwb_reads[read];
+    end
+    tad_spm_cwb_room = (tad_spm_cwb_claimed == {COUNT_W{1'b0}})
+                     | (~tad_spm_cwb_hold & (tad_spm_cwb_claimed <= ROOM_LIMIT));
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tad_spm_cwb_hold <= 1'b0;
+    end else begin
+      tad_spm_cwb_hold <= ~tad_spm_cwb_room;
     end
   end
 
@@ -173,9 +213,7 @@ module tad_spm_cwb #(
     end
   end
 
-  // Each pushing port takes the free entry of its rank among the pushing
-  // ports. With too few free entries the last ones drop their rows, whose
-  // words stay correctable in the RAM and are corrected again at their next read.
+  // Each pushing port takes the free entry of its rank among the pushing ports
   reg [ENTRIES-1:0] tad_spm_cwb_take[0:PORTS-1];
   reg [ENTRIES-1:0] tad_spm_cwb_later[0:PORTS-1];
   reg [ENTRIES-1:0] tad_spm_cwb_slot;

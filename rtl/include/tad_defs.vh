@@ -46,6 +46,9 @@ localparam TAD_SPM_DEPTH     = TAD_SPM_ROWS / TAD_SPM_PAIRS;
 localparam TAD_SPM_CODE      = 72;
 localparam TAD_SPM_RD_LAT    = 4;
 localparam TAD_SPM_AGE_LIMIT = 8;
+// Corrected write-back entries: one per read that can be in flight from its
+// grant to its push (three ports, four cycles)
+localparam TAD_SPM_CWB_ENTRIES = 12;
 
 // Background scrub: fewest cycles between two reads, interval field width and
 // entries of the table of reported uncorrectable words

@@ -212,7 +212,8 @@ bind tad_top tb_cover_watch u_cover_watch (
     .tad_opf_spmb_req (tad_opf_spmb_req),
     .tad_spm_b_gnt    (tad_spm_b_gnt),
     .tad_ppu_wb_req   (tad_ppu_wb_req),
-    .tad_spm_wb_gnt   (tad_spm_wb_gnt)
+    .tad_spm_wb_gnt   (tad_spm_wb_gnt),
+    .tad_spm_cwb_room (u_spm.tad_spm_cwb_room)
 );
 
 // B read requests without a grant in their cycle

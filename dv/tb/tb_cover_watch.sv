@@ -15,7 +15,8 @@ module tb_cover_watch (
     input logic       tad_opf_spmb_req,
     input logic       tad_spm_b_gnt,
     input logic       tad_ppu_wb_req,
-    input logic       tad_spm_wb_gnt
+    input logic       tad_spm_wb_gnt,
+    input logic       tad_spm_cwb_room
 );
 
   // Sampled as tad_cov_checker samples them
@@ -37,6 +38,7 @@ module tb_cover_watch (
       if (all_request === 1'b1 && !$isunknown(winner)) begin
         tb_top.cover_all_request++;
         tb_top.cover_grants[winner]++;
+        if (tad_spm_cwb_room === 1'b0) tb_top.cover_held_all++;
       end
     end
   end

@@ -267,6 +267,7 @@ module tb_top;
   longint unsigned cover_state_cycles[8] = '{default: 0};
   longint unsigned cover_grants[16] = '{default: 0};
   longint unsigned cover_all_request = 0;
+  longint unsigned cover_held_all = 0;
 
   // Count of tb_b_grant_watch
   bit b_grant_watched = 0;
@@ -288,6 +289,8 @@ module tb_top;
       if (cover_grants[i] != 0) line = {line, $sformatf(" %04b:%0d", 4'(i), cover_grants[i])};
     $display("cover: %0d cycles with all four scratchpad ports requesting, grants (wb b a dma)%s",
              cover_all_request, line);
+    $display("cover: %0d of them with the reads held for the corrected write-back queue",
+             cover_held_all);
   endtask
 
   // Test state
@@ -1035,8 +1038,11 @@ module tb_top;
                 i, mem.early_beats, a, mem.early_count));
         end
         A_COVER: begin
-          longint unsigned seen = a == 0 ? cover_aborts[b[2:0]] : cover_grants[b[3:0]];
-          string what = a == 0 ? "CTRL.ABORT in job state" : "grant pattern";
+          // a selects the count: 0 aborts by job state, 1 grant patterns, 2 held reads
+          longint unsigned seen = a == 0 ? cover_aborts[b[2:0]]
+                                : a == 1 ? cover_grants[b[3:0]] : cover_held_all;
+          string what = a == 0 ? "CTRL.ABORT in job state"
+                      : a == 1 ? "grant pattern" : "all-request cycle with held reads, kind";
           $display("action %0d: %0s %0d sampled %0d times", i, what, b, seen);
           check(cover_watched && seen >= c, $sformatf(
                 "action %0d: %0s %0d sampled %0d times, expected at least %0d (watch bound %b)",

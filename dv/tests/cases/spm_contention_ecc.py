@@ -1,4 +1,4 @@
-# All four scratchpad ports on one bank pair while a corrected write-back takes it
+# All four scratchpad ports on one bank pair while corrected write-backs wait for it
 import os
 import sys
 
@@ -11,10 +11,11 @@ from contention_common import (A_LINE, A_PIX, SIDE, check_grants, contention_cas
 SEED = 5160
 
 # Each input pixel is loaded by a COPY of its own with a single-bit error
-# injected, so the job's A reads queue corrected write-backs on pair 0. Only
-# an aged corrected write-back can take the pair from all four ports, and
-# each flipped word gives one chance, so the job runs in rounds with memory
-# settings of their own. The loads run at a short latency to keep the
+# injected, so the job's A reads queue corrected write-backs on pair 0. With
+# the three read ports busy, a queued write-back holds the reads until the
+# queue is empty, which the cover counts in cycles in which all four ports
+# request. Each flipped word gives one chance, so the job runs in rounds with
+# memory settings of their own. The loads run at a short latency to keep the
 # rounds short.
 #
 # On the large build a group's B load is longer than a pass of 64 rows, so
@@ -60,5 +61,5 @@ def build(t):
         copy_out(t, case, tag + 2)
         check_grants(t, (0b0000,), 0, "after round %d" % number)
         tag += 0x10
-    check_grants(t, (0b0000,), 1, "no port granted while all four request")
+    t.act("COVER", 2, 0, 1, note="reads held for the write-back queue while all four request")
     t.finish()

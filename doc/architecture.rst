@@ -163,7 +163,10 @@ clears on its grant. A port other than A therefore waits at most
 ``TAD_SPM_AGE_LIMIT`` + 4 cycles for a grant (the limit, then at most three
 older aged requesters ahead of it in the same pair), and the A port at most
 4 cycles, because only aged requests beat it and each of them then
-restarts its age. A corrected write-back is cancelled when any port is
+restarts its age. These bounds count the cycles in which the reads are not
+held for the corrected write-back queue (below), and a read keeps its age
+while it is held. With the holds included, an A read waits at most 148
+cycles and any other port's request at most 592. A corrected write-back is cancelled when any port is
 granted a write to the same 64-bit word after the read that found the error,
 so stale data can never overwrite newer data. A read granted after a write to
 the same word, in any port, returns the new data.
@@ -184,9 +187,9 @@ lexicographic order followed by the eight rotations of 0x1F, and check bit
 weight.
 
 Every corrected word of a read is written back through the corrected
-write-back queue ``tad_spm_cwb``. Its four entries each hold one row: the
-pair and line, a mask of the words to write and the corrected code word of
-each (the decoder's ``dec_code``). Each reading port pushes at most one entry
+write-back queue ``tad_spm_cwb``. Its ``TAD_SPM_CWB_ENTRIES`` (12) entries
+each hold one row: the pair and line, a mask of the words to write and the
+corrected code word of each (the decoder's ``dec_code``). Each reading port pushes at most one entry
 per cycle, with all the corrected words of its read, up to four for an A or
 B row and two for a DMA beat, which sit at their own words of the row. The
 reads of DMA, A and B that decode in one cycle can therefore take three
@@ -199,10 +202,35 @@ words.
 The cancel rule above applies word by word. A write granted in the two
 cycles after the read is still in the pair registers at the push and keeps
 its word out of the entry, a later one takes the word out of its entry, and
-a word that a live entry already holds is not pushed again. When fewer entries are free than ports push, the
-ports last in the order (B, then A) drop their rows. Those words stay
-correctable in the RAM and are corrected again at their next read, so a
-full queue costs a second correction but never data. The code registers have
+a word that a live entry already holds is not pushed again.
+
+A read pushes three cycles after its grant, so up to nine reads of DMA, A
+and B are between their grants and their pushes at any time. We keep the
+queue from overflowing by holding the reads. The
+queue counts its busy entries and the reads in flight (the ``valid_s1`` to
+``valid_s3`` flags of the three ports) from registers, and while that count
+exceeds ``TAD_SPM_CWB_ENTRIES`` - 3 (9) the read requests of DMA, A and B
+do not reach the arbiters. Writes are never held. Once a hold starts, it
+lasts until the queue is empty and no read is in flight. The count can
+therefore never pass 12, and every push finds a free entry. Without
+corrections the queue stays empty and the count is at most 9, so a job that
+reads no bad word is never held and its timing does not depend on the
+queue.
+
+A hold lasts at most ``TAD_SPM_CWB_ENTRIES`` x (``TAD_SPM_AGE_LIMIT`` + 4) +
+1 = 145 cycles, because the queue writes one entry per grant and each
+entry is granted within ``TAD_SPM_AGE_LIMIT`` + 4 cycles of becoming the
+oldest, with only WB and DMA writes competing. After a hold the count starts
+from zero and grows by at most three per cycle, so the reads get at least
+three cycles of grants before the next hold. A held A read is granted within
+those three cycles, since at most the aged B and DMA reads beat it, which
+gives 145 + 3 = 148 cycles. Any other read needs at most
+``TAD_SPM_AGE_LIMIT`` + 4 cycles without a hold, so it sees at most four
+holds, 4 x 145 + 12 = 592 cycles. These waits need a corrected word in most
+rows read at full rate, and they cost time only, never data. The scrub keeps
+its own write-back registers and does not use the queue. It may take a pair
+that a held read asks for, because a held request is not presented to the
+arbiters. The code registers have
 no reset and keep old rows, so the mask of each entry is kept twice
 (``tad_spm_cwb_mask`` and ``tad_spm_cwb_mask_copy``), both copies are set
 and cleared together, and a word is written only where both are set. An

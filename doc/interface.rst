@@ -1401,10 +1401,12 @@ A port read corrects every scratchpad word that holds a single-bit error
 and writes every corrected word back, all those of an A or B row or a DMA
 beat and those of other ports' reads in the same cycle, so the next read of
 each finds no error. A cycle with corrected words counts once in ECC_CE
-however many words it corrects. The write-backs wait in a queue of four
-entries, one per read, and the reads of one cycle take free entries in the
-order DMA, A, B. A read that finds no free entry is not written back, and
-its words stay correctable and are corrected again at their next read.
+however many words it corrects. The write-backs wait in a queue of twelve
+rows. While it could not take the corrections of every read in flight, the
+scratchpad holds new DMA, A and B reads until the queue is empty, so no
+correction is dropped. A job that reads no word with an error is never
+held. With holds, a read waits at most 148 cycles for its grant on the A
+port and 592 on the others (microarchitecture document, Scratchpad).
 
 While INJ_CTRL.ARM is set, the next write to the target word flips code bit
 BIT0, and BIT1 as well when DOUBLE is set, and ARM then clears itself:

@@ -35,8 +35,11 @@
 - A scratchpad read writes back every word it corrects, all those of an A or
   B row or a DMA beat and those of other ports' reads in the same cycle,
   where only the first corrected word of a cycle was written back. The
-  corrected write-back queue holds four rows with a word mask each, kept
-  twice (`ecc_ce_two_words`).
+  corrected write-back queue holds twelve rows with a word mask each, kept
+  twice (`ecc_ce_two_words`). While it could not take the corrections of
+  every read in flight, the DMA, A and B reads are held until it is empty,
+  so no correction is dropped (`ecc_ce_dense_rows`, `ecc_ce_rerun_clean`).
+  A job that reads no bad word is never held.
 - An AXI error response fails the running job from the cycle after its
   handshake, where it used to count only once its side had drained. An abort
   is then pending, so the watchdog covers a drain whose responses never come,
@@ -98,10 +101,8 @@
   `selftest_fatal_lockstep`, `fatal_w_stage_idle`, `conv_pad_only_tile`,
   `conv_pad_no_foreign_read`, `conv_pad_outer_tiles`,
   `dwconv_pad_no_foreign_read`, `ecc_ce_two_words`, `ecc_ce_row_writeback`
-  and `ecc_ce_two_ports`, with new cases in the scratchpad and scrub unit
-  testbenches. `ecc_ce_dense_rows` (a corrected word in every row) is a
-  known failure, because reads that find the write-back queue full are not
-  written back. `desc_checks_zero_size` checks RANGE and SHAPE of resident
+  `ecc_ce_two_ports`, `ecc_ce_dense_rows` and `ecc_ce_rerun_clean`, with new cases in the scratchpad and scrub unit
+  testbenches. `desc_checks_zero_size` checks RANGE and SHAPE of resident
   regions with a zero size, which the reference model now counts as one.
   The memory model can hold a channel, fail a single read beat and refuse
   reads outside given windows.
@@ -128,8 +129,8 @@
   line and 96.6% branch on an earlier commit (`make coverage`,
   `dv/coverage/README.rst`).
 - Not met in this release (README, Known issues): the upset campaign has
-  one silent run, mutants m114 and m116 are neither killed nor proved in
-  `make mutants`, and `ecc_ce_dense_rows` fails.
+  one silent run, and mutants m114 and m116 are neither killed nor proved in
+  `make mutants`.
 
 ## 1.0.0
 

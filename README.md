@@ -202,12 +202,6 @@ These figures have no stated target:
   scrub read is not specified, so `scrub_ctrl_changes` checks the row
   reached soon after an enable only within 16 cycles; every rate and sweep
   check after that is exact.
-- Corrected write-back under dense errors: `ecc_ce_dense_rows` fails on
-  both builds and is listed known (`make test`). The write-back queue holds
-  four rows, and a read that finds it full is not written back, so with a
-  corrected word in every row read at full rate most of those words keep
-  their flipped bit until a later read or the scrub corrects them
-  (interface specification, ECC error injection).
 - The reference model raises ALARM.CE when an injection is taken rather
   than when the word is read, and sets IRQ_STATUS.ALARM_CE on every
   corrected error where the interface specification sets it only when

@@ -972,11 +972,13 @@ inverted, and an alarm raised there is reported as usual.
 From the cycle in which ``s_axil`` takes the ``CTRL.SELFTEST`` write to the
 first cycle with ``irq`` high (only IRQ_STATUS.STDONE enabled), the
 self-test takes 1,132 or 1,133 cycles on the large build and 1,070 or 1,071
-on the small, the shorter when the DMA's last scratchpad access wrote data
-read from DRAM. STATUS.STDONE is first set about 3,100 cycles
-(large) or 1,510 cycles (small) after the reset release, zero-fill included
-(``make test``, test ``selftest``). The start-up self-test follows the
-zero-fill with nothing in the datapath and has no wait.
+on the small, the shorter when the last scratchpad access of a job's DMA
+wrote data read from DRAM (a self-test leaves this as it was). After a reset
+it takes the longer time (``make test``, test ``selftest_repeat_length``).
+STATUS.STDONE is first set about 3,100 cycles (large) or 1,510 cycles
+(small) after the reset release, zero-fill included (``make test``, test
+``selftest``). The start-up self-test follows the zero-fill with nothing in
+the datapath and has no wait.
 
 The self-test has a limit of 2,048 cycles, counted from its start, the wait
 included. The DMA step waits for both DMA bits until the limit at most, and

@@ -22,8 +22,8 @@ STARTS = (10, 14, 18, 24, 32, 40, 48, 56, 64, 80, 3000)
 # one cycle of lockstep mismatch
 KEPT = {"ECC_CE": 0, "ECC_UE": 0, "RESIDUE": 0, "TRANSPORT": 0, "LOCKSTEP": 1}
 
-# Self-test length (interface, Self-test), one cycle shorter when the DMA's
-# last scratchpad access wrote data read from DRAM
+# Self-test length (interface, Self-test), one cycle shorter when the last
+# scratchpad access of a job's DMA wrote data read from DRAM
 SELFTEST_CYCLES = {"large": (1132, 1133), "small": (1070, 1071)}
 
 

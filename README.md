@@ -167,7 +167,7 @@ These figures have no stated target:
 | BF16 GEMM M=256, N=K=128, resident, large build (512 MACs per cycle is full rate) | 86.0% | `make test` (gemm_bf16_util) |
 | resident 3x3 depthwise convolution, large build | 0.988 rows issued per busy cycle | `make test` (dwconv_util) |
 | resident element-wise job of 384 pixels, large build | 0.805 rows issued and 0.402 output rows per busy cycle | `make test` (eltwise_util) |
-| self-test length, from the cycle in which `s_axil` takes the CTRL.SELFTEST write to the first cycle with `irq` high, its 80-cycle wait included | 1,132 or 1,133 cycles large, 1,070 or 1,071 small, the shorter when the DMA's last scratchpad access wrote data read from DRAM, the same for a self-test written within 100 cycles of a lockstep-driven fatal entry as for one written long after | `make test` (selftest, scrub_through_jobs, selftest_fatal_lockstep) |
+| self-test length, from the cycle in which `s_axil` takes the CTRL.SELFTEST write to the first cycle with `irq` high, its 80-cycle wait included | 1,132 or 1,133 cycles large, 1,070 or 1,071 small, the shorter when the last scratchpad access of a job's DMA wrote data read from DRAM (a self-test leaves this as it was) and the longer after a reset, the same for a self-test written within 100 cycles of a lockstep-driven fatal entry as for one written long after | `make test` (selftest, selftest_repeat_length, scrub_through_jobs, selftest_fatal_lockstep) |
 | self-test length with one DMA check blinded, counted the same way | 2,073 cycles on both builds, the figure that the interface specification (Self-test) derives step by step | `make test` (selftest_dma_limit) |
 | idle scrub sweep, from one SWEEPS increment to the next | exactly 16,384 x max(INTERVAL, 4) cycles large and 4,096 x max(INTERVAL, 4) small, checked at INTERVAL 1 and 6 with SCRUB_ROW read at exact cycles | `make test` (scrub_sweep_time) |
 | minimum full-rate pass length | 105 rows large, 89 small, plus one per weight read that loses its bank pair (interface specification, Using the engine) | `make test` (dwconv_short_pass) |

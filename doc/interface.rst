@@ -328,11 +328,20 @@ abort request is shorter than that (a lockstep comparator raises the abort
 request four cycles after the outputs of a pair differ). An alarm in that
 window fails the job, so the log and the interrupt name the job that was
 running. A failed job has no such window and ends once its abort has
-drained. When the drain waits for bursts, IRQ_STATUS.ERROR is set, and
-``irq`` rises where ERROR is enabled, 4 cycles after the handshake of the
-last response, or 5 cycles after it when that response belongs to the
-transfer whose error response failed the job (see Errors during a job). The
-watchdog bounds how late that response may come (see Fatal state).
+drained. IRQ_STATUS.ERROR is then set, and ``irq`` rises where ERROR is
+enabled. A drain lasts at least 77 cycles from the handshake of the failing
+response, or 76 cycles from the rise of BVALID on a ``CTRL.ABORT`` write, to
+the first cycle with ``irq`` high. It lasts one cycle more when the job
+issues a row in the cycle in which the abort stops the issue, as a GEMM does
+in the middle of a tile. The drain also waits for every burst already
+issued, and ``irq`` rises 4 cycles after the handshake of the last response,
+or 5 cycles after it when that response belongs to the transfer whose error
+response failed the job (see Errors during a job), if that is later. For
+example, a COPY of one 256-byte line from DRAM whose last beat answers
+SLVERR raises ``irq`` 77 cycles after that beat, and one whose last response
+comes 73 cycles after the failing one raises it 78 cycles after the failing
+one (``make test``, test ``abort_end_cycles``). The watchdog bounds how late
+that response may come (see Fatal state).
 
 Descriptor format
 -----------------

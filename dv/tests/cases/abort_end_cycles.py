@@ -1,5 +1,6 @@
-# Cycles from the last response of an aborted job to its end, the watchdog's
-# boundary on that response, and the end of a job in the fatal state
+# Cycles from the last response of an aborted job to its end, the shortest
+# drain, the watchdog's boundary on that response, and the end of a job in
+# the fatal state
 import tad_model as tm
 
 SEED = 4910
@@ -9,6 +10,28 @@ SEED = 4910
 # belongs to the transfer whose error failed the job
 END_REPORT = 4
 END_REPORT_FAILED = 5
+
+# A drain lasts at least this long, to the irq rise, from the handshake of
+# the failing response and from the BVALID rise of a CTRL.ABORT write, and
+# one cycle longer when the job issues a row in the cycle in which the abort
+# stops the issue
+DRAIN_SHORTEST = 77
+DRAIN_SHORTEST_ABORT = 76
+DRAIN_ISSUING = 1
+
+# Last responses either side of the point from which they decide the end
+# instead of the shortest drain
+LAST_BEFORE_SHORTEST = 72
+LAST_AFTER_SHORTEST = 73
+
+# Resident GEMM aborts, counted from the descriptor beat: before the first
+# row is issued, and in the middle of a tile with rows issued back to back
+ABORT_BEFORE_ROWS = 60
+ABORT_ISSUING = 300
+
+# A GEMM of 32-row tiles streams A in bands of 64 beats. Beat 163 is in the
+# third band, which arrives while the rows of the second are issued.
+FAIL_BEAT_ISSUING = 163
 
 # The latest last response that still lets the job end before the watchdog,
 # from the handshake of the failing response (with that response's transfer
@@ -57,12 +80,12 @@ def write_job(t, tag, fail=True):
     return t.copy((t.spm_alloc(1024), 1), (dst, 0), 1024, tag=tag)
 
 
-def start(t, number, note):
+def start(t, number, note, latency=100, irq_enable=tm.IRQ_ERROR):
     if number:
         t.reset(engine_only=True)
-    t.setup(irq_enable=tm.IRQ_ERROR)
+    t.setup(irq_enable=irq_enable)
     t.act("POLL", tm.CSR["STATUS"], tm.ST_STDONE, tm.ST_STDONE, 20000, note="start-up self-test")
-    t.memcfg(latency=100, seed=number + 1)
+    t.memcfg(latency=latency, seed=number + 1)
     t.act("NOTE", number, note="round %d: %s" % (number, note))
 
 
@@ -234,6 +257,99 @@ def fetch(t, number):
     quiet(t)
 
 
+def shortest_end(t, number, kind, last):
+    """The last response comes last cycles after the failing response (or
+    the abort), close to the end of the shortest drain. The abort kind runs
+    with a short latency, so its held response is ready in time."""
+    start(t, number, "%s, last response %d cycles after" % (kind, last),
+          latency=20 if kind == "abort" else 100)
+    _, event = begin(t, number, kind)
+    release_at(t, event, last - 1)
+    ended(t)
+    t.gap(event, "resp", last)
+    if kind == "abort":
+        end = max(DRAIN_SHORTEST_ABORT, last + END_REPORT)
+    else:
+        end = max(DRAIN_SHORTEST, last + END_REPORT_FAILED)
+    t.gap(event, "irq", end)
+    t.wait_irq(timeout=1000)
+    t.check_ring()
+    t.act("MEMIDLE")
+    t.clear_error_ranges()
+
+
+def copy_lines(t, number, planes, lines, beat):
+    """A COPY into the scratchpad of 256-byte lines, read with one burst of
+    16 beats each, with every burst issued before the first response. The
+    given beat of the first line answers SLVERR, and the other bursts
+    complete early enough that the shortest drain decides the end."""
+    start(t, number, "COPY of %d x %d lines, beat %d fails" % (planes, lines, beat),
+          latency=150)
+    nbytes = 256 * lines * planes
+    src = t.alloc(nbytes)
+    t.poke(src, t.garbage(nbytes))
+    t.error_range(0, "rd", tm.RESP_SLVERR, src + 16 * beat, 16, beat=True)
+    t.submit(t.copy((src, 0), (t.spm_alloc(nbytes), 1), 256, lines=lines, planes=planes,
+                    tag=0x4910 + number))
+    t.stamps_clear()
+    t.doorbell()
+    ended(t)
+    t.gap("err", "irq", DRAIN_SHORTEST)
+    t.gap("err", "resp", 0, DRAIN_SHORTEST - END_REPORT_FAILED - 1)
+    t.wait_irq(timeout=1000)
+    t.check_ring()
+    t.act("MEMIDLE")
+    t.clear_error_ranges()
+
+
+def failing_rows(t, number):
+    """A GEMM whose A band fails while the rows of the band before it are
+    issued, with B and C resident."""
+    start(t, number, "GEMM failing while it issues rows", latency=20,
+          irq_enable=tm.IRQ_ERROR | tm.IRQ_DONE)
+    t.spm_next = 0
+    t.stage_low = t.spm_bytes
+    case = t.gemm_case(256, t.channels, 32, b_where="spm", c_where="spm", tile=32,
+                       tag=0x4910 + number)
+    t.run_jobs(*case["pre"])
+    beat = case["job"].a_addr + 16 * FAIL_BEAT_ISSUING
+    t.error_range(0, "rd", tm.RESP_SLVERR, beat, 16, beat=True)
+    t.submit(case["job"])
+    t.stamps_clear()
+    t.doorbell()
+    ended(t)
+    t.gap("err", "irq", DRAIN_SHORTEST + DRAIN_ISSUING)
+    t.gap("resp", "irq", END_REPORT_FAILED + 1, DRAIN_SHORTEST + DRAIN_ISSUING)
+    t.counter("ROWS", 1, 255)
+    t.wait_irq(timeout=1000)
+    t.check_ring()
+    t.act("MEMIDLE")
+    t.clear_error_ranges()
+
+
+def resident_abort(t, number, case, delay, issuing):
+    """A resident GEMM aborted by CTRL.ABORT with no burst in flight, before
+    its first row or while it issues rows."""
+    start(t, number, "resident GEMM aborted %d cycles after its descriptor" % delay,
+          irq_enable=tm.IRQ_ERROR | tm.IRQ_DONE)
+    t.run_jobs(*case["pre"])
+    index, = t.submit(case["job"])
+    t.stamps_clear()
+    t.doorbell(outcomes={index: tm.CAUSE["ABORT"]})
+    t.wait_event("desc", 1, timeout=20000)
+    t.wait(delay)
+    t.wr("CTRL", tm.CTRL_ENABLE | tm.CTRL_ABORT, note="abort")
+    ended(t)
+    if issuing:
+        t.gap("csr_b", "irq", DRAIN_SHORTEST_ABORT + DRAIN_ISSUING)
+        t.counter("ROWS", 1, 511)
+    else:
+        t.gap("csr_b", "irq", DRAIN_SHORTEST_ABORT)
+        t.counter("ROWS", 0, 0)
+    t.wait_irq(timeout=1000)
+    t.check_ring()
+
+
 def build(t):
     number = 0
     for kind, last in (("rd", LAST_IN_TIME), ("wr", LAST_IN_TIME),
@@ -245,11 +361,29 @@ def build(t):
     other_transfer(t, number)
     lockstep(t, number + 1)
     fetch(t, number + 2)
+    number += 3
+
+    # the shortest drain
+    for kind in ("rd", "wr", "abort"):
+        for last in (LAST_BEFORE_SHORTEST, LAST_AFTER_SHORTEST):
+            shortest_end(t, number, kind, last)
+            number += 1
+    copy_lines(t, number, 2, 2, 4)
+    copy_lines(t, number + 1, 1, 1, 15)
+    failing_rows(t, number + 2)
+    number += 3
+    t.spm_next = 0
+    t.stage_low = t.spm_bytes
+    case = t.gemm_case(512, t.channels, 64, a_where="spm", b_where="spm", c_where="spm",
+                       tile=128, tag=0x4930)
+    resident_abort(t, number, case, ABORT_BEFORE_ROWS, issuing=False)
+    resident_abort(t, number + 1, case, ABORT_ISSUING, issuing=True)
+    number += 2
 
     # the engine alone is reset, and jobs run in full
     t.reset(engine_only=True)
     t.setup()
-    t.memcfg(latency=60, seed=number + 3)
+    t.memcfg(latency=60, seed=number)
     src = t.alloc(4096)
     t.poke(src, t.garbage(4096))
     dst = t.alloc(4096)

@@ -328,11 +328,20 @@ abort request is shorter than that (a lockstep comparator raises the abort
 request four cycles after the outputs of a pair differ). An alarm in that
 window fails the job, so the log and the interrupt name the job that was
 running. A failed job has no such window and ends once its abort has
-drained. When the drain waits for bursts, IRQ_STATUS.ERROR is set, and
-``irq`` rises where ERROR is enabled, 4 cycles after the handshake of the
-last response, or 5 cycles after it when that response belongs to the
-transfer whose error response failed the job (see Errors during a job). The
-watchdog bounds how late that response may come (see Fatal state).
+drained. IRQ_STATUS.ERROR is then set, and ``irq`` rises where ERROR is
+enabled. A drain lasts at least 77 cycles from the handshake of the failing
+response, or 76 cycles from the rise of BVALID on a ``CTRL.ABORT`` write, to
+the first cycle with ``irq`` high. It lasts one cycle more when the job
+issues a row in the cycle in which the abort stops the issue, as a GEMM does
+in the middle of a tile. The drain also waits for every burst already
+issued, and ``irq`` rises 4 cycles after the handshake of the last response,
+or 5 cycles after it when that response belongs to the transfer whose error
+response failed the job (see Errors during a job), if that is later. For
+example, a COPY of one 256-byte line from DRAM whose last beat answers
+SLVERR raises ``irq`` 77 cycles after that beat, and one whose last response
+comes 73 cycles after the failing one raises it 78 cycles after the failing
+one (``make test``, test ``abort_end_cycles``). The watchdog bounds how late
+that response may come (see Fatal state).
 
 Descriptor format
 -----------------
@@ -972,11 +981,13 @@ inverted, and an alarm raised there is reported as usual.
 From the cycle in which ``s_axil`` takes the ``CTRL.SELFTEST`` write to the
 first cycle with ``irq`` high (only IRQ_STATUS.STDONE enabled), the
 self-test takes 1,132 or 1,133 cycles on the large build and 1,070 or 1,071
-on the small, the shorter when the DMA's last scratchpad access wrote data
-read from DRAM. STATUS.STDONE is first set about 3,100 cycles
-(large) or 1,510 cycles (small) after the reset release, zero-fill included
-(``make test``, test ``selftest``). The start-up self-test follows the
-zero-fill with nothing in the datapath and has no wait.
+on the small, the shorter when the last scratchpad access of a job's DMA
+wrote data read from DRAM (a self-test leaves this as it was). After a reset
+it takes the longer time (``make test``, test ``selftest_repeat_length``).
+STATUS.STDONE is first set about 3,100 cycles (large) or 1,510 cycles
+(small) after the reset release, zero-fill included (``make test``, test
+``selftest``). The start-up self-test follows the zero-fill with nothing in
+the datapath and has no wait.
 
 The self-test has a limit of 2,048 cycles, counted from its start, the wait
 included. The DMA step waits for both DMA bits until the limit at most, and

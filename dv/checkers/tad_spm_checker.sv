@@ -40,7 +40,11 @@ module tad_spm_checker (
     tad_spm_scrub_code,
     tad_spm_scrub_gnt,
     tad_spm_scrub_row,
-    tad_spm_scrub_read
+    tad_spm_scrub_read,
+    tad_spm_a_req,
+    tad_spm_b_req,
+    tad_spm_dma_req,
+    tad_spm_cwb_room
 );
 
   `include "tad_defs.vh"
@@ -56,6 +60,7 @@ module tad_spm_checker (
   localparam LINE_WORDS = 4;
   localparam LINE_CODE = LINE_WORDS * TAD_SPM_CODE;
   localparam EVT_NUM = 10;
+  localparam CWB_PORTS = 3;
 
   input logic clk;
   input logic rst_n;
@@ -98,6 +103,10 @@ module tad_spm_checker (
   input logic tad_spm_scrub_gnt;
   input logic [TAD_SPM_ROW_AW-1:0] tad_spm_scrub_row;
   input logic tad_spm_scrub_read;
+  input logic tad_spm_a_req;
+  input logic tad_spm_b_req;
+  input logic tad_spm_dma_req;
+  input logic tad_spm_cwb_room;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -142,10 +151,12 @@ module tad_spm_checker (
   // Grant only with a request
   assert property (tad_spm_dma_gnt |-> tad_dma_spm_req)
   else $error("DMA grant without request");
-  assert property (tad_spm_a_gnt |-> tad_opf_spma_req)
-  else $error("A grant without request");
-  assert property (tad_spm_b_gnt |-> tad_opf_spmb_req)
-  else $error("B grant without request");
+  assert property (tad_spm_dma_gnt |-> tad_spm_dma_req)
+  else $error("DMA grant without a presented request");
+  assert property (tad_spm_a_gnt |-> tad_spm_a_req)
+  else $error("A grant without a presented request");
+  assert property (tad_spm_b_gnt |-> tad_spm_b_req)
+  else $error("B grant without a presented request");
   assert property (tad_spm_wb_gnt |-> tad_ppu_wb_req)
   else $error("WB grant without request");
 
@@ -188,6 +199,78 @@ module tad_spm_checker (
   assert property (tad_spm_cwb_req |-> tad_spm_cwb_we != '0)
   else $error("corrected write-back request with no word to write");
 
+  // Corrected write-back queue. We count the entries it has promised
+  // ourselves: its busy entries and the port reads granted in the last three
+  // cycles, which push in the third.
+  localparam CWB_ENTRIES = TAD_SPM_CWB_ENTRIES;
+  localparam CWB_LIMIT = CWB_ENTRIES - CWB_PORTS;
+  localparam CLAIM_W = $clog2(CWB_ENTRIES + 3 * CWB_PORTS + 1);
+  localparam HOLD_LIMIT = CWB_ENTRIES * (TAD_SPM_AGE_LIMIT + 4) + 1;
+
+  wire [CWB_PORTS-1:0] read_gnt = {tad_spm_b_gnt, tad_spm_a_gnt, tad_spm_dma_gnt && !tad_dma_spm_we};
+  logic [CWB_PORTS-1:0] read_s1;
+  logic [CWB_PORTS-1:0] read_s2;
+  logic [CWB_PORTS-1:0] read_s3;
+  logic [CLAIM_W-1:0] claimed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s1 <= '0;
+      read_s2 <= '0;
+      read_s3 <= '0;
+    end else begin
+      read_s1 <= read_gnt;
+      read_s2 <= read_s1;
+      read_s3 <= read_s2;
+    end
+  end
+
+  always_comb begin
+    claimed = CLAIM_W'($countones(read_s1)) + CLAIM_W'($countones(read_s2))
+            + CLAIM_W'($countones(read_s3));
+    for (int entry = 0; entry < CWB_ENTRIES; entry++) begin
+      claimed += CLAIM_W'(|u_cwb.tad_spm_cwb_mask[entry]);
+    end
+  end
+
+  assert property (claimed <= CWB_ENTRIES)
+  else $error("corrected write-back queue promised %0d entries", claimed);
+  assert property (claimed == u_cwb.tad_spm_cwb_claimed)
+  else $error("queue count %0d, busy entries and reads in flight %0d", u_cwb.tad_spm_cwb_claimed,
+              claimed);
+  assert property (read_gnt != '0 |-> tad_spm_cwb_room)
+  else $error("port read granted while the queue has no room");
+  assert property (claimed + CLAIM_W'($countones(read_gnt)) <= CWB_ENTRIES)
+  else $error("port reads granted beyond the free entries of the queue");
+
+  // Room: always with nothing claimed, kept up to the limit, and once lost
+  // back only when nothing is claimed
+  assert property (claimed == '0 |-> tad_spm_cwb_room)
+  else $error("queue holds reads with nothing claimed");
+  assert property (tad_spm_cwb_room |=> tad_spm_cwb_room == (claimed <= CWB_LIMIT))
+  else $error("queue room does not follow its limit");
+  assert property (!tad_spm_cwb_room |=> tad_spm_cwb_room == (claimed == '0))
+  else $error("queue hold ended with entries claimed, or went on with none");
+  assert property ($fell(tad_spm_cwb_room) |-> ##[1:HOLD_LIMIT] tad_spm_cwb_room)
+  else $error("queue held reads more than %0d cycles", HOLD_LIMIT);
+
+  // Every port with corrected words to push gets a free entry, which takes its words
+  genvar cwb_port;
+  genvar cwb_entry;
+  generate
+    for (cwb_port = 0; cwb_port < CWB_PORTS; cwb_port++) begin : g_cwb_push
+      assert property (u_cwb.tad_spm_cwb_want[cwb_port] |->
+                       $onehot(u_cwb.tad_spm_cwb_take[cwb_port])
+                       && (u_cwb.tad_spm_cwb_take[cwb_port] & u_cwb.tad_spm_cwb_busy) == '0)
+      else $error("push of port %0d found no free entry", cwb_port);
+      for (cwb_entry = 0; cwb_entry < CWB_ENTRIES; cwb_entry++) begin : g_entry
+        assert property (u_cwb.tad_spm_cwb_take[cwb_port][cwb_entry] |=>
+                         u_cwb.tad_spm_cwb_mask[cwb_entry] == $past(u_cwb.tad_spm_cwb_keep[cwb_port]))
+        else $error("entry %0d lost the push of port %0d", cwb_entry, cwb_port);
+      end
+    end
+  endgenerate
+
   // Nothing granted during the zero-fill, which runs once
   assert property (!tad_spm_filled |-> !(|tad_spm_arb_gnt))
   else $error("grant before the zero-fill finished");
@@ -200,14 +283,15 @@ module tad_spm_checker (
   assert property (tad_spm_inj_done |-> $past(tad_csr_inj_arm))
   else $error("injection done without arm");
 
-  // Scrub grant only on a pair that nobody else asks for
+  // Scrub grant only on a pair that no presented request asks for. A port
+  // read held for the corrected write-back queue is not presented.
   logic [TAD_SPM_PAIRS-1:0] port_asks;
 
   always_comb begin
     for (int pair = 0; pair < TAD_SPM_PAIRS; pair++) begin
-      port_asks[pair] = (tad_dma_spm_req && pair_of(tad_dma_spm_addr[TAD_SPM_BEAT_AW-1:1]) ==
-                         pair) || (tad_opf_spma_req && pair_of(tad_opf_spma_addr) == pair) ||
-          (tad_opf_spmb_req && pair_of(tad_opf_spmb_addr) == pair) ||
+      port_asks[pair] = (tad_spm_dma_req && pair_of(tad_dma_spm_addr[TAD_SPM_BEAT_AW-1:1]) ==
+                         pair) || (tad_spm_a_req && pair_of(tad_opf_spma_addr) == pair) ||
+          (tad_spm_b_req && pair_of(tad_opf_spmb_addr) == pair) ||
           (tad_ppu_wb_req && pair_of(tad_ppu_wb_addr) == pair) ||
           (tad_spm_cwb_req && tad_spm_cwb_pair == pair);
     end

@@ -14,6 +14,11 @@ module tb_scrub;
   localparam ENTRIES = TAD_SCRUB_UE_ENTRIES;
   localparam A_WAIT_LIMIT = 4;
   localparam WAIT_LIMIT = TAD_SPM_AGE_LIMIT + 4;
+  // Port reads held for the corrected write-back queue: the longest hold, and
+  // the longest waits with holds counted in
+  localparam HOLD_LIMIT = TAD_SPM_CWB_ENTRIES * (TAD_SPM_AGE_LIMIT + 4) + 1;
+  localparam A_TOTAL_LIMIT = HOLD_LIMIT + 3;
+  localparam TOTAL_LIMIT = 4 * HOLD_LIMIT + WAIT_LIMIT;
   localparam SETTLE = 64;
   localparam WATCHDOG = 1000000;
   localparam CONTENTION_CYCLES = 6000;
@@ -348,10 +353,18 @@ module tb_scrub;
   longint grant_trace[2*P_NUM][$];
   event_t event_trace[2][$];
 
-  // Arbitration model, used only where no corrected write-back can compete
+  // Arbitration model, used only where no corrected write-back can compete.
+  // A port read held for the queue is not presented to the arbiters, and its
+  // age counts only the cycles in which it was presented.
   bit arb_check = 1'b0;
   int wait_cycles[P_NUM];
+  int age_cycles[P_NUM];
   int max_wait[P_NUM];
+  int holds = 0;
+  int hold_cycles = 0;
+  int longest_hold = 0;
+  // Pairs that a presented request or the corrected write-back asks for, by cycle
+  bit [TAD_SPM_PAIRS-1:0] pair_asked[longint];
 
   function automatic int model_grant(input bit [P_NUM-1:0] req, input bit [P_NUM-1:0] aged);
     int order[3] = '{P_WB, P_B, P_DMA};
@@ -382,6 +395,7 @@ module tb_scrub;
       prev_row = 0;
       prev_req = '0;
       last_read = -1;
+      hold_cycles = 0;
     end
   end
 
@@ -390,20 +404,33 @@ module tb_scrub;
     bit [P_NUM-1:0] gnt;
     int pair[P_NUM];
     bit [P_NUM-1:0] aged;
+    bit room;
 
-    req = {wb_req, b_req, a_req, dma_req};
+    room = dut.tad_spm_cwb_room;
+    req = {wb_req, b_req & room, a_req & room, dma_req & (dma_we | room)};
+    if (!room) begin
+      hold_cycles++;
+    end else if (hold_cycles > 0) begin
+      holds++;
+      if (hold_cycles > longest_hold) longest_hold = hold_cycles;
+      check(hold_cycles <= HOLD_LIMIT, $sformatf("port reads held %0d cycles", hold_cycles));
+      hold_cycles = 0;
+    end
     gnt = {wb_gnt, b_gnt, a_gnt, dma_gnt};
     pair[P_DMA] = pair_of(int'(dma_addr >> 1));
     pair[P_A] = pair_of(int'(a_addr));
     pair[P_B] = pair_of(int'(b_addr));
     pair[P_WB] = pair_of(int'(wb_addr));
+    pair_asked[cycle] = '0;
+    for (int p = 0; p < P_NUM; p++) if (req[p]) pair_asked[cycle][pair[p]] = 1'b1;
+    if (dut.tad_spm_cwb_req) pair_asked[cycle][dut.tad_spm_cwb_pair] = 1'b1;
     if (inj_new) inj_used = 1'b0;
 
     // Port grants: order, ageing and wait bounds
     if (!filled) begin
       check(gnt == '0, "port grant during the zero-fill");
     end else begin
-      for (int p = 0; p < P_NUM; p++) aged[p] = (p != P_A) && wait_cycles[p] >= TAD_SPM_AGE_LIMIT;
+      for (int p = 0; p < P_NUM; p++) aged[p] = (p != P_A) && age_cycles[p] >= TAD_SPM_AGE_LIMIT;
       if (arb_check) begin
         for (int pr = 0; pr < TAD_SPM_PAIRS; pr++) begin
           bit [P_NUM-1:0] pair_req;
@@ -418,15 +445,21 @@ module tb_scrub;
         end
       end
       for (int p = 0; p < P_NUM; p++) begin
+        bit asks = (p == P_DMA) ? dma_req : (p == P_A) ? a_req : (p == P_B) ? b_req : wb_req;
         if (req[p] && gnt[p]) begin
           if (wait_cycles[p] > max_wait[p]) max_wait[p] = wait_cycles[p];
-          check(wait_cycles[p] <= ((p == P_A) ? A_WAIT_LIMIT : WAIT_LIMIT), $sformatf(
+          check(age_cycles[p] <= ((p == P_A) ? A_WAIT_LIMIT : WAIT_LIMIT), $sformatf(
+                "port %0d waited %0d cycles presented", p, age_cycles[p]));
+          check(wait_cycles[p] <= ((p == P_A) ? A_TOTAL_LIMIT : TOTAL_LIMIT), $sformatf(
                 "port %0d waited %0d cycles", p, wait_cycles[p]));
           wait_cycles[p] = 0;
-        end else if (req[p]) begin
+          age_cycles[p]  = 0;
+        end else if (asks) begin
           wait_cycles[p]++;
+          if (req[p]) age_cycles[p]++;
         end else begin
           wait_cycles[p] = 0;
+          age_cycles[p]  = 0;
         end
         if (req[p] && gnt[p] && trace_run >= 0)
           grant_trace[trace_run*P_NUM+p].push_back(cycle - trace_t0);
@@ -942,6 +975,12 @@ module tb_scrub;
     end
   endtask
 
+  function automatic longint first_free_cycle(input int pair, input longint from);
+    longint at = from;
+    while (pair_asked.exists(at) && pair_asked[at][pair]) at++;
+    return pair_asked.exists(at) ? at : -1;
+  endfunction
+
   function automatic longint read_cycle_of(input int row, input longint after);
     foreach (read_log[i])
     if (read_log[i].row == row && read_log[i].cycle > after) return read_log[i].cycle;
@@ -987,12 +1026,14 @@ module tb_scrub;
     ue_log.delete();
     read_log.delete();
     sweep_log.delete();
+    pair_asked.delete();
     a_exp.delete();
     b_exp.delete();
     dma_exp.delete();
     events.delete();
     for (int p = 0; p < P_NUM; p++) begin
       wait_cycles[p] = 0;
+      age_cycles[p] = 0;
       max_wait[p] = 0;
     end
     check(!scrub_full && scrub_row == '0, "FULL and NEXT clear in reset");
@@ -1020,6 +1061,10 @@ module tb_scrub;
           "%s: %0d injections taken, %0d done pulses", name, inj_taken, inj_dones));
     $display("tb_scrub: %s done in %0d cycles, %0d scrub reads", name, cycle - start,
              read_log.size());
+    if (holds > 0) $display("tb_scrub: %s: %0d holds of port reads, longest %0d cycles", name, holds,
+                            longest_hold);
+    holds = 0;
+    longest_hold = 0;
   endtask
 
   // Exact read rate of an idle scratchpad, and the length of a first sweep
@@ -1352,6 +1397,8 @@ module tb_scrub;
     int pair;
     int busy_pair;
     int y[3];
+    longint t0;
+    longint t_flip;
     longint t_read;
     reset_dut(1'b1, 1);
     wait_reads(8);
@@ -1384,12 +1431,16 @@ module tb_scrub;
       script_dma.push_back(read_op(t, (t == 3) ? x / 2 : row_in_pair(pair, 300 + t) * 2));
     for (int t = 9; t < 80; t++)
       script_dma.push_back(read_op(t, row_in_pair(busy_pair, 340 + t) * 2));
+    // The second flip comes in cycle 6, once the DMA read of x has its data.
+    // The DMA holds the pair of x up to cycle 8 unless the queue holds its
+    // reads, which frees the pair earlier.
     scrub_en = 1'b1;
-    t_read   = cycle + 1 + 9;
+    t0       = cycle + 1;
+    t_flip   = t0 + 6;
     fork
       run_scripts(1'b0);
       begin
-        while (cycle + 1 < t_read - 1) idle(1);
+        while (cycle + 1 < t_flip) idle(1);
         flip_bit(x, 45);
         if (pair_words) flip_bit(x0, 50);
       end
@@ -1397,6 +1448,9 @@ module tb_scrub;
     idle(SETTLE);
     scrub_stop();
     settle_model();
+    t_read = first_free_cycle(pair, t0);
+    check(t_read > t_flip && t_read <= t0 + 9, $sformatf(
+          "stimulus: pair of x free from cycle %0d of the script", t_read - t0));
     check(read_cycle_of(row, start) == t_read, $sformatf(
           "scrub read of row %0d in cycle %0d, its pair is free from cycle %0d",
           row,

@@ -13,6 +13,14 @@ module tb_spm;
   localparam WORDS = 1 << TAD_SPM_WORD_AW;
   localparam A_WAIT_LIMIT = 4;
   localparam WAIT_LIMIT = TAD_SPM_AGE_LIMIT + 4;
+  // Port reads held for the corrected write-back queue: the room limit, the
+  // longest hold, the fewest cycles with room between two holds, and the
+  // longest waits with holds counted in
+  localparam CWB_LIMIT = TAD_SPM_CWB_ENTRIES - 3;
+  localparam HOLD_LIMIT = TAD_SPM_CWB_ENTRIES * (TAD_SPM_AGE_LIMIT + 4) + 1;
+  localparam ROOM_RUN = 4;
+  localparam A_TOTAL_LIMIT = HOLD_LIMIT + 3;
+  localparam TOTAL_LIMIT = 4 * HOLD_LIMIT + WAIT_LIMIT;
   localparam WATCHDOG = 2000000;
   localparam RANDOM_CYCLES = 20000;
   localparam SATURATED_CYCLES = 20000;
@@ -242,9 +250,26 @@ module tb_spm;
   } event_t;
   event_t events[$];
 
-  // Arbitration model state
+  // Arbitration model state. A port read is presented to the arbiters only
+  // while the queue has room, and its age counts only the cycles in which it
+  // was presented.
   int wait_cycles[P_NUM];
+  int age_cycles[P_NUM];
   int max_wait[P_NUM];
+  int max_age[P_NUM];
+
+  // Queue room model: the busy entries of the queue, and the port reads we saw
+  // granted in the last three cycles, which push in the third
+  int reads_s1 = 0;
+  int reads_s2 = 0;
+  int reads_s3 = 0;
+  bit model_hold = 1'b0;
+  int holds = 0;
+  int hold_cycles = 0;
+  int longest_hold = 0;
+  int room_run = 0;
+  int shortest_run = -1;
+  bit held_once = 1'b0;
   longint last_write_cycle[int];
   int last_write_port[int];
   int raw_other_port = 0;
@@ -270,14 +295,46 @@ module tb_spm;
   always @(posedge clk) begin
     if (rst_n) begin
       bit [P_NUM-1:0] req;
+      bit [P_NUM-1:0] shown;
       bit [P_NUM-1:0] gnt;
       int pair[P_NUM];
       bit [P_NUM-1:0] aged;
+      int claimed;
+      bit room;
       bit ue;
       read_t r;
 
       cycle++;
       req = {dut.tad_spm_cwb_req, wb_req, b_req, a_req, dma_req};
+
+      // Queue room and holds
+      claimed = $countones(dut.u_cwb.tad_spm_cwb_busy) + reads_s1 + reads_s2 + reads_s3;
+      room = claimed == 0 || (!model_hold && claimed <= CWB_LIMIT);
+      model_hold = !room;
+      check(claimed <= TAD_SPM_CWB_ENTRIES, $sformatf(
+            "%0d queue entries claimed, more than the queue has", claimed));
+      check(dut.tad_spm_cwb_room == room, $sformatf(
+            "queue room %0b, the model has %0b with %0d entries claimed", dut.tad_spm_cwb_room,
+            room, claimed));
+      shown = req & {2'b11, room, room, room | dma_we};
+      if (!room) begin
+        if (hold_cycles == 0 && held_once) begin
+          if (shortest_run < 0 || room_run < shortest_run) shortest_run = room_run;
+          check(room_run >= ROOM_RUN, $sformatf(
+                "port reads held again after %0d cycles with room", room_run));
+        end
+        hold_cycles++;
+      end else begin
+        if (hold_cycles > 0) begin
+          holds++;
+          if (hold_cycles > longest_hold) longest_hold = hold_cycles;
+          check(hold_cycles <= HOLD_LIMIT, $sformatf("port reads held %0d cycles", hold_cycles));
+          hold_cycles = 0;
+          held_once = 1'b1;
+          room_run = 0;
+        end
+        room_run++;
+      end
       gnt = {dut.tad_spm_cwb_gnt, wb_gnt, b_gnt, a_gnt, dma_gnt};
       pair[P_DMA] = pair_of(int'(dma_addr >> 1));
       pair[P_A] = pair_of(int'(a_addr));
@@ -289,12 +346,12 @@ module tb_spm;
         check(gnt == '0, "grant during zero-fill");
       end else begin
         // Arbitration order and wait bound
-        for (int p = 0; p < P_NUM; p++) aged[p] = (p != P_A) && wait_cycles[p] >= TAD_SPM_AGE_LIMIT;
+        for (int p = 0; p < P_NUM; p++) aged[p] = (p != P_A) && age_cycles[p] >= TAD_SPM_AGE_LIMIT;
         if (arb_check) begin
           for (int pr = 0; pr < TAD_SPM_PAIRS; pr++) begin
             bit [P_NUM-1:0] pair_req;
             int expect_port;
-            for (int p = 0; p < P_NUM; p++) pair_req[p] = req[p] && pair[p] == pr;
+            for (int p = 0; p < P_NUM; p++) pair_req[p] = shown[p] && pair[p] == pr;
             expect_port = model_grant(pair_req, aged);
             for (int p = 0; p < P_NUM; p++)
             if (pair[p] == pr && req[p])
@@ -307,16 +364,25 @@ module tb_spm;
         for (int p = 0; p < P_NUM; p++) begin
           if (req[p] && gnt[p]) begin
             if (wait_cycles[p] > max_wait[p]) max_wait[p] = wait_cycles[p];
-            check(wait_cycles[p] <= ((p == P_A) ? A_WAIT_LIMIT : WAIT_LIMIT), $sformatf(
+            if (age_cycles[p] > max_age[p]) max_age[p] = age_cycles[p];
+            check(age_cycles[p] <= ((p == P_A) ? A_WAIT_LIMIT : WAIT_LIMIT), $sformatf(
+                  "port %0d waited %0d cycles presented", p, age_cycles[p]));
+            check(wait_cycles[p] <= ((p == P_A) ? A_TOTAL_LIMIT : TOTAL_LIMIT), $sformatf(
                   "port %0d waited %0d cycles", p, wait_cycles[p]));
             wait_cycles[p] = 0;
+            age_cycles[p]  = 0;
           end else if (req[p]) begin
             wait_cycles[p]++;
+            if (shown[p]) age_cycles[p]++;
           end else begin
             wait_cycles[p] = 0;
+            age_cycles[p]  = 0;
           end
         end
       end
+      reads_s3 = reads_s2;
+      reads_s2 = reads_s1;
+      reads_s1 = a_gnt + b_gnt + (dma_gnt && !dma_we);
 
       // Reads take the model data in the grant cycle
       if (a_gnt) begin
@@ -933,12 +999,94 @@ module tb_spm;
     events.delete();
     foreach (rows[i]) a_read(rows[i]);
     idle(SETTLE);
-    check(events.size() <= 2, $sformatf("at most two corrections dropped, saw %0d", events.size()));
-    $display("tb_spm: %0d of six corrections dropped by the full queue", events.size());
+    check(events.size() == 0, $sformatf("%0d of six corrections dropped", events.size()));
+  endtask
+
+  // Hold and wait figures from here on
+  task automatic clear_stats();
+    for (int p = 0; p < P_NUM; p++) begin
+      max_wait[p] = 0;
+      max_age[p]  = 0;
+    end
+    holds = 0;
+    longest_hold = 0;
+    shortest_run = -1;
+  endtask
+
+  // Dense corrections. The three read ports read rows with corrected words at
+  // full rate, while WB and DMA writes to other rows of the same pairs compete
+  // with the write-backs, so the queue fills and holds the port reads. Every
+  // correction must land, so a second round reads every row clean.
+  task automatic ecc_dense_case(input string name, input int pairs[$], input int rows_per_port,
+                                input int dma_writes);
+    int rows[3][$];
+    int writes[$];
+    int words[$];
+    bit reading = 1'b1;
+    int timeout = 0;
+
+    // Rows of each read port and of the writers, spread over the pairs
+    for (int port = 0; port < 3; port++)
+      for (int k = 0; k < rows_per_port; k++)
+        rows[port].push_back(row_in_pair(pairs[k%pairs.size()], 100 + port * 64 + k / pairs.size()));
+    for (int k = 0; k < 16 * pairs.size(); k++)
+      writes.push_back(row_in_pair(pairs[k%pairs.size()], 400 + k / pairs.size()));
+
+    // One to four corrected words in every row read
+    for (int port = 0; port < 3; port++)
+      foreach (rows[port][k]) begin
+        logic [3:0] mask = 4'(1 + (7 * k + 3 * port) % 15);
+        for (int w = 0; w < 4; w++)
+          if (mask[w]) begin
+            words.push_back(rows[port][k] * 4 + w);
+            wb_write_fault(rows[port][k] * 4 + w, random64(), 1'b0, (5 * k + 17 * w + port) % 72, 0);
+          end
+      end
+
+    clear_stats();
     events.delete();
-    foreach (rows[i]) a_read(rows[i]);
+    fork
+      begin
+        fork
+          foreach (rows[0][k]) a_read(rows[0][k]);
+          foreach (rows[1][k]) b_read(rows[1][k]);
+          foreach (rows[2][k]) begin
+            dma_access(1'b0, rows[2][k] * 2, '0, '0);
+            for (int n = 0; n < dma_writes; n++) begin
+              logic [127:0] data = {random64(), random64()};
+              dma_access(1'b1, writes[(k+n)%writes.size()] * 2 + n % 2, data, beat_res(data));
+            end
+            dma_access(1'b0, rows[2][k] * 2 + 1, '0, '0);
+          end
+        join
+        reading = 1'b0;
+      end
+      for (int k = 0; reading; k++) begin
+        logic [255:0] data = {random64(), random64(), random64(), random64()};
+        wb_write(writes[k%writes.size()], data, 4'($urandom_range(15, 1)), row_res(data));
+      end
+    join
+    while (dut.u_cwb.tad_spm_cwb_busy != '0 && timeout < HOLD_LIMIT) begin
+      idle(1);
+      timeout++;
+    end
     idle(SETTLE);
-    check(events.size() == 0, "all corrected on the second round");
+    check(dut.u_cwb.tad_spm_cwb_busy == '0, $sformatf("%s: queue still busy", name));
+    check(events.size() > 0, $sformatf("%s: corrected reads reported", name));
+    check(holds > 0, $sformatf("%s: port reads held for the queue", name));
+    $display("tb_spm: dense %s: %0d holds, longest %0d cycles, fewest %0d cycles with room between two",
+             name, holds, longest_hold, shortest_run);
+    $display("tb_spm: dense %s: longest waits DMA %0d A %0d B %0d WB %0d, presented DMA %0d A %0d B %0d WB %0d",
+             name, max_wait[P_DMA], max_wait[P_A], max_wait[P_B], max_wait[P_WB], max_age[P_DMA],
+             max_age[P_A], max_age[P_B], max_age[P_WB]);
+
+    // Second round: every corrected word was written back
+    foreach (words[i]) fault.delete(words[i]);
+    events.delete();
+    for (int port = 0; port < 3; port++) foreach (rows[port][k]) a_read(rows[port][k]);
+    idle(SETTLE);
+    check(events.size() == 0, $sformatf(
+          "%s: %0d reads of the second round corrected again", name, events.size()));
   endtask
 
   // Address folding. A forced line register stands for a RAM decoder fault
@@ -1097,6 +1245,7 @@ module tb_spm;
       idle(1000);
     end
     drain();
+    check(holds == 0, $sformatf("%0d holds of port reads without corrections", holds));
     check(raw_other_port > 0, $sformatf("reads behind writes of another port: %0d", raw_other_port
           ));
     $display("tb_spm: random traffic done, %0d reads right behind another port's write",
@@ -1123,6 +1272,7 @@ module tb_spm;
 
     check(events.size() == 0, "no ECC event without injection");
     check(alarms == 0, "no transport alarm with good residues");
+    check(holds == 0, $sformatf("%0d holds of port reads without corrections", holds));
 
     // Directed cases
     wmask_cases();
@@ -1134,6 +1284,9 @@ module tb_spm;
     ecc_race_cases();
     ecc_multi_cases();
     ecc_queue_full_case();
+    ecc_dense_case("three pairs", '{1, 4, 6}, 48, 1);
+    ecc_dense_case("one pair", '{5}, 24, 1);
+    ecc_dense_case("one pair, DMA mostly writing", '{2}, 24, 6);
     fold_cases();
     check(inj_grants == inj_dones, $sformatf(
           "%0d injections, %0d done pulses", inj_grants, inj_dones));

@@ -10,7 +10,7 @@ module tad_scrub_fv (
   localparam PAIR_AW = $clog2(TAD_SPM_PAIRS);
   localparam LINE_WORDS = 4;
   localparam LINE_CODE = LINE_WORDS * TAD_SPM_CODE;
-  localparam CWB_ENTRIES = 4;
+  localparam CWB_ENTRIES = TAD_SPM_CWB_ENTRIES;
   localparam REQ_A = 0;
   localparam REQ_WB = 1;
   localparam REQ_B = 2;

@@ -47,7 +47,7 @@ module tad_spm_scrub_env (
   localparam PAIR_AW = $clog2(TAD_SPM_PAIRS);
   localparam LINE_WORDS = 4;
   localparam LINE_CODE = LINE_WORDS * TAD_SPM_CODE;
-  localparam CWB_ENTRIES = 4;
+  localparam CWB_ENTRIES = TAD_SPM_CWB_ENTRIES;
   localparam GAP_W = TAD_SCRUB_INTERVAL_BITS;
 
   input wire clk;

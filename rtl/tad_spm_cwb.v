@@ -1,7 +1,7 @@
 // Corrected write-back queue. An entry holds one row with a mask of the words
 // that a port read corrected and their corrected code words, so each reading
 // port (DMA, A, B) can push one entry per cycle, the DMA first. The oldest
-// live entry requests its pair at the lowest priority and writes all of its
+// entry requests its pair at the lowest priority and writes all of its
 // words at once. A word leaves its entry at any write to it granted after
 // the read that found the error, so it never puts stale data over newer data.
 // A write granted one or two cycles after that read is still in the pair
@@ -82,6 +82,7 @@ module tad_spm_cwb #(
   reg [LINE_WORDS-1:0] tad_spm_cwb_hit[0:ENTRIES-1];
   reg [LINE_WORDS-1:0] tad_spm_cwb_words[0:ENTRIES-1];
   reg [ENTRIES-1:0] tad_spm_cwb_live;
+  reg [ENTRIES-1:0] tad_spm_cwb_queued;
   reg [ENTRIES-1:0] tad_spm_cwb_pick;
   reg [ENTRIES-1:0] tad_spm_cwb_busy;
   integer entry;
@@ -100,6 +101,7 @@ module tad_spm_cwb #(
       tad_spm_cwb_words[entry] = tad_spm_cwb_mask[entry] & tad_spm_cwb_mask_copy[entry]
                                & ~tad_spm_cwb_hit[entry];
       tad_spm_cwb_live[entry] = |tad_spm_cwb_words[entry];
+      tad_spm_cwb_queued[entry] = |(tad_spm_cwb_mask[entry] & tad_spm_cwb_mask_copy[entry]);
       tad_spm_cwb_busy[entry] = |tad_spm_cwb_mask[entry];
     end
   end
@@ -143,12 +145,14 @@ module tad_spm_cwb #(
     end
   end
 
-  // Oldest live entry
+  // Oldest queued entry, picked from the registered masks alone so that the
+  // write cancel of this cycle stays off the pick. An entry whose last words
+  // are cancelled asks for nothing and leaves the queue in the next cycle.
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      tad_spm_cwb_pick[entry] = tad_spm_cwb_live[entry];
+      tad_spm_cwb_pick[entry] = tad_spm_cwb_queued[entry];
       for (other = 0; other < ENTRIES; other = other + 1) begin
-        if (other != entry && tad_spm_cwb_live[other] && !tad_spm_cwb_older[entry][other]) begin
+        if (other != entry && tad_spm_cwb_queued[other] && !tad_spm_cwb_older[entry][other]) begin
           tad_spm_cwb_pick[entry] = 1'b0;
         end
       end
@@ -156,7 +160,7 @@ module tad_spm_cwb #(
   end
 
   always @(*) begin
-    tad_spm_cwb_req  = |tad_spm_cwb_pick;
+    tad_spm_cwb_req  = |(tad_spm_cwb_pick & tad_spm_cwb_live);
     tad_spm_cwb_pair = {PAIR_AW{1'b0}};
     tad_spm_cwb_line = {LINE_AW{1'b0}};
     tad_spm_cwb_we   = {LINE_WORDS{1'b0}};

@@ -234,10 +234,10 @@ module tad_spm_checker (
   end
 
   assert property (claimed <= CWB_ENTRIES)
-  else $error("corrected write-back queue promised %0d entries", claimed);
+  else $error("corrected write-back queue promised %0d entries", $sampled(claimed));
   assert property (claimed == u_cwb.tad_spm_cwb_claimed)
-  else $error("queue count %0d, busy entries and reads in flight %0d", u_cwb.tad_spm_cwb_claimed,
-              claimed);
+  else $error("queue count %0d, busy entries and reads in flight %0d",
+              $sampled(u_cwb.tad_spm_cwb_claimed), $sampled(claimed));
   assert property (read_gnt != '0 |-> tad_spm_cwb_room)
   else $error("port read granted while the queue has no room");
   assert property (claimed + CLAIM_W'($countones(read_gnt)) <= CWB_ENTRIES)

@@ -1018,7 +1018,7 @@ module tb_spm;
   // with the write-backs, so the queue fills and holds the port reads. Every
   // correction must land, so a second round reads every row clean.
   task automatic ecc_dense_case(input string name, input int pairs[$], input int rows_per_port,
-                                input int dma_writes);
+                                input bit dma_reads, input int dma_writes);
     int rows[3][$];
     int writes[$];
     int words[$];
@@ -1026,14 +1026,14 @@ module tb_spm;
     int timeout = 0;
 
     // Rows of each read port and of the writers, spread over the pairs
-    for (int port = 0; port < 3; port++)
+    for (int port = 0; port < (dma_reads ? 3 : 2); port++)
       for (int k = 0; k < rows_per_port; k++)
         rows[port].push_back(row_in_pair(pairs[k%pairs.size()], 100 + port * 64 + k / pairs.size()));
     for (int k = 0; k < 16 * pairs.size(); k++)
       writes.push_back(row_in_pair(pairs[k%pairs.size()], 400 + k / pairs.size()));
 
     // One to four corrected words in every row read
-    for (int port = 0; port < 3; port++)
+    for (int port = 0; port < (dma_reads ? 3 : 2); port++)
       foreach (rows[port][k]) begin
         logic [3:0] mask = 4'(1 + (7 * k + 3 * port) % 15);
         for (int w = 0; w < 4; w++)
@@ -1060,6 +1060,11 @@ module tb_spm;
           end
         join
         reading = 1'b0;
+      end
+      // Without reads of its own the DMA writes as long as the others read
+      for (int k = 0; !dma_reads && reading; k++) begin
+        logic [127:0] data = {random64(), random64()};
+        dma_access(1'b1, writes[k%writes.size()] * 2 + k % 2, data, beat_res(data));
       end
       for (int k = 0; reading; k++) begin
         logic [255:0] data = {random64(), random64(), random64(), random64()};
@@ -1284,9 +1289,10 @@ module tb_spm;
     ecc_race_cases();
     ecc_multi_cases();
     ecc_queue_full_case();
-    ecc_dense_case("three pairs", '{1, 4, 6}, 48, 1);
-    ecc_dense_case("one pair", '{5}, 24, 1);
-    ecc_dense_case("one pair, DMA mostly writing", '{2}, 24, 6);
+    ecc_dense_case("three pairs", '{1, 4, 6}, 48, 1'b1, 1);
+    ecc_dense_case("one pair", '{5}, 24, 1'b1, 1);
+    ecc_dense_case("one pair, DMA mostly writing", '{2}, 24, 1'b1, 6);
+    ecc_dense_case("one pair, DMA writing only", '{3}, 32, 1'b0, 0);
     fold_cases();
     check(inj_grants == inj_dones, $sformatf(
           "%0d injections, %0d done pulses", inj_grants, inj_dones));

@@ -259,13 +259,16 @@ module tad_spm_checker (
   genvar cwb_entry;
   generate
     for (cwb_port = 0; cwb_port < CWB_PORTS; cwb_port++) begin : g_cwb_push
-      assert property (u_cwb.tad_spm_cwb_want[cwb_port] |->
-                       $onehot(u_cwb.tad_spm_cwb_take[cwb_port])
-                       && (u_cwb.tad_spm_cwb_take[cwb_port] & u_cwb.tad_spm_cwb_busy) == '0)
+      wire want = u_cwb.tad_spm_cwb_want[cwb_port];
+      wire [CWB_ENTRIES-1:0] take = u_cwb.tad_spm_cwb_take[cwb_port];
+      wire [LINE_WORDS-1:0] keep = u_cwb.tad_spm_cwb_keep[cwb_port];
+
+      assert property (want |-> $onehot(take) && (take & u_cwb.tad_spm_cwb_busy) == '0)
       else $error("push of port %0d found no free entry", cwb_port);
       for (cwb_entry = 0; cwb_entry < CWB_ENTRIES; cwb_entry++) begin : g_entry
-        assert property (u_cwb.tad_spm_cwb_take[cwb_port][cwb_entry] |=>
-                         u_cwb.tad_spm_cwb_mask[cwb_entry] == $past(u_cwb.tad_spm_cwb_keep[cwb_port]))
+        wire [LINE_WORDS-1:0] mask = u_cwb.tad_spm_cwb_mask[cwb_entry];
+
+        assert property (take[cwb_entry] |=> mask == $past(keep))
         else $error("entry %0d lost the push of port %0d", cwb_entry, cwb_port);
       end
     end

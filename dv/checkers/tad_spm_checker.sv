@@ -149,8 +149,6 @@ module tad_spm_checker (
   else $error("DMA grant differs from the pair arbiters");
 
   // Grant only with a request
-  assert property (tad_spm_dma_gnt |-> tad_dma_spm_req)
-  else $error("DMA grant without request");
   assert property (tad_spm_dma_gnt |-> tad_spm_dma_req)
   else $error("DMA grant without a presented request");
   assert property (tad_spm_a_gnt |-> tad_spm_a_req)

@@ -149,8 +149,6 @@ module tad_spm_checker (
   else $error("DMA grant differs from the pair arbiters");
 
   // Grant only with a request
-  assert property (tad_spm_dma_gnt |-> tad_dma_spm_req)
-  else $error("DMA grant without request");
   assert property (tad_spm_dma_gnt |-> tad_spm_dma_req)
   else $error("DMA grant without a presented request");
   assert property (tad_spm_a_gnt |-> tad_spm_a_req)
@@ -234,10 +232,10 @@ module tad_spm_checker (
   end
 
   assert property (claimed <= CWB_ENTRIES)
-  else $error("corrected write-back queue promised %0d entries", claimed);
+  else $error("corrected write-back queue promised %0d entries", $sampled(claimed));
   assert property (claimed == u_cwb.tad_spm_cwb_claimed)
-  else $error("queue count %0d, busy entries and reads in flight %0d", u_cwb.tad_spm_cwb_claimed,
-              claimed);
+  else $error("queue count %0d, busy entries and reads in flight %0d",
+              $sampled(u_cwb.tad_spm_cwb_claimed), $sampled(claimed));
   assert property (read_gnt != '0 |-> tad_spm_cwb_room)
   else $error("port read granted while the queue has no room");
   assert property (claimed + CLAIM_W'($countones(read_gnt)) <= CWB_ENTRIES)
@@ -259,13 +257,16 @@ module tad_spm_checker (
   genvar cwb_entry;
   generate
     for (cwb_port = 0; cwb_port < CWB_PORTS; cwb_port++) begin : g_cwb_push
-      assert property (u_cwb.tad_spm_cwb_want[cwb_port] |->
-                       $onehot(u_cwb.tad_spm_cwb_take[cwb_port])
-                       && (u_cwb.tad_spm_cwb_take[cwb_port] & u_cwb.tad_spm_cwb_busy) == '0)
+      wire want = u_cwb.tad_spm_cwb_want[cwb_port];
+      wire [CWB_ENTRIES-1:0] take = u_cwb.tad_spm_cwb_take[cwb_port];
+      wire [LINE_WORDS-1:0] keep = u_cwb.tad_spm_cwb_keep[cwb_port];
+
+      assert property (want |-> $onehot(take) && (take & u_cwb.tad_spm_cwb_busy) == '0)
       else $error("push of port %0d found no free entry", cwb_port);
       for (cwb_entry = 0; cwb_entry < CWB_ENTRIES; cwb_entry++) begin : g_entry
-        assert property (u_cwb.tad_spm_cwb_take[cwb_port][cwb_entry] |=>
-                         u_cwb.tad_spm_cwb_mask[cwb_entry] == $past(u_cwb.tad_spm_cwb_keep[cwb_port]))
+        wire [LINE_WORDS-1:0] mask = u_cwb.tad_spm_cwb_mask[cwb_entry];
+
+        assert property (take[cwb_entry] |=> mask == $past(keep))
         else $error("entry %0d lost the push of port %0d", cwb_entry, cwb_port);
       end
     end

@@ -35,6 +35,8 @@ module tb_cover_watch (
                    tad_cmd_job_state);
         end
       end
+      if (tad_spm_cwb_room === 1'b0 && (tad_dma_spm_req || tad_opf_spma_req || tad_opf_spmb_req))
+        tb_top.cover_held_any++;
       if (all_request === 1'b1 && !$isunknown(winner)) begin
         tb_top.cover_all_request++;
         tb_top.cover_grants[winner]++;

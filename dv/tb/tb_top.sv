@@ -268,6 +268,7 @@ module tb_top;
   longint unsigned cover_grants[16] = '{default: 0};
   longint unsigned cover_all_request = 0;
   longint unsigned cover_held_all = 0;
+  longint unsigned cover_held_any = 0;
 
   // Count of tb_b_grant_watch
   bit b_grant_watched = 0;
@@ -291,6 +292,8 @@ module tb_top;
              cover_all_request, line);
     $display("cover: %0d of them with the reads held for the corrected write-back queue",
              cover_held_all);
+    $display("cover: %0d cycles with a read request held for the corrected write-back queue",
+             cover_held_any);
   endtask
 
   // Test state
@@ -1039,10 +1042,14 @@ module tb_top;
         end
         A_COVER: begin
           // a selects the count: 0 aborts by job state, 1 grant patterns, 2 held reads
+          // while all four ports request, 3 held reads in any cycle
           longint unsigned seen = a == 0 ? cover_aborts[b[2:0]]
-                                : a == 1 ? cover_grants[b[3:0]] : cover_held_all;
+                                : a == 1 ? cover_grants[b[3:0]]
+                                : a == 2 ? cover_held_all : cover_held_any;
           string what = a == 0 ? "CTRL.ABORT in job state"
-                      : a == 1 ? "grant pattern" : "all-request cycle with held reads, kind";
+                      : a == 1 ? "grant pattern"
+                      : a == 2 ? "all-request cycle with held reads, kind"
+                      : "cycle with a held read request, kind";
           $display("action %0d: %0s %0d sampled %0d times", i, what, b, seen);
           check(cover_watched && seen >= c, $sformatf(
                 "action %0d: %0s %0d sampled %0d times, expected at least %0d (watch bound %b)",

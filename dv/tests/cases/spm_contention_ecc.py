@@ -12,10 +12,9 @@ SEED = 5160
 
 # Each input pixel is loaded by a COPY of its own with a single-bit error
 # injected, so the job's A reads queue corrected write-backs on pair 0. With
-# the three read ports busy, a queued write-back holds the reads until the
-# queue is empty, which the cover counts in cycles in which all four ports
-# request. Each flipped word gives one chance, so the job runs in rounds with
-# memory settings of their own. The loads run at a short latency to keep the
+# the read ports busy, the queued write-backs hold the reads until the queue
+# is empty, which the cover counts. Each flipped word gives one chance, so the
+# job runs in rounds with memory settings of their own. The loads run at a short latency to keep the
 # rounds short.
 #
 # On the large build a group's B load is longer than a pass of 64 rows, so
@@ -61,5 +60,5 @@ def build(t):
         copy_out(t, case, tag + 2)
         check_grants(t, (0b0000,), 0, "after round %d" % number)
         tag += 0x10
-    t.act("COVER", 2, 0, 1, note="reads held for the write-back queue while all four request")
+    t.act("COVER", 3, 0, 1, note="read requests held for the write-back queue")
     t.finish()

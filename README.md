@@ -144,8 +144,8 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | INT8 GEMM M=256, N=K=128, resident, large build | 91.0% MAC utilization, doorbell to interrupt, and 91.0% with the scrub at INTERVAL 1 | at least 90% | `make test` (gemm_resident_util, gemm_resident_util+scrub) |
 | INT8 convolution 28x28x32 to 64, 3x3, stride 1, tensors in DRAM at 150-cycle latency with random backpressure, large build | 76.7%, and 76.7% with the scrub at INTERVAL 1 | at least 75% | `make test` (conv_util, conv_util+scrub) |
 | output-corrupting single stuck-at faults of one INT8 stage flagged by its checks | 99.59% (16,238 of 16,305) on release 1.0's stage; this release changed only the stage's float path, and the grade was not run again (`dv/faultgrade/README.rst`) | at least 90% | `make faultgrade` |
-| safety logic share of standard-cell area, the scrub counted as safety logic | 11.19% small, 9.53% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
-| worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | +18.0 ps small, +44.2 ps large, no failing endpoint; the float path of the stages at least +283.9 ps (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
+| safety logic share of standard-cell area, the scrub counted as safety logic | 11.15% small, 9.53% large (`syn/README.rst`) | under 15% | `make synth-small`, `make synth-large` |
+| worst raw setup slack at the slow corner, 2.5 ns (400 MHz) | -4.9 ps small on two endpoints of the element-lane path listed in `syn/allowances.txt` (every other small path at least +27.6 ps), +88.7 ps large with no failing endpoint; the float path of the stages at least +276.4 ps (`syn/README.rst`) | no negative slack | `make synth-small`, `make synth-large` |
 | line and branch coverage per unit, small build | in release 1.0, every unit at least 98.1% line and 97.7% branch on the whole small list (139 runs and the known `ecc_inj_write_race`), 15 points not reached, 29 excluded with their reasons (`dv/coverage/README.rst`) | 90% each | `make coverage` (models and runs as it does them, then `coverage.py --report-only --builds small`, which passes) |
 | line and branch coverage per unit, large build | in release 1.0, every unit at least 96.9% line and 91.3% branch on 27 of the 144 large runs (the six large-only tests and 21 others); the rest were not run for time (Known issues) | 90% each | `make coverage` (`coverage.py --report-only --builds large --large-all`) |
 | line and branch coverage of the units changed in this release, small build | on an earlier commit of this release, before its mends of error handling, the fatal state, padding reads, corrected write-back, the scratchpad grants and the float stage, and not measured again, 37 runs: `tad_spm` 100.0% line and 98.0% branch, `tad_csr` 100.0% and 96.6%, `tad_safe` 98.8% and 98.1%, `tad_res` 98.1% and 99.7%, `tad_acc` 100.0% and 100.0%, `tad_opf` 97.9% and 99.0%, the new bin `scrub_ue_point` hit (`dv/coverage/README.rst`) | 90% each | `make coverage` (the model), then `coverage.py --list dv/coverage/changed_units_final.txt --builds small` |
@@ -231,10 +231,10 @@ These figures have no stated target:
   first stage of the seven reset synchronizers of the lockstep copies in
   `tad_safe` into one register, so the copies share that flop.
 - Synthesis timing: the element lanes' low partial product
-  (`tad_ppu_elem_part0_s5[20]`) met by 18.0 ps in the small build on this
-  release's RTL, but it missed by 8.4 ps in a run of an earlier commit and
-  by 4.7 ps in a run on the way, because its slack moves with how the rest
-  of the design is optimized. Two RTL rewrites gave the same netlist, and
+  (`tad_ppu_elem_part0_s5[20]`) misses by 4.9 ps on two endpoints in the
+  small build on this release's final RTL. It met by 18.0 ps on an earlier
+  commit and missed by 8.4 ps and 4.7 ps in other runs, because its slack
+  moves with how the rest of the design is optimized. Two RTL rewrites gave the same netlist, and
   `syn/allowances.txt` keeps the 8.4 ps figure as an allowed miss (`make
   synth-small`, `syn/README.rst`). The routed `tad_ppu` meets.
 - Coverage of the units changed in this release rests on 37 small-build
@@ -251,6 +251,13 @@ These figures have no stated target:
   with a hold margin of 40 ps, and `tad_res` places its pins on every track
   (`syn/pnr/README.rst`, `syn/pnr/config.mk`).
 - The gate-level tests were not run on this release's RTL.
+- The no-grant bin of the scratchpad contention cover point (all four ports
+  request and none is granted) was hit by `spm_contention_ecc` through an
+  aged corrected write-back. With the reads now held while the write-back
+  queue could overflow, the write-back no longer ages in that test, and the
+  bin was hit in none of its runs on this release's final RTL (grant
+  patterns printed by `make test`). `make coverage` was not run to see
+  whether another test reaches it.
 - The gate-level tests run on the synthesized netlist of the small build,
   not a routed one, and without the unit checkers, fault sites and upset
   sites, which name RTL hierarchy (`syn/README.rst`).

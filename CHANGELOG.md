@@ -114,12 +114,13 @@
   violation or unrouted net, and on a safety share of 15% or more, unless
   `syn/allowances.txt` lists the miss with its figures.
 - Measured on this release's RTL: `.ci/run` passes (lint, elaboration,
-  every unit test, 384 top-level runs passed and 3 known, 120 mutant rows
-  with 99 killed, 17 proved, 2 waived and 2 known, 8 control proofs); GEMM
+  every unit test, 390 top-level runs passed and 1 known, 123 mutant rows
+  with 102 killed, 17 proved, 2 waived and 2 known, 8 control proofs); GEMM
   91.0% (`gemm_resident_util`) and convolution 76.7% (`conv_util`) with and
-  without the scrub (`make test`); both builds meet 400 MHz in synthesis
-  (+18.0 ps small, +44.2 ps large) with a safety share of 11.19% small and
-  9.53% large (`make synth-small`, `make synth-large`); every unit of both
+  without the scrub (`make test`); in synthesis the large build meets 400
+  MHz by +88.7 ps and the small build misses by 4.9 ps only on the allowed
+  element-lane path, with a safety share of 11.15% small and 9.53% large
+  (`make synth-small`, `make synth-large`); every unit of both
   builds laid out under the present constraints, meeting setup, hold,
   recovery and removal at both corners with no router violation and proved
   equal to its RTL (`make pnr-<build>-<unit>`, `make eqcheck-<build>-<unit>`);

@@ -152,13 +152,13 @@ Each feature below is exercised by at least one top-level test of `make test`.
 | cover point bins | in release 1.0, 124 of 124 hit on the small list, the no-grant bin of `cg_spm_contention` by `spm_contention_ecc` | every bin | `make coverage` |
 | stage proofs | 136 of 136 tasks proved in one whole run of 1,103 s on 3 jobs, on this release's stage with the 97-bit float window, the isolated term rule and the reworked round step (`formal/README.rst`) | every task proved | `make formal` |
 | control proofs | 8 tasks proved unbounded, `spm_scrub_grant` (no scrub grant on a pair that another requester asks for) among them, 36 s for the CI run on 2 jobs; the cover task reached in 829 s outside CI in release 1.0 (`formal/ctrl/README.rst`) | proved | `make formal-ctrl`, `make formal-ctrl-ci` |
-| mutants | 120 rows: 99 killed, 17 proved equivalent, m17 and m23 waived, m114 and m116 known (Known issues, `dv/mutants/README.rst`), in the `.ci/run` of 3194314, whose RTL and tests are those of this release | every row killed or proved, at most two waived | `make mutants` |
+| mutants | 123 rows: 102 killed, 17 proved equivalent, m17 and m23 waived, m114 and m116 known (Known issues, `dv/mutants/README.rst`), in the `.ci/run` of d25588b, whose RTL and tests are those of this release | every row killed or proved, at most two waived | `make mutants` |
 | routed setup, hold, recovery and removal slack at WC and BC, and router violations, by unit | under the present constraints (reset of a unit timed, outputs held for 50 ps) every unit on both builds meets at both corners, each with every net routed and no router violation; least setup +77.7 ps at WC (large `tad_ppu`), least hold +0.8 ps at BC (small `tad_cmd`), least removal +17.5 ps at WC (large `tad_csr`); `tad_mac`, `tad_spm`, `tad_dma`, `tad_safe` and `tad_res` laid out again on this release's final RTL; some units meet only with the layout settings under Known issues (`syn/pnr/README.rst`) | no negative slack, no violation | `make pnr-small-<unit>`, `make pnr-large-<unit>` |
 | routed netlist against RTL | proved for every unit of both builds (`tad_safe` with plain controls in place of the control rule, `syn/pnr/README.rst`) | proved | `make eqcheck-small-<unit>`, `make eqcheck-large-<unit>` |
 | routed slack between units (whole block) | not measured: the block is laid out unit by unit, which the requirements allow past 40,000 cells, so paths between units are timed in synthesis only | no negative slack | `make pnr` |
 | gate-level tests from unknown state, small build | not run on this release's RTL; in release 1.0 gemm_groups, conv_bf16 and selftest passed on the synthesized netlist with every control output known after reset (`syn/README.rst`) | pass | `make gls` |
 | single register upsets in the control of `tad_cmd`, `tad_opf`, `tad_array`, `tad_acc`, `tad_ppu` and the scratchpad scrub, with the scrub on at INTERVAL 1, small build, 300 runs at seed 2 over 44,732 candidate bits, measured on commit 737d787, whose RTL differs from this release only in how two partial products of the element lanes are written, which gives the same function | masked 255, detected 41, silent 1, hung 0, and 3 scrub reports of a good word with the job right; the silent run is an element lane's operation kind, which the residue prediction follows (known test `upset_dw_elem_kind`, `dv/upsets/README.rst`); 40 more runs on the scrub control alone (80 bits) gave 33 masked and 7 such reports | no silent and no hung run | `make upsets UPSET_RUNS=300 UPSET_SEED=2 UPSET_JOBS=3`, and for the scrub control `UPSET_RUNS=40 UPSET_SEED=3` with the `UPSET_ARGS` of `dv/upsets/README.rst` |
-| lint, elaboration, tests and mutants, both builds | `.ci/run` on a clean clone of 3194314 with an empty HOME passed in 46 min 41 s on eight cores: lint and elaboration of both builds, `make test` with 626 register header checks, every unit test and 384 top-level runs passed, 0 failed and 3 known (`upset_dw_elem_kind`, `ecc_ce_dense_rows` on both builds), `make mutants` as above and `make formal-ctrl-ci` with its 8 tasks proved; later commits change only documents and the stage proofs | pass | `.ci/run` (`make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci`) |
+| lint, elaboration, tests and mutants, both builds | `.ci/run` on a clean clone of d25588b with an empty HOME passed in 42 min 24 s on eight cores: lint and elaboration of both builds, `make test` with 626 register header checks, every unit test and 390 top-level runs passed, 0 failed and 1 known (`upset_dw_elem_kind`), `make mutants` as above and `make formal-ctrl-ci` with its 8 tasks proved; later commits change only documents and the reasons in the mutant waiver table | pass | `.ci/run` (`make lint`, `make elab`, `make test`, `make mutants`, `make formal-ctrl-ci`) |
 
 These figures have no stated target:
 

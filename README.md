@@ -292,7 +292,7 @@ These figures have no stated target:
   rest on harness facts read from the RTL, not proved (`make mutants`,
   `dv/mutants/README.rst`). The new rows m114 and m116 change reset values
   that are never used and survive their tests. m114 was proved equivalent
-  outside CI in 667 s, too long for `make mutants`, and m116's proof gave
+  outside CI in 970 s, too long for `make mutants`, and m116's proof gave
   no answer in 1,800 s, so both are listed known in the table.
 - The float path checks only its significand products, the FP32 words in
   flight and the bypass flags, so a fault in the stage's decode, exponent,

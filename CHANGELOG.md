@@ -113,6 +113,11 @@
   synthesis reports fail on any negative slack, failing endpoint, router
   violation or unrouted net, and on a safety share of 15% or more, unless
   `syn/allowances.txt` lists the miss with its figures.
+- The interface specification gives the shortest drain of a failed job (77
+  cycles from the failing response, 76 from BVALID of a CTRL.ABORT write,
+  one more when a row issues as the abort stops the issue) and says that a
+  self-test leaves the self-test length as it found it (`abort_end_cycles`,
+  `selftest_repeat_length`).
 - Measured on this release's RTL: `.ci/run` passes (lint, elaboration,
   every unit test, 390 top-level runs passed and 1 known, 123 mutant rows
   with 102 killed, 17 proved, 2 waived and 2 known, 8 control proofs); GEMM
